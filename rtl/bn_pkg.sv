@@ -188,10 +188,10 @@ package bn_pkg;
 
   // Vertical link crossing entry
   typedef struct packed {
-    logic             flit_valid;
-    logic [VC_W-1:0]  vc;
-    flit_t            flit;
-    cost_msg_t        cost;
+    logic            flit_valid;
+    logic [VC_W-1:0] vc;
+    flit_t           flit;
+    cost_msg_t       cost;
   } vlink_entry_t;
 
   localparam int unsigned VLINK_FIFO_DEPTH = 8;
@@ -199,17 +199,17 @@ package bn_pkg;
 
   // One direction of the bond between two tiers, per tile
   typedef struct packed {
-    logic                            alive;
-    logic                            wake;
-    logic                            sleep;
-    logic [VLINK_PTR_W-1:0]          wptr_gray;
-    vlink_entry_t                    entry;
+    logic                   alive;
+    logic                   wake;
+    logic                   sleep;
+    logic [VLINK_PTR_W-1:0] wptr_gray;
+    vlink_entry_t           entry;
   } bond_fwd_t;
 
   typedef struct packed {
-    logic                            alive;
-    logic                            awake;
-    logic [VLINK_PTR_W-1:0]          rptr_gray;
+    logic                             alive;
+    logic                             awake;
+    logic [VLINK_PTR_W-1:0]           rptr_gray;
     logic [NUM_VCS-1:0][CREDIT_W-1:0] credit_gray;
   } bond_bwd_t;
 

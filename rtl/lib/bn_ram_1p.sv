@@ -1,8 +1,8 @@
 // One-port storage
 
 module bn_ram_1p #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 16,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -1,8 +1,8 @@
 // One-read one-write storage
 
 module bn_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 16,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -1,0 +1,321 @@
+Bastnasite-NoC Design Guide
+===========================
+
+Bastnasite-NoC is a 4x4x4 mesh network for a stack of four identical
+hybrid-bonded dies. Each die is a tier of sixteen tiles, and each tile holds
+a seven-port wormhole router, an initiator NI (``bn_ni_init``) for the tile's
+AXI4 initiator, a target NI (``bn_ni_tgt``) for its SRAM slice, and two
+vertical link adapters (``bn_vlink``). This guide explains how the blocks
+work so that you can integrate, modify or debug them. The ports, formats,
+rules and numbers that verification depends on are given once, in the
+Bastnasite-NoC Interface Specification, and are not repeated here.
+
+Structure
+---------
+
+.. code-block:: text
+
+               bn_noc
+   +--------------------------------+
+   |  tier 3   bn_tier (z = 3)      |   bond_up_* of the top tier tied to 0
+   +--------------------------------+
+        |  bond: 16 x (fwd, bwd) each way, plus bond_tier_t
+   +--------------------------------+
+   |  tier 2   bn_tier (z = 2)      |
+   +--------------------------------+
+        |
+   +--------------------------------+
+   |  tier 1   bn_tier (z = 1)      |
+   +--------------------------------+
+        |
+   +--------------------------------+
+   |  tier 0   bn_tier (z = 0)      |   bond_down_* of the bottom tier tied to 0
+   +--------------------------------+
+
+   bn_tier: 4x4 bn_tile, bn_csr, reset sequencer (bn_rst_seq),
+            recovery controller (bn_recover), edge tie-offs
+
+A tile looks like this:
+
+.. code-block:: text
+
+                      bond up (bond_fwd_t / bond_bwd_t)
+                               |
+                         +-----------+
+                         |  bn_vlink |  Up
+                         +-----------+
+                               |
+                  N        +-------+
+                  |        |       |
+         W ----- bn_router (7 ports) ----- E
+                  |        |       |
+                  S        +-------+
+                               |              Local port:
+                         +-----------+          request half  <- bn_ni_init
+                         |  bn_vlink |  Down    response half <- bn_ni_tgt
+                         +-----------+          output: REQ class -> bn_ni_tgt
+                               |                        RSP class -> bn_ni_init
+                      bond down
+                                      bn_ni_init <-> AXI4 initiator (s_*)
+                                      bn_ni_tgt  <-> AXI4 SRAM slice (m_*)
+
+The vertical links sit in ``bn_tile`` beside the router, not inside it. The
+router's Up and Down outputs leave S2 without an output register, and the
+crossing FIFO in ``bn_vlink`` captures them at the clock edge in its place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``bn_noc``
+     - Four ``bn_tier`` instances with the bond wired through. The top for
+       ``make synth`` and the whole-network tests.
+   * - ``bn_tier``
+     - One die: sixteen ``bn_tile``, the register block, the reset sequencer,
+       the recovery controller and the edge tie-offs. Flat ports only.
+   * - ``bn_tile``
+     - ``bn_router``, ``bn_ni_init``, ``bn_ni_tgt`` and two ``bn_vlink``. The
+       block taken through ``make pnr``. Coordinates arrive on pins, so all
+       64 tiles are one module.
+   * - ``bn_router``
+     - Seven ``bn_inport``, ``bn_route``, ``bn_alloc`` and ``bn_xbar_out``.
+   * - ``bn_vlink``
+     - Crossing FIFO, gray pointers, credit return and link bring-up for one
+       vertical direction.
+
+Units talk through SystemVerilog interfaces with modports (``bn_link_if``
+between routers and NIs, ``bn_axi_if`` at the NIs). Every RAM, clock gate,
+synchronizer and isolation clamp is a wrapper under ``rtl/lib`` that
+synthesis maps to a PDK cell or macro. Bound checker modules under
+``rtl/chk`` carry the concurrent assertions.
+
+Router
+------
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - LT
+     - Link traversal. The flit is written into its input VC. A head flit's
+       output port is selected here from the route fields it carries, and
+       stored with it.
+   * - S1
+     - VC and switch allocation. A head flit bids for the switch
+       speculatively while its VC allocation is in progress. In the same
+       cycle a route unit per input port computes the next router's
+       admissible set and pick for a head that arrived in the previous cycle.
+   * - S2
+     - VC storage read (address fixed at the end of S1), crossbar, header
+       rewrite with the next router's route fields, and the output register.
+
+A horizontal hop takes three cycles. Selection was moved into LT and the
+next-hop route into the cycle after LT so that S1 is allocation only and S2
+is read, crossbar and header mux, which fits 400 MHz at the ASAP7 slow
+corner.
+
+Input buffers
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input port
+     - Depth per VC
+     - VCs
+     - Storage
+   * - East, West, North, South
+     - 5
+     - 4
+     - 1R1W array, 20 entries
+   * - Up, Down
+     - 8
+     - 4
+     - 1R1W array, 32 entries
+   * - Local
+     - 5
+     - 2 + 2
+     - Two flop arrays of 10 entries
+
+The Local port has two halves. ``bn_ni_init`` writes the request VCs over its
+own link and ``bn_ni_tgt`` writes the response VCs over another, each with its
+own credits. The port presents one flit a cycle to the crossbar. The Local
+output carries request-class flits to ``bn_ni_tgt`` and response-class flits
+to ``bn_ni_init``.
+
+A credit is returned when a flit wins S1 for good, not on a failed
+speculation. It is registered, crosses the link in one cycle, and is added by
+the sender without a further register, so the horizontal credit loop is five
+cycles and five flits per VC keep a link busy.
+
+Allocation
+~~~~~~~~~~
+
+``bn_alloc`` is separable and input first, with round-robin arbiters at both
+levels. A VC bids only when its flit can move: a body flit with a credit, or
+a head whose output has a free VC of its kind with a credit. Non-speculative
+requests beat speculative ones. Requests and responses have separate VC
+allocators, and a packet only ever takes a VC of its own kind (REQ0 for
+writes, REQ1 for reads, RSP0 or RSP1 for responses). Because a VC that cannot
+move never bids, a request head stuck on VC allocation cannot starve the
+response half of the Local port.
+
+Routing
+~~~~~~~
+
+``bn_route`` is one combinational function used by every input port for the
+next hop and by both NIs for the first hop. It returns the admissible set and
+the fixed pick for a packet entering a router. Write requests and all XYZ
+traffic take the pick. Reads and responses select at LT among the admissible
+ports by credits (buffer-level selection) or by cost (cost selection, which
+falls back to the pick until the cost network is built). The rules are in the
+Interface Specification, section Routing.
+
+Vertical links
+--------------
+
+A vertical link joins a tile's Up port to the Down port of the tile above.
+The sender keeps the crossing FIFO (eight entries of ``vlink_entry_t``, in
+flops on its own clock) and writes it at the end of S2. Its gray-coded write
+pointer reaches the far receiver through a two-flop synchronizer. The
+receiver's read pointer crosses back and selects the entry, which has been
+stable since before the write pointer was synchronized, and the receiver
+writes one entry a cycle into its Up or Down input port. Credits return as
+per-VC gray counts that the sender synchronizes and compares with its own
+count.
+
+Both tiers run at one frequency, so the FIFO occupancy is bounded and any
+phase and slow drift are tolerated. A vertical hop is four cycles plus the
+phase wait. Every flop of a die runs on that die's clock, and the only
+crossings in the design are these FIFOs, the ``bond_tier_t`` status and the
+reset synchronizers.
+
+Each ``bn_vlink`` gets two resets: ``rst_link_n``, which drops ``alive`` and
+stops FIFO writes at once, and the core ``rst_n``, which clears pointers and
+counters eight cycles later. Clearing the pointers only after the far end has
+seen ``alive`` low keeps a pointer change and a link-down from crossing in
+different synchronizers and pushing a stale flit into the running tier.
+
+Network interfaces
+------------------
+
+Initiator NI
+~~~~~~~~~~~~
+
+``bn_ni_init`` decodes the address, reserves a slot, packetizes and injects.
+It has 32 read slots, each with eight beats of read-data storage (a 256 x
+256-bit 1R1W array, written from the network and read to R), and 32 write
+slots. A request is issued only once a slot of its kind is free, so every
+response that comes back has a place to go and the response class always
+drains. Write bursts are collected in a staging buffer of two bursts and a
+write packet is injected once its burst is complete. Addresses outside the
+map and bursts longer than eight beats are answered by the NI itself.
+
+The slots of one ID and direction form a release list. Its tables are a
+tail pointer and a non-empty flag per ID, and a next pointer and a first flag
+per slot, all in flops. The first flag marks the head of each list. The list
+works as a three-step pipeline:
+
+1. Allocate (the cycle of the AR or AW handshake). The lowest free slot is
+   linked behind the ID's tail, or becomes head and tail of an empty list.
+2. Pick. Among the IDs whose head slot has its response complete, an arbiter
+   chooses one and moves its head slot into the release stage.
+3. Release. The response is returned on B (or its last R beat is sent), the
+   slot is freed, and the head advances to the slot's next pointer, or the
+   list empties when the slot was the tail.
+
+The pipeline has exactly one stall and one bypass:
+
+* Stall: an ID whose head is in the release stage is not picked again in
+  that cycle, because its head pointer only moves at release.
+* Bypass: when the released slot is the tail and a slot of the same ID is
+  allocated in the same cycle, the new slot becomes the head (the list never
+  empties), and it is not linked behind the freed slot.
+
+A slot freed at release can be allocated again from the next cycle. The
+cycle-level Murphi model of this pipeline shows that the list never loses or
+repeats a slot and releases every ID in order (see the Protocol Models
+document).
+
+Responses from the network are matched to their slot by tag and epoch. A
+response is accepted only when its slot holds an injected transaction of the
+same epoch. Anything else is counted as stale and discarded.
+
+Target NI
+~~~~~~~~~
+
+``bn_ni_tgt`` is an AXI4 manager toward the slice. It issues AW when a write
+packet's head arrives and W beats as its data flits arrive, on independent
+channels, so a slice that waits for WVALID before AWREADY cannot hang it. AR
+is issued from each read request. The NI uses one AXI ID toward the slice, so
+the slice answers in order and the NI keeps its request context in in-order
+queues. A read response is injected once its whole burst is in a staging
+buffer of two bursts, which keeps a nine-flit packet from holding VCs across
+the mesh while the slice pauses. A write whose packet ends in a poisoned tail
+has its missing beats written with zero strobes and is answered SLVERR.
+
+Clocks and resets
+-----------------
+
+Each tier has one clock, shared by the NIs, the routers, the recovery
+controller and the register port. Tier clocks have one frequency and any
+phase.
+
+``por_n`` and ``rst_n`` are synchronized by ``bn_rst_seq``, which drives the
+link reset at once and the core reset eight cycles later, and releases both
+together. Every flop is reset synchronously except the synchronizer's own
+stages.
+
+``bn_recover`` puts the tier into recovery after its own reset and whenever
+it sees another tier's reset over the bond. It holds injection at every
+initiator NI until the whole network has been quiet for sixteen cycles, then
+lets the NIs answer their aborted transactions with SLVERR. The bond status
+(``bond_tier_t``) carries reset, busy and running flags merged along the
+stack, so the top and bottom tiers see all four. The exact rules, and what a
+tester may observe, are in the Interface Specification, section Resets.
+
+A tier's ``rst_n`` must also reset the initiators and slices attached to it.
+An SRAM slice that kept an answer pending across the reset would otherwise
+hand an old response to the NI, which would pair it with a new request.
+
+Cost network (not yet built)
+----------------------------
+
+``bn_cost`` will hold the router's 64-entry cost-to-go table, one copy of each
+neighbor's table and a rank table. A 64-bit dirty mask drives recomputation
+of one entry a cycle over two pipeline stages, and a changed entry is sent on
+the sideband beside each link (``cost`` in ``bn_link_if`` and in the vertical
+FIFO entry). The rank table stores, per destination, the order of the minimal
+axes by neighbor cost (three bits) and is read at LT. The update and
+settling rules are in the Interface Specification, section Cost network.
+
+Power (not yet built)
+---------------------
+
+Each tile will have an always-on domain (power control, the NIs, the link
+handshakes and the vertical link synchronizers) and a router domain (the
+router and the vertical link data paths). Configuration lives only in the
+always-on register block, which the router reads directly, so nothing stale
+is restored after power-up. ``bn_pwr`` gates the router clock after a short
+idle period and removes power after a long one, through the four-phase
+handshake with the tile's power controller. An arriving flit enables its own
+capture, so a clock-gated router never misses one. Until ``bn_pwr`` is built
+the routers are always powered and ``pctl_off_req`` is 0.
+
+Registers (not yet built)
+-------------------------
+
+``bn_csr`` will be one APB4 subordinate per tier, holding the modes, cost
+and power settings, the injection hold, the tier status and the counters
+listed in the Interface Specification, section Registers. Until it is built,
+the APB port answers every transfer with PSLVERR, and ``bn_tier`` drives the
+routers with XYZ routing, buffer-level selection and the documented reset
+values. The C header ``include/bn_noc_regs.h`` already carries the planned
+map.

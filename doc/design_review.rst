@@ -1,0 +1,239 @@
+Design Review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and saw only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show. A second review then
+worked resets and link bring-up through the revised plan. Every finding is
+listed below with its fix and the test or run that covers it.
+
+Test names are given as ``testbench: test``. Testbenches are under
+``dv/unit/<name>`` and ``dv/top/<name>``, and the Murphi runs are made by
+``make model``. Where a covering test does not exist yet, the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A router sleeps and wakes. Its credit counters and vertical gray
+       counters restart while the awake neighbor's copies do not, so a VC
+       overflows or traffic toward it stalls. Likewise when ni_tgt still
+       holds credits at commit.
+     - Serious
+     - One link bring-up after every reset and wake clears both ends, and
+       sleep needs every output credit home, toward both NIs too.
+     - Bring-up after reset: vlink ``reset_low``, ``reset_high``,
+       ``reset_both``. Sleep and wake: no test yet (power not built).
+   * - DR-02
+     - A sleeping router is read as 255 in V, so every cost behind it
+       saturates and each sleep or wake causes mesh-wide cost traffic.
+     - Serious
+     - Sleep affects selection only. Neighbor copies keep the last
+       advertised values. Every bring-up resends the whole table.
+     - No test yet (cost network not built).
+   * - DR-03
+     - ni_tgt waits for AW before WVALID while the slice waits for WVALID
+       before AWREADY. The NI hangs and REQ0 backs up into the mesh.
+     - Serious
+     - ni_tgt drives AW and W on independent channels. Testbench slices can
+       hold AWREADY until WVALID.
+     - ni_tgt ``ni_tgt_aw_after_w_1``, ``ni_tgt_aw_after_w_2``; ni_pair
+       ``ni_pair_aw_after_w``; mesh ``random_s2_errors``.
+   * - DR-04
+     - Tier 1 resets alone while a tier-0 read response passes through it.
+       The slot never completes and later same-ID responses block behind it.
+     - Serious
+     - The reset event reaches every tier over the bond. Every initiator NI
+       advances its epoch, answers outstanding transactions SLVERR in ID
+       order, and discards other epochs.
+     - mesh ``tier_reset_0`` to ``tier_reset_3``, ``reset_stale_read_src``,
+       ``reset_stale_read_dst``; ni_init ``ni_init_recover``; Murphi
+       ``bn_order``.
+   * - DR-05
+     - A router gates its clock the cycle a flit arrives, or ni_init injects
+       just after the router committed to power-off. The flit is lost.
+     - Serious
+     - An arriving flit enables its own capture. Power-off needs both NIs
+       idle and a wake aborts it until the off request is issued.
+     - No test yet (power not built).
+   * - DR-06
+     - Software writes XYZ while routers are off, and they wake with a
+       retained balanced copy while the NIs route in XYZ. A packet at
+       (1,0,1) from West has an empty set.
+     - Serious
+     - Configuration lives only in the always-on register block, read
+       directly by the router.
+     - No test yet (registers and power not built).
+   * - DR-07
+     - Tier 0's mode is written while tier 1 carries traffic. A packet
+       routed by a conventional router reaches a balanced one needing a
+       forbidden turn and hangs.
+     - Serious
+     - Injection hold in every tier. A mode write is accepted only when every
+       tier reports held and idle over the bond, otherwise PSLVERR.
+     - No test yet (registers not built).
+   * - DR-08
+     - The first S1 (route read, rank lookup, pick, credit check, two
+       arbiters, steer) is about 31 gate levels, 3.3 ns against 2.5 ns.
+     - Serious
+     - Selection moves to LT, the next hop's route to the cycle after LT,
+       S1 is allocation only and S2 is read, crossbar and header mux.
+     - router ``router_latency`` (3 cycles a hop); timing in ``make synth``
+       and ``make pnr``, not yet run.
+   * - DR-09
+     - Store-and-forward writes at ni_tgt and cut-through read responses that
+       wait on slice gaps break the 4-cycle NI budget or hold VCs at every hop.
+     - Serious
+     - A packet enters the network only when all its flits are in the NI.
+       NI latency is measured from the handshake that completes the burst.
+     - ni_init ``ni_init_latency``; ni_tgt ``ni_tgt_latency``; mesh
+       ``latency``.
+   * - DR-10
+     - A 64-cycle sweep leaves one cycle of slack in the 576-cycle cost
+       convergence and loses it to pipeline and bond delay.
+     - Serious
+     - Event-driven recomputation with a dirty mask, one entry a cycle.
+     - No test yet (cost network not built).
+   * - DR-11
+     - Power-off after 2,000 idle cycles makes the first flit wait for the
+       power switch ramp, 27 to 87 cycles, over the 10-cycle budget.
+     - Serious
+     - The 2,000-cycle state is clock-gated. Power-off is a deeper state with
+       its own threshold and a measured wake figure.
+     - No test yet (power not built).
+   * - DR-12
+     - The tile is about 55,000 to 60,000 cells with 40 to 60 macros, past
+       the 40,000-cell guide.
+     - Serious
+     - The full tile stays the target. After two failed attempts
+       ``make pnr`` runs unit by unit from one config and SDC, and the miss
+       is listed.
+     - ``make pnr``, not yet run.
+   * - DR-13
+     - The vertical credit loop was 9 cycles with the FIFO in the receiver
+       on a forwarded clock, which could not be reset while stopped.
+     - Serious
+     - The sender keeps the FIFO on its own clock, the entry replaces the
+       output register, and the synchronized credit count is compared
+       directly.
+     - vlink ``phase_0``, ``phase_half``, ``phase_lag``, ``load_full``,
+       ``loop_half``; mesh ``phase_sweep``.
+   * - DR-14
+     - A hysteresis threshold above 1 leaves a neighbor's copy one step above
+       the hop count forever once c decays.
+     - Minor
+     - Entries held back by the threshold are sent once when nothing is
+       dirty.
+     - No test yet (cost network not built).
+   * - DR-15
+     - 255 meant both saturated and unavailable, so at the target load
+       selection fell back to the pick where throughput is measured.
+     - Minor
+     - Values saturate at 254 and 255 is reserved. c is clamped so a
+       nine-hop path stays below 254. The decay reaches zero.
+     - No test yet (cost network not built).
+   * - DR-16
+     - The cost table ignores the arrival port, so it can advertise a cheap
+       path that a packet from West cannot take at an even column.
+     - Minor
+     - Accepted approximation, listed as a known issue with its measured
+       effect.
+     - No measurement yet (cost network not built).
+   * - DR-17
+     - The fixed-pick neighbor being woken was reported at maximum cost, so
+       the packet went to a neighbor that was still asleep.
+     - Minor
+     - Only a neighbor that is asleep and not being woken counts as the
+       worst choice.
+     - No test yet (power and cost not built).
+   * - DR-18
+     - A request head that keeps failing VC allocation starves the response
+       half of the Local port when the pointer moves only on grants.
+     - Minor
+     - A VC bids only when its flit can move. Round robin at both levels.
+     - alloc ``alloc_starve``, ``alloc_fairness``.
+   * - DR-19
+     - rst_n while a router is off leaves bn_pwr Active with the router dead.
+     - Minor
+     - After any reset bn_pwr brings the router up by the wake sequence and
+       the NIs hold until it is awake.
+     - No test yet (power not built).
+   * - DR-20
+     - The NI read-data array is written and read in one cycle, and the
+       write staging buffer is over 4,096 bits.
+     - Minor
+     - The read-data array is 1R1W on register-file macros, and staging
+       buffers over 4,096 bits map to macros.
+     - lib ``lib_macros``; ni_init ``ni_init_full``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-01
+     - A write already answered SLVERR after a tier reset is still in the
+       network, lands later and overwrites newer data.
+     - Serious
+     - Injection is held in every tier and aborted transactions are answered
+       only once the whole network is quiet.
+     - Murphi ``bn_order`` (and its ``EARLY_SLVERR`` variant, which finds
+       the fault); mesh ``reset_write_order``.
+   * - SR-02
+     - Link bring-up that waits for empty VCs deadlocks when the reset tier
+       sits between tiers that exchange reads and responses.
+     - Serious
+     - The sender starts with zero credits. The receiver returns one per
+       free slot after placing any poisoned tail, and never waits for
+       empty VCs.
+     - vlink ``reset_low``, ``reset_high``, ``reset_half``,
+       ``reset_slow_advert``; mesh ``tier_reset_1``, ``tier_reset_2``,
+       ``reset_heavy_reads``.
+   * - SR-03
+     - After a tier reset an old slice response is paired with a new read.
+     - Serious
+     - A tier's rst_n also resets its initiators and slices (integration
+       rule). Outside the reset tier the SLVERR rule applies. The reset
+       tier's own transactions are dropped with its initiators.
+     - Murphi ``bn_order`` (its ``KEEP_SLICE`` variant finds the fault);
+       ni_tgt ``ni_tgt_reset``; mesh ``reset_stale_read_dst``.
+   * - SR-04
+     - A lone por_n reuses an epoch value, so a stale response could match a
+       new transaction.
+     - Serious
+     - Every tier holds injection after any reset until the whole network is
+       quiet, so no old response remains when new requests go out. The mode
+       is taken from a running neighbor (with the registers, not yet built).
+     - Murphi ``bn_order`` with a single epoch value and its two-reset
+       run with two values (the ``LOCAL_RECOVERY`` variant finds the
+       fault); mesh ``tier_por_2``.
+   * - SR-05
+     - Resetting the sender's FIFO pointer pushes a stale flit into a running
+       tier when the pointer and link-down cross in different synchronizers.
+     - Serious
+     - Staged reset: alive drops first and pointers clear ``RST_LEAD`` cycles
+       later.
+     - vlink ``reset_skew_low``, ``reset_skew_high``, ``reset_skew_drift``.
+   * - SR-06
+     - Waking one router needed its powered-off neighbors, so one packet
+       woke a whole region.
+     - Minor
+     - A waking router brings up only links to powered neighbors. The others
+       stay down with traffic held and hop-count costs until they wake.
+     - No test yet (power not built).

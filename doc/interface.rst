@@ -1,0 +1,1416 @@
+Bastnasite-NoC Interface Specification
+======================================
+
+Bastnasite-NoC connects 64 tiles, arranged as a 4x4x4 mesh over four stacked
+dies, through seven-port wormhole routers. One die is a tier (``bn_tier``),
+and four tiers wired through their bond ports make the network (``bn_noc``).
+Each tile presents one AXI4 subordinate port for its initiator and one AXI4
+manager port for its SRAM slice. This document specifies everything that can
+be seen at those ports, at the register port and at the bond, so that you can
+write a reference model and tests without reading the RTL.
+
+All widths and constants below come from ``bn_pkg``. Where a field is
+written as a range, the left number is the most significant bit.
+
+Parameters and constants
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Name
+     - Default
+     - Meaning
+   * - ``MESH_X``, ``MESH_Y``, ``MESH_Z``
+     - 4, 4, 4
+     - Mesh size, 2 to 4 in each dimension. The planned formal proofs use
+       2x2x2.
+   * - ``MAP_BASE``
+     - ``0x8000_0000``
+     - Base of the mapped address window. It must be aligned to 64 MiB.
+   * - ``NUM_VCS``
+     - 4
+     - Virtual channels per link (REQ0, REQ1, RSP0, RSP1).
+   * - ``DEPTH_HORIZ``
+     - 5
+     - Flits per VC at an East, West, North or South input.
+   * - ``DEPTH_VERT``
+     - 8
+     - Flits per VC at an Up or Down input.
+   * - ``DEPTH_LOCAL``
+     - 5
+     - Flits per VC at each half of the router's Local input.
+   * - ``DEPTH_EJECT``
+     - 5
+     - Flits per VC at each NI's ejection buffer.
+   * - ``READ_SLOTS``, ``WRITE_SLOTS``
+     - 32, 32
+     - Outstanding reads and writes per initiator port.
+   * - ``MAX_BEATS``
+     - 8
+     - Longest burst carried over the network (AxLEN 0 to 7).
+   * - ``EPOCH_W``
+     - 4
+     - Width of the initiator epoch.
+   * - ``RST_LEAD``
+     - 8
+     - Cycles by which the link reset leads the core reset.
+   * - ``QUIET_CYCLES``
+     - 16
+     - Cycles the network must stay quiet before recovery ends.
+   * - ``VLINK_FIFO_DEPTH``
+     - 8
+     - Entries in each vertical crossing FIFO.
+
+Coordinates and node numbers
+----------------------------
+
+A node is addressed by its coordinates x (column), y (row) and z (plane, also
+the tier). z = 0 is the bottom tier of the stack. The node number is the six
+bit value {z, y, x}, so node n = 16z + 4y + x in the default mesh. Within a
+tier the tile index is t = 4y + x.
+
+The router ports and their directions are fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - ``port_e`` value
+     - Direction
+   * - Local
+     - 0
+     - to and from the tile's two NIs
+   * - East
+     - 1
+     - +x
+   * - West
+     - 2
+     - -x
+   * - North
+     - 3
+     - +y
+   * - South
+     - 4
+     - -y
+   * - Up
+     - 5
+     - +z (next tier up)
+   * - Down
+     - 6
+     - -z (next tier down)
+
+A port mask (``port_mask_t``, 7 bits) has bit p set for port p.
+
+Top-level ports
+---------------
+
+The tier (bn_tier)
+~~~~~~~~~~~~~~~~~~
+
+``bn_tier`` has flat ports only. Per-tile signals are packed arrays indexed by
+tile t = y * MESH_X + x, with T = MESH_X * MESH_Y (16 by default). A signal
+written as ``[T-1:0][W-1:0]`` places tile t at bits ``[t*W + W-1 : t*W]`` of
+the flattened vector.
+
+.. list-table:: Clock, reset and strap
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Tier clock, 400 MHz. Tier clocks share frequency but not phase.
+   * - ``por_n``
+     - in
+     - 1
+     - Power-on reset, active low, asynchronous. Implies ``rst_n``.
+   * - ``rst_n``
+     - in
+     - 1
+     - Functional reset, active low, asynchronous.
+   * - ``tier_id``
+     - in
+     - 2
+     - Strap giving this tier's z coordinate. Must be static.
+
+.. list-table:: Initiator ports (AXI4 subordinate, one per tile)
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_awvalid``, ``s_awready``
+     - in, out
+     - [T-1:0]
+     - Write address handshake
+   * - ``s_awid``
+     - in
+     - [T-1:0][3:0]
+     - AWID
+   * - ``s_awaddr``
+     - in
+     - [T-1:0][31:0]
+     - AWADDR
+   * - ``s_awlen``
+     - in
+     - [T-1:0][7:0]
+     - AWLEN (0 to 7 carried, larger answered SLVERR)
+   * - ``s_awsize``
+     - in
+     - [T-1:0][2:0]
+     - AWSIZE (at most 5, 32 bytes)
+   * - ``s_awburst``
+     - in
+     - [T-1:0][1:0]
+     - AWBURST
+   * - ``s_awlock``
+     - in
+     - [T-1:0]
+     - AWLOCK
+   * - ``s_awcache``
+     - in
+     - [T-1:0][3:0]
+     - AWCACHE
+   * - ``s_awprot``
+     - in
+     - [T-1:0][2:0]
+     - AWPROT
+   * - ``s_awqos``
+     - in
+     - [T-1:0][3:0]
+     - AWQOS
+   * - ``s_wvalid``, ``s_wready``
+     - in, out
+     - [T-1:0]
+     - Write data handshake
+   * - ``s_wdata``
+     - in
+     - [T-1:0][255:0]
+     - WDATA
+   * - ``s_wstrb``
+     - in
+     - [T-1:0][31:0]
+     - WSTRB
+   * - ``s_wlast``
+     - in
+     - [T-1:0]
+     - WLAST
+   * - ``s_bvalid``, ``s_bready``
+     - out, in
+     - [T-1:0]
+     - Write response handshake
+   * - ``s_bid``
+     - out
+     - [T-1:0][3:0]
+     - BID
+   * - ``s_bresp``
+     - out
+     - [T-1:0][1:0]
+     - BRESP
+   * - ``s_arvalid``, ``s_arready``
+     - in, out
+     - [T-1:0]
+     - Read address handshake
+   * - ``s_arid``, ``s_araddr``, ``s_arlen``, ``s_arsize``, ``s_arburst``,
+       ``s_arlock``, ``s_arcache``, ``s_arprot``, ``s_arqos``
+     - in
+     - as the AW fields
+     - Read address fields
+   * - ``s_rvalid``, ``s_rready``
+     - out, in
+     - [T-1:0]
+     - Read data handshake
+   * - ``s_rid``
+     - out
+     - [T-1:0][3:0]
+     - RID
+   * - ``s_rdata``
+     - out
+     - [T-1:0][255:0]
+     - RDATA
+   * - ``s_rresp``
+     - out
+     - [T-1:0][1:0]
+     - RRESP
+   * - ``s_rlast``
+     - out
+     - [T-1:0]
+     - RLAST
+
+The slice ports (AXI4 manager, one per tile) carry the same signals with the
+prefix ``m_`` and the opposite directions (``m_awvalid`` out, ``m_awready``
+in, and so on). ``m_awid`` and ``m_arid`` are always driven 0, and
+``m_awlock`` and ``m_arlock`` are always driven 0.
+
+.. list-table:: Register port (APB4, one per tier)
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address within the 4 KiB register block
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``pstrb``
+     - in
+     - 4
+     - Write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     - Read data
+   * - ``pready``
+     - out
+     - 1
+     - Transfer done
+   * - ``pslverr``
+     - out
+     - 1
+     - Transfer error
+
+.. list-table:: Power controller and bond
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``pctl_off_req``
+     - out
+     - [T-1:0]
+     - Request to remove power from tile t's router domain
+   * - ``pctl_off_ack``
+     - in
+     - [T-1:0]
+     - Power controller's acknowledge
+   * - ``bond_up_fwd_o``
+     - out
+     - [T-1:0][315:0]
+     - ``bond_fwd_t`` toward the tile above (flits going up)
+   * - ``bond_up_bwd_i``
+     - in
+     - [T-1:0][21:0]
+     - ``bond_bwd_t`` from the tile above for that channel
+   * - ``bond_up_fwd_i``
+     - in
+     - [T-1:0][315:0]
+     - ``bond_fwd_t`` from the tile above (flits coming down)
+   * - ``bond_up_bwd_o``
+     - out
+     - [T-1:0][21:0]
+     - ``bond_bwd_t`` back to the tile above for that channel
+   * - ``bond_down_fwd_o``, ``bond_down_bwd_i``, ``bond_down_fwd_i``,
+       ``bond_down_bwd_o``
+     - as above
+     - as above
+     - The same four toward the tile below
+   * - ``bond_up_tier_o``, ``bond_down_tier_o``
+     - out
+     - [4:0]
+     - ``bond_tier_t`` status toward the tier above and below
+   * - ``bond_up_tier_i``, ``bond_down_tier_i``
+     - in
+     - [4:0]
+     - ``bond_tier_t`` status from the tier above and below
+
+Tiers are stacked by wiring tier k's ``bond_up_*_o`` to tier k+1's
+``bond_down_*_i`` and tier k+1's ``bond_down_*_o`` to tier k's
+``bond_up_*_i``. The top tier's up inputs and the bottom tier's down inputs
+must be tied to zero. An all-zero bond input means that no tier is there, and
+every link on that side then stays down and counts as a mesh edge.
+
+The network (bn_noc)
+~~~~~~~~~~~~~~~~~~~~
+
+``bn_noc`` instantiates MESH_Z tiers, straps each tier's ``tier_id`` to its
+z, and wires the bond as above. Its ports are those of ``bn_tier`` with these
+changes:
+
+* ``clk``, ``por_n`` and ``rst_n`` are ``[Z-1:0]``, one per tier.
+* Every AXI port is indexed by node number n = z*X*Y + y*X + x over
+  N = X*Y*Z nodes (``[N-1:0]`` and ``[N-1:0][W-1:0]``).
+* Every APB signal is ``[Z-1:0]`` or ``[Z-1:0][W-1:0]``, one port per tier.
+* ``pctl_off_req`` and ``pctl_off_ack`` are ``[N-1:0]``.
+* The bond ports are internal.
+
+Bond bundles
+~~~~~~~~~~~~
+
+.. list-table:: ``bond_fwd_t`` (316 bits, one per tile and direction)
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``alive``
+     - 315
+     - Sender out of reset and its link enabled
+   * - ``wake``
+     - 314
+     - Wake request toward the receiver's router (power, not yet built)
+   * - ``sleep``
+     - 313
+     - Sender's router is asleep (power, not yet built)
+   * - ``wptr_gray``
+     - 312:309
+     - Gray-coded write pointer of the crossing FIFO
+   * - ``entry.flit_valid``
+     - 308
+     - The entry carries a flit
+   * - ``entry.vc``
+     - 307:306
+     - VC of the flit
+   * - ``entry.flit.head``
+     - 305
+     - Head flag
+   * - ``entry.flit.tail``
+     - 304
+     - Tail flag
+   * - ``entry.flit.poison``
+     - 303
+     - Poison flag
+   * - ``entry.flit.side``
+     - 302:271
+     - Side field
+   * - ``entry.flit.payload``
+     - 270:15
+     - Payload
+   * - ``entry.cost.valid``
+     - 14
+     - The entry carries a cost update
+   * - ``entry.cost.dst``
+     - 13:8
+     - Destination node of the cost entry
+   * - ``entry.cost.value``
+     - 7:0
+     - Cost-to-go value
+
+``fwd.entry`` is the FIFO entry selected by the far receiver's read pointer
+(``bwd.rptr_gray`` converted to binary). It is stable by the time the
+receiver reads it, because the write pointer that announces it has passed
+two synchronizer flops.
+
+.. list-table:: ``bond_bwd_t`` (22 bits)
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``alive``
+     - 21
+     - Receiver out of reset and its link enabled
+   * - ``awake``
+     - 20
+     - Receiver's router is powered and clocked (power, not yet built)
+   * - ``rptr_gray``
+     - 19:16
+     - Gray-coded read pointer of the crossing FIFO
+   * - ``credit_gray[3]``
+     - 15:12
+     - Gray-coded count of RSP1 credits returned, modulo 16
+   * - ``credit_gray[2]``
+     - 11:8
+     - RSP0 credits
+   * - ``credit_gray[1]``
+     - 7:4
+     - REQ1 credits
+   * - ``credit_gray[0]``
+     - 3:0
+     - REQ0 credits
+
+.. list-table:: ``bond_tier_t`` (5 bits, one per tier and direction)
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``in_reset``
+     - 4
+     - The sending tier, or a tier beyond it, is in reset
+   * - ``busy``
+     - 3
+     - The sending tier, or a tier beyond it, is running or is in recovery
+       and not quiet
+   * - ``held_busy``
+     - 2
+     - The sending tier, or a tier beyond it, has left recovery and no longer
+       holds injection
+   * - ``mode``
+     - 1:0
+     - The sending tier's routing mode (``route_mode_e``)
+
+"Beyond" means farther along the stack in the direction the bundle travels
+from. Each tier combines its own status with what it receives from the other
+side, so the bottom and top tiers see the whole stack. All bond inputs are
+asynchronous to the receiving tier and pass through two-flop synchronizers.
+
+Flits and packets
+-----------------
+
+Flit
+~~~~
+
+A flit (``flit_t``, 291 bits) is carried with a 2-bit VC number.
+
+.. list-table:: ``flit_t``
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``head``
+     - 290
+     - First flit of a packet. Its payload is the header.
+   * - ``tail``
+     - 289
+     - Last flit of a packet. A one-flit packet has head and tail set.
+   * - ``poison``
+     - 288
+     - The packet was cut by a link going down. Only ever set on a tail.
+   * - ``side``
+     - 287:256
+     - WSTRB on write data flits, RRESP in bits 1:0 on read data flits,
+       otherwise 0
+   * - ``payload``
+     - 255:0
+     - Header (head flit) or one 256-bit data beat
+
+Header
+~~~~~~
+
+The head flit's payload is an ``hdr_t``.
+
+.. list-table:: ``hdr_t`` (in the head flit's payload)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``rsvd``
+     - 255:97
+     - Zero
+   * - ``resp``
+     - 96:95
+     - BRESP on a write response, 0 otherwise
+   * - ``lock``
+     - 94
+     - AxLOCK of the request
+   * - ``qos``
+     - 93:90
+     - AxQOS
+   * - ``prot``
+     - 89:87
+     - AxPROT
+   * - ``cache``
+     - 86:83
+     - AxCACHE
+   * - ``burst``
+     - 82:81
+     - AxBURST
+   * - ``size``
+     - 80:78
+     - AxSIZE
+   * - ``len``
+     - 77:70
+     - AxLEN (0 to 7 on the network)
+   * - ``addr``
+     - 69:38
+     - Full AxADDR
+   * - ``id``
+     - 37:34
+     - AxID
+   * - ``epoch``
+     - 33:30
+     - Initiator epoch at injection
+   * - ``tag``
+     - 29:25
+     - Initiator slot index
+   * - ``ordered``
+     - 24
+     - 1 on write requests, which always take the fixed pick
+   * - ``pick``
+     - 23:21
+     - Fixed pick for the router the flit is about to enter
+   * - ``adm``
+     - 20:14
+     - Admissible set for that router, a port mask
+   * - ``src``
+     - 13:8
+     - Source node
+   * - ``dst``
+     - 7:2
+     - Destination node
+   * - ``ptype``
+     - 1:0
+     - Packet type (``pkt_e``)
+
+Packets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 56
+
+   * - Packet
+     - ``ptype``
+     - VC
+     - Flits
+   * - Read request
+     - 0
+     - REQ1
+     - 1 (head and tail)
+   * - Write request
+     - 1
+     - REQ0
+     - Head, then len+1 data flits (payload WDATA, side WSTRB)
+   * - Read response
+     - 2
+     - RSP0 or RSP1
+     - Head, then len+1 data flits (payload RDATA, side[1:0] RRESP)
+   * - Write response
+     - 3
+     - RSP0 or RSP1
+     - 1 (head and tail, ``resp`` = BRESP)
+
+A response copies ``id``, ``tag``, ``epoch``, ``addr``, ``len``, ``size`` and
+``burst`` from its request, and sets ``dst`` to the request's ``src`` and
+``src`` to the target node. Its ``ordered`` is 0. Its ``lock``, ``qos``,
+``prot`` and ``cache`` carry no meaning and receivers ignore them. ``adm``
+and ``pick`` are rewritten at every hop.
+
+VC numbers are REQ0 = 0, REQ1 = 1, RSP0 = 2 and RSP1 = 3, and the class of a
+VC is its bit 1. Reads and writes never share a request VC. A response may
+use either response VC, and the choice is free.
+
+A packet is injected only when all its flits are present in the NI that
+injects it. Flits of one packet are contiguous on their VC, and flits of
+different VCs may interleave on a link.
+
+Link protocol
+-------------
+
+Routers and NIs talk through ``bn_link_if``, and vertical links extend the
+same protocol across the bond. You need this section for the unit
+testbenches and for link monitors in the top-level testbench.
+
+Flit transfer and credits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``bn_link_if``
+   :header-rows: 1
+   :widths: 16 14 12 58
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``valid``
+     - sender
+     - 1
+     - A flit is captured at this clock edge
+   * - ``vc``
+     - sender
+     - 2
+     - VC of the flit
+   * - ``flit``
+     - sender
+     - 291
+     - The flit
+   * - ``cost``
+     - sender
+     - 15
+     - Cost sideband entry (``cost_msg_t``), meaningful when ``cost.valid``
+   * - ``wake``
+     - sender
+     - 1
+     - Wake request toward the receiver (power, not yet built)
+   * - ``alive``
+     - sender
+     - 1
+     - Sender out of reset and its link up
+   * - ``credit``
+     - receiver
+     - 4
+     - ``credit[v]`` returns one slot of VC v in this cycle
+   * - ``ready``
+     - receiver
+     - 1
+     - Receiver out of reset and its link up
+
+There is no backpressure signal. A sender sends a flit on VC v only when it
+holds a credit for v, and spends the credit in the same cycle. At most one
+flit crosses a link per cycle. The receiver returns a credit through a
+register once the slot is free, and the sender adds it in the cycle it
+arrives. A credit counter never exceeds the receiver's depth for that VC, and
+the sum of the sender's credits, the flits in flight, the flits held by the
+receiver and the credits in flight equals the depth at every clock edge once
+the link is up.
+
+Every sender's credit counters reset to zero. After a reset, and after every
+link bring-up, the receiver returns one credit per VC per cycle until it has
+advertised every free slot. It keeps a per-VC count of slots not yet
+advertised for this. A sender therefore cannot send in the first cycle after
+reset. A test may rely on the count of credits that arrive, never on the
+cycle in which the last one arrives.
+
+Output VC reuse is not atomic. An output VC is free for the next packet once
+the tail of the previous one has been sent, so a downstream VC can hold one
+packet's tail and the next packet's head.
+
+Vertical links
+~~~~~~~~~~~~~~
+
+A vertical link joins a tile's Up port to the Down port of the tile above.
+Each direction has its own ``bond_fwd_t`` and ``bond_bwd_t``. The sender
+keeps an 8-entry crossing FIFO on its own clock, and the receiver reads it on
+its clock through gray-coded pointers and two-flop synchronizers. A FIFO
+entry can carry a flit, a cost entry or both. Credits return as per-VC gray
+counts (modulo 16) that the sender synchronizes and compares with its own
+count of credits received.
+
+The tier clocks share one frequency at any phase, and a slow drift is
+allowed. A vertical hop is at most six cycles at zero load and the vertical
+credit loop is at most eight, which eight flits per VC cover. The FIFO never
+overflows (an assertion checks this).
+
+Link bring-up and link down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link is up when both ends are out of reset and each has seen the other's
+``alive`` through its synchronizer. The bring-up is the same after every
+reset and, later, every wake:
+
+1. Both ends clear their pointers and counters while in reset. The sender's
+   credits are zero.
+2. Before it advertises any slot, the receiver has closed, with a poisoned
+   tail, every packet that was cut when the link last went down (see
+   below).
+3. The receiver then returns one credit per VC per cycle for every free slot
+   in its VCs. It never waits for its VCs to empty, because flits already
+   buffered drain into a running network on their own.
+4. Cost tables are resent in full in both directions (cost network, not yet
+   built), and flits flow as credits arrive.
+
+A link goes down when either end enters reset. The tier drives its link
+reset (``rst_link_n``) first, which drops ``alive`` and stops FIFO writes at
+once. Pointers and counters are cleared by the core reset, ``RST_LEAD``
+cycles later, when the far end has already seen ``alive`` low. This staging
+keeps a stale FIFO entry from being read into a running tier.
+
+When an end sees its partner's ``alive`` fall:
+
+* The receiver stops reading the FIFO and closes every packet it had begun
+  receiving on any VC with a poisoned tail, so every VC downstream is
+  released.
+* The sender discards the rest of any packet it had begun sending over that
+  link, and holds traffic until the link is up again.
+
+A poisoned tail carries no data. A write request closed by a poisoned tail
+is completed at the slice with its missing beats written with zero strobes,
+and its write response is SLVERR. A read response closed by a poisoned tail
+completes the initiator's slot with SLVERR for the beats that did not
+arrive.
+
+Within one tier all links reset together. A tier's edge ports are tied off,
+never appear in an admissible set, and report no traffic.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Address bits
+     - Meaning
+   * - ``addr[31:26]``
+     - Must equal ``MAP_BASE[31:26]``, otherwise unmapped
+   * - ``addr[25:24]``
+     - z of the target node
+   * - ``addr[23:22]``
+     - y of the target node
+   * - ``addr[21:20]``
+     - x of the target node
+   * - ``addr[19:0]``
+     - Offset within the 1 MiB slice
+
+An address whose window bits differ from ``MAP_BASE``, or whose node
+coordinates lie outside ``MESH_X``, ``MESH_Y`` or ``MESH_Z``, is unmapped.
+Only the burst's start address is decoded. A legal AXI burst never crosses a
+4 KiB boundary, so it never leaves its slice. The slice receives the full
+original address, unchanged. A tile can address its own slice, and such
+traffic still passes through its router's Local port.
+
+AXI behavior
+------------
+
+Initiator port
+~~~~~~~~~~~~~~
+
+Each initiator port accepts one AR, one AW and one W beat per cycle, and
+returns one R beat and one B response per cycle, sustained.
+
+* A request takes a slot of its kind (32 for reads, 32 for writes) when it is
+  accepted, including one that the NI answers itself. ``s_arready`` or
+  ``s_awready`` is low while no slot of that kind is free. So at most 32
+  reads and 32 writes are outstanding.
+* ``s_wready`` is low until the AW of the burst has been accepted. W beats
+  belong to accepted AWs in AW order. A write packet is injected once its
+  whole burst is in the NI's write staging buffer, which holds two bursts,
+  and write packets are injected in AW order.
+* AWSIZE and ARSIZE up to 5 and every burst type are carried to the slice
+  unchanged. The NI does not check WRAP lengths or narrow-transfer
+  addresses.
+* A response is released only when its slot is the oldest outstanding slot
+  of its ID and direction. R beats of one ID never interleave. R beats of
+  different IDs may interleave, and B responses of different IDs may come in
+  any order.
+* An exclusive access (AxLOCK = 1) is performed as a normal access and
+  completes with the slice's response, OKAY when the slice reports OKAY.
+  EXOKAY is never returned.
+* Read data and write strobes pass through unchanged. RDATA is 0 on every
+  beat that the NI answers itself.
+
+Slice port
+~~~~~~~~~~
+
+* ``m_awid`` and ``m_arid`` are 0, so the slice must answer in order. The NI
+  ignores ``m_bid`` and ``m_rid``.
+* AW and W are driven on independent channels. ``m_wvalid`` may rise before
+  ``m_awvalid`` and may wait for it. The slice may hold AWREADY low until it
+  sees WVALID.
+* AW is issued when a write packet's head arrives, and W beats as its data
+  flits arrive. AR is issued for each read request packet.
+* ``m_bready`` and ``m_rready`` may be low while the NI's response staging
+  buffer (two bursts) is full.
+* ``m_awcache``, ``m_awprot``, ``m_awqos`` and the AR equivalents carry the
+  initiator's values.
+
+Ordering
+~~~~~~~~
+
+The following are guaranteed. Where requests meet on one address or one
+resource and no rule below applies, the order is free and a test must accept
+every outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Outcome
+   * - Responses of one ID and direction at one initiator
+     - Returned in request order, whatever their targets
+   * - Writes of one ID from one initiator to one target
+     - Arrive at the slice in AW order and are performed in that order
+       (they take the fixed path on REQ0)
+   * - Writes of different IDs from one initiator to one target
+     - Order at the slice is free
+   * - Reads of one ID from one initiator to one target
+     - Order at the slice is free (reads route adaptively)
+   * - A read and a write, any IDs, any initiators
+     - Not ordered with each other. A read racing a write to the same
+       address may return the old or the new value of each byte.
+   * - Writes from different initiators to one address
+     - The final value is the one performed last at the slice port
+   * - A read issued after the B of a write to the same address was
+       received (OKAY)
+     - Returns that write's data or a later write's
+   * - Write of one initiator to two targets, same ID
+     - B responses in order. When each is performed is free.
+
+A write that completes with OKAY was performed at the slice before its B
+response reached the initiator.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Unmapped address
+     - DECERR from the NI, with no network traffic. A read gets len+1 R beats
+       with RRESP DECERR and RLAST on the last. A write has all its W beats
+       accepted and then one B with DECERR.
+   * - AxLEN > 7
+     - SLVERR from the NI, in the same way as DECERR (for a write every W
+       beat up to WLAST is accepted)
+   * - Slice SLVERR or DECERR
+     - Passed through, per beat for reads, as BRESP for writes
+   * - Exclusive access
+     - Performed as a normal access, response OKAY (or the slice's error)
+   * - Write closed by a poisoned tail
+     - Missing beats written with zero strobes, BRESP SLVERR
+   * - Read response closed by a poisoned tail, current epoch
+     - Beats that arrived keep their data and response, the rest SLVERR
+   * - Response with a stale epoch
+     - Discarded and counted. Its slot was already aborted.
+   * - Transaction aborted by a reset event
+     - SLVERR, after the network is quiet (see recovery)
+
+An error that the NI generates takes its place in ID order exactly like a
+response from the network, so a DECERR for a new request waits behind older
+outstanding requests of the same ID and direction.
+
+Resets
+------
+
+Reset inputs
+~~~~~~~~~~~~
+
+Each tier has ``por_n`` and ``rst_n``. Both are asynchronous at the pin and
+are synchronized inside the tier. ``por_n`` implies ``rst_n``. The tier's
+reset sequencer drives the link reset first and the core reset ``RST_LEAD``
+cycles later, and releases both together. A reset pulse must last at least
+one clock cycle. The sequencer then holds the core reset for at least
+``RST_LEAD`` cycles whatever the pulse length. The ports come out of reset no
+earlier than the third rising edge after the pin is released.
+
+Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the
+SRAM slices attached to that tier. The testbench models this, and a chip must
+do the same.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Effect
+   * - ``por_n``, all tiers
+     - Everything returns to its reset state, including the sticky registers
+       and every epoch.
+   * - ``rst_n``, all tiers
+     - All traffic is lost. Sticky registers and epochs survive.
+   * - ``rst_n``, one tier
+     - The tier drops every flit and transaction it holds, and its own
+       initiators' transactions are dropped with them. Its bond links go
+       down and come up again after reset. Every other tier sees the event
+       over the bond and recovers. Sticky registers and epochs survive.
+   * - ``por_n``, one tier
+     - As ``rst_n`` of that tier, and its sticky registers and epochs return
+       to their reset values.
+
+While a tier's link or core reset is asserted, no AXI port of that tier
+accepts a transfer: every ready output is 0 and every valid output is 0. The
+APB port answers every transfer in reset with PSLVERR, changes nothing and
+reads 0.
+In the first cycle after reset every control flop holds its reset value. An
+AXI request presented in that cycle may be accepted, and is then held in its
+slot until recovery ends like any other. After a lone ``por_n`` the tier's
+mode must match the running tiers. Once the register block is built, the
+tier takes the mode from a neighbor's ``bond_tier_t.mode`` before any of its
+ports becomes ready.
+
+Recovery
+~~~~~~~~
+
+Every reset event, in this tier or another, puts every tier into recovery,
+and every tier leaves recovery only when the whole network is quiet.
+
+1. A tier enters RECOVER when it comes out of its own reset or when it sees
+   a reset event from another tier over the bond. A tier already in RECOVER
+   that sees a further event stays there and does not advance its epoch
+   again, because it has injected nothing since it entered. Every tier sees
+   the event before the reset tier leaves reset, because the link reset,
+   which also resets the tier's recovery controller, is held for at least
+   2 x ``RST_LEAD`` cycles and the status crosses each tier in about three.
+2. In RECOVER every initiator port holds injection at packet boundaries (a
+   packet already partly sent completes). It keeps accepting AXI requests
+   into free slots.
+3. On entering RECOVER each initiator port advances its epoch (modulo 16)
+   and marks every transaction already injected as aborted. A response that
+   arrives later with another epoch is discarded and counted as stale. So is
+   a response whose slot holds no injected transaction, which is how a tier
+   that was reset discards answers to the transactions it dropped. The
+   epoch advances in the reset tier too, because it survives ``rst_n``.
+4. The network is quiet when every tier is held, every router, vertical link
+   and NI is idle (nothing to inject, nothing outstanding at any slice, every
+   credit home), and every link is up. A tier leaves RECOVER once the
+   network has been quiet for ``QUIET_CYCLES`` cycles, or once a neighbor
+   tier reports that it has left RECOVER, so that no tier misses the window.
+5. On leaving RECOVER each initiator port answers every aborted transaction
+   with SLVERR in ID order (a read with all its remaining R beats, RDATA 0)
+   and resumes injection.
+
+A write answered SLVERR in this way may have been performed in whole, in
+part or not at all, but it is never performed after its response. A read
+outstanding at the reset event returns any prefix of its beats with their
+real data and response, and SLVERR for the rest. Because every tier holds
+injection until no old response remains anywhere, a reused epoch value can
+never match a stale response.
+
+These rules were model-checked in Murphi before the RTL was written. The
+models, their results and what they leave out are described in the
+Protocol Models document.
+
+Routing
+-------
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Mode
+     - Value
+     - Rules
+   * - Balanced odd-even
+     - 0
+     - Rules 1 and 2 in odd planes (z odd), rules 4 and 5 in even planes,
+       rule 3 in every plane
+   * - Conventional odd-even
+     - 1
+     - Rules 1 and 2 and rule 3 in every plane
+   * - XYZ
+     - 2
+     - Dimension order, x then y then z
+
+Balanced odd-even with cost selection is the reset default of the register
+block. Until the register block is built, ``bn_tier`` runs every router in
+XYZ mode with buffer-level selection. The rules follow the odd-even turn
+model and its plane-balanced 3D extension (Dahir et al., "Plane-Balanced and
+Deadlock-Free Adaptive Routing for 3D Networks-on-Chip", sections 2.2, 3.1
+and 3.2).
+
+Turn rules
+~~~~~~~~~~
+
+A packet's travel direction into a router is the direction opposite its input
+port: a packet that enters through the West port travels East. A turn is a
+change from the travel direction to the direction of the output port. A
+packet that enters from Local has made no turn. Continuing straight is never
+a turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Rule
+     - Where
+     - Forbidden (input port to output port)
+   * - 1
+     - Odd column (x odd)
+     - North to West and South to West turns: input South to output West,
+       input North to output West
+   * - 2
+     - Even column (x even)
+     - East to North and East to South turns: input West to output North,
+       input West to output South
+   * - 3
+     - Odd plane (z odd)
+     - Any in-plane travel turning Down: input East, West, North or South to
+       output Down
+   * - 3
+     - Even plane (z even)
+     - Upward travel turning into the plane: input Down to output East,
+       West, North or South
+   * - 4
+     - Odd row (y odd)
+     - West to North and East to North turns: input East to output North,
+       input West to output North
+   * - 5
+     - Even row (y even)
+     - South to West and South to East turns: input North to output West,
+       input North to output East
+
+Rules 1, 2, 4 and 5 judge only turns within a plane, so a packet entering a
+plane from Local, Up or Down is not restricted by them on that hop. Rule 3
+applies to vertical turns as written.
+
+Admissible set and fixed pick
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a packet entering router ``node`` through ``in_port`` toward ``dst`` in a
+given mode, the admissible set ``adm`` is every minimal direction (one that
+reduces the distance to ``dst``) whose turn is legal at ``node`` and from
+whose next router a minimal legal path to ``dst`` still exists. It is the
+largest such set and is never empty. At the destination it is {Local}.
+
+The fixed pick is the lowest-numbered port in ``adm``, so the priority order
+is East, West, North, South, Up, Down (Local only occurs alone). The pick is
+always legal and never leads to a dead end. XYZ mode admits exactly one
+direction, which is also the pick.
+
+Selection
+~~~~~~~~~
+
+Selection happens when a head flit is written into its input VC.
+
+* A write request (``ordered`` = 1), and every packet in XYZ mode, takes the
+  fixed pick. Same-ID writes from one initiator to one target therefore
+  follow one path on REQ0 and arrive in order.
+* In buffer-level selection (``SEL_BUFFER``) a read request or response
+  takes the admissible port whose downstream VCs usable by the packet hold
+  the most free credits in total (REQ1 for read requests, RSP0 and RSP1 for
+  responses).
+* In cost selection (``SEL_COST``) it takes the admissible port with the
+  least cost-to-go toward ``dst``. A neighbor that is asleep and not being
+  woken counts as the worst choice. Until the cost network is built, cost
+  selection uses the fixed pick.
+* Ties go to the fixed pick.
+
+The route is computed one hop ahead. A head flit carries in ``adm`` and
+``pick`` the route for the router it is about to enter. The NIs compute the
+first hop's fields with ``in_port`` = Local.
+
+Every route, fixed or adaptive, keeps to the plane's turn rules, so each mode
+is deadlock free and mixing fixed and adaptive packets in one class adds no
+cycle. A routing model for verification must check, for every node, input
+port, destination and mode, that the set is non-empty, minimal, legal and
+free of dead ends.
+
+Cost network
+------------
+
+The cost network is not yet built. It is specified here so that its tests
+can be written.
+
+Each router keeps a cost-to-go table V of 64 entries of 8 bits, one per
+destination, a copy of each neighbor's table, and a rank table for selection.
+
+* V[self] = 0. For any other destination d,
+  V[d] = c + 1 + min over legal next hops u of N_u[d], where N_u is the copy
+  of neighbor u's table and the legal next hops are the admissible set for a
+  packet entering from Local in the current mode.
+* c is the router's own routed-flit count, decayed by ``COST_DECAY_SHIFT``
+  and clamped to ``COST_CLAMP``. Each cycle the count gains the flits routed
+  in that cycle and loses ``count >> shift``, or 1 when that is 0 and the
+  count is not, so the decay reaches zero.
+* Computed values saturate at 254. The value 255 is reserved for a neighbor
+  beyond the mesh edge.
+* A recomputed entry is sent to all six neighbors on the sideband beside
+  each link when it differs from the value last sent by at least
+  ``COST_HYST``. When nothing is dirty, entries held back by the threshold
+  are sent once, so the tables settle on exact values and an idle network
+  carries no cost traffic.
+* A neighbor's copy keeps its last advertised values while that neighbor
+  sleeps. Sleep never enters V and only affects selection.
+* Every link bring-up, after reset or wake, resends the whole table in both
+  directions. After reset or wake a router's own tables start at the
+  hop-count values.
+* With every c at zero, each table reaches the legal hop count within
+  64 x diameter cycles (576 in the default mesh) from any contents.
+
+Power states
+------------
+
+Power management is not yet built. The routers are always powered and
+clocked, ``pctl_off_req`` is 0 and ``pctl_off_ack`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 34 40
+
+   * - State
+     - Value
+     - Router domain
+     - Entered
+   * - Active
+     - 0
+     - Clocked, fine-grained enables
+     -
+   * - Clock-gated
+     - 1
+     - Clock stopped, all state kept
+     - After ``GATE_THRESHOLD`` idle cycles (default 16)
+   * - Off
+     - 2
+     - Power removed, isolated
+     - After ``OFF_THRESHOLD`` idle cycles (default 65,536)
+   * - Waking
+     - 3
+     - Powering up, in reset, or bringing links up
+     - On a wake request in the Off state
+
+A router is idle when its buffers, pipeline and cost work are empty, every
+output credit is home (toward both NIs too), and both NIs have nothing to
+inject or outstanding at the slice. A router commits to power-off only when
+it is idle and every neighbor has acknowledged that it will send nothing
+more. A wake aborts the sequence at any point before ``pctl_off_req`` rises,
+including a wake in the same cycle as the commit.
+
+The power controller handshake is four-phase:
+
+1. The tile raises ``pctl_off_req`` once the router domain is drained and
+   isolated. Configuration is kept in the register block.
+2. The controller removes power and raises ``pctl_off_ack``.
+3. To wake, the tile lowers ``pctl_off_req``.
+4. The controller restores power and lowers ``pctl_off_ack``. The tile then
+   resets the router domain, removes isolation and brings up its links.
+
+A waking router brings up only the links to powered neighbors. Links to
+neighbors that are off stay down, traffic toward them is held, and the
+waking router uses hop-count costs for them until that neighbor wakes. So
+only the routers on a packet's path wake. After any reset the router is
+brought up by the same wake sequence and the NIs hold until it is awake.
+
+A clock-gated router adds at most 10 cycles to the first flit that wakes it,
+and no flit is lost. The wake from Off is measured and reported, not
+targeted.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Segment
+     - Measured from, to
+     - Bound at zero load
+   * - Initiator NI, request
+     - AR handshake, or last W beat handshake, to the head flit written
+       into the router
+     - 4 cycles
+   * - Target NI, request
+     - Head flit of a write, or the read request flit, arriving at the NI
+       to AWVALID or ARVALID at the slice
+     - 4 cycles
+   * - Target NI, response
+     - Last R beat or B handshake at the slice to the head flit written into
+       the router
+     - 4 cycles
+   * - Initiator NI, response
+     - Head (write response) or first data flit (read response) arriving at
+       the NI to the first R or B valid
+     - 4 cycles
+   * - Horizontal hop
+     - Head flit into one router's input to the next router's input
+     - 3 cycles
+   * - Vertical hop
+     - As a horizontal hop, at any phase
+     - 6 cycles
+
+Registers
+---------
+
+The register block ``bn_csr`` is one APB4 subordinate per tier, 4 KiB, with
+32-bit registers on the tier clock. It is not yet built. Until it is, the
+APB port completes every transfer at once with ``pready`` = 1 and
+``pslverr`` = 1 and reads 0, and the tier runs with XYZ routing, buffer-level
+selection, no injection hold and the reset values below for every other
+setting.
+
+Access rules
+~~~~~~~~~~~~
+
+* Every transfer completes in its access phase with no wait states.
+* ``paddr[1:0]`` must be 0 and a write must have ``pstrb`` = 4'hF.
+  Otherwise the transfer answers PSLVERR and changes nothing.
+* An undefined address answers PSLVERR, and a read of it returns 0.
+* A write to a read-only register answers PSLVERR.
+* Counters wrap at 2^32. Writing any value to a counter clears it.
+* Sticky registers are reset only by ``por_n``. All others are reset by
+  ``rst_n`` too.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 8 14 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x424E_4F43
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - Major version [31:16], minor [15:0]
+   * - 0x008
+     - ``GEOMETRY``
+     - RO
+     - see fields
+     - Mesh size and tier number
+   * - 0x010
+     - ``MODE``
+     - RW, sticky
+     - 0x0000_0000
+     - Routing and selection mode
+   * - 0x014
+     - ``HOLD``
+     - RW
+     - 0x0000_0000
+     - Injection hold
+   * - 0x020
+     - ``COST_CFG``
+     - RW, sticky
+     - 0x0001_1004
+     - Cost decay, clamp and hysteresis
+   * - 0x024
+     - ``GATE_THRESHOLD``
+     - RW, sticky
+     - 0x0000_0010
+     - Idle cycles before clock gating, [15:0]
+   * - 0x028
+     - ``OFF_THRESHOLD``
+     - RW, sticky
+     - 0x0001_0000
+     - Idle cycles before power-off, [23:0]
+   * - 0x030
+     - ``STATUS``
+     - RO
+     - 0x0000_0000
+     - Tier status
+   * - 0x034
+     - ``PWR_STATE``
+     - RO
+     - 0x0000_0000
+     - Power state of each router
+   * - 0x040
+     - ``DECERR_COUNT``
+     - RW1C-any
+     - 0
+     - DECERR responses generated by the tier's initiator ports
+   * - 0x044
+     - ``POISON_COUNT``
+     - RW1C-any
+     - 0
+     - Poisoned responses received by the tier's initiator ports
+   * - 0x048
+     - ``STALE_COUNT``
+     - RW1C-any
+     - 0
+     - Stale responses discarded by the tier's initiator ports
+   * - 0x100 + 4t
+     - ``ROUTED_FLITS[t]``
+     - RW1C-any
+     - 0
+     - Flits routed by router t (t = 0 to 15)
+   * - 0x180 + 4t
+     - ``SLEEP_CYCLES[t]``
+     - RW1C-any
+     - 0
+     - Cycles router t spent clock-gated or off
+
+RW1C-any means that the register counts on its own and that a write of any
+value clears it.
+
+.. list-table:: Fields
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``GEOMETRY``
+     - ``MESH_X``
+     - 2:0
+     - Mesh size in x
+   * -
+     - ``MESH_Y``
+     - 6:4
+     - Mesh size in y
+   * -
+     - ``MESH_Z``
+     - 10:8
+     - Mesh size in z
+   * -
+     - ``TIER``
+     - 17:16
+     - This tier's z (``tier_id``)
+   * - ``MODE``
+     - ``ROUTE``
+     - 1:0
+     - 0 balanced odd-even, 1 conventional odd-even, 2 XYZ. 3 answers
+       PSLVERR.
+   * -
+     - ``SEL``
+     - 4
+     - 0 cost selection, 1 buffer-level selection
+   * - ``HOLD``
+     - ``INJECT``
+     - 0
+     - Hold injection at every initiator port of the tier
+   * - ``COST_CFG``
+     - ``DECAY_SHIFT``
+     - 3:0
+     - Decay shift of the routed-flit count (reset 4)
+   * -
+     - ``CLAMP``
+     - 15:8
+     - Largest c (reset 16, so a nine-hop path stays below 254)
+   * -
+     - ``HYST``
+     - 23:16
+     - Hysteresis threshold (reset 1)
+   * - ``GATE_THRESHOLD``
+     - ``CYCLES``
+     - 15:0
+     - 0 disables clock gating
+   * - ``OFF_THRESHOLD``
+     - ``CYCLES``
+     - 23:0
+     - 0 disables power-off
+   * - ``STATUS``
+     - ``HELD``
+     - 0
+     - Every initiator port of the tier holds injection with nothing
+       partly sent
+   * -
+     - ``IDLE``
+     - 1
+     - Every router, vertical link and NI of the tier is idle
+   * -
+     - ``ALL_HELD_IDLE``
+     - 2
+     - Every tier of the network is held and idle
+   * -
+     - ``RECOVER``
+     - 3
+     - The tier is in recovery
+   * - ``PWR_STATE``
+     - ``ROUTER[t]``
+     - 2t+1:2t
+     - ``pwr_state_e`` of router t
+
+A write to ``MODE`` is accepted only while ``STATUS.ALL_HELD_IDLE`` is 1, and
+answers PSLVERR otherwise. To change the mode, set ``HOLD.INJECT`` in every
+tier, wait for ``ALL_HELD_IDLE``, write ``MODE`` in every tier, then clear
+``HOLD.INJECT`` in every tier. Cost and power settings may be written at any
+time.
+
+The C header ``include/bn_noc_regs.h`` gives the same map for software.

@@ -1,8 +1,11 @@
 // Two-flop synchronizer
 
+// GRAY_CODED only enables the one-bit-change check in the bound checker.
+/* verilator lint_off UNUSEDPARAM */
 module bn_sync2 #(
     parameter int unsigned WIDTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter bit GRAY_CODED = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -24,3 +27,4 @@ module bn_sync2 #(
   end
 
 endmodule
+/* verilator lint_on UNUSEDPARAM */

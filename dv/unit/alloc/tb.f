@@ -1,0 +1,6 @@
+rtl/bn_pkg.sv
+rtl/router/bn_alloc_rr.sv
+rtl/router/bn_alloc.sv
+rtl/chk/bn_alloc_chk.sv
+dv/common/bn_dv_pkg.sv
+dv/unit/alloc/tb_alloc.sv

@@ -1,0 +1,116 @@
+// Allocator checks
+
+module bn_alloc_chk
+  import bn_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_valid_i,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_head_i,
+    input port_e [NUM_PORTS-1:0][NUM_VCS-1:0] req_out_i,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_free_i,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_credit_i,
+    input logic  [NUM_PORTS-1:0]              in_grant_o,
+    input logic  [NUM_PORTS-1:0][   VC_W-1:0] in_grant_vc_o,
+    input logic  [NUM_PORTS-1:0]              out_grant_o,
+    input port_e [NUM_PORTS-1:0]              out_grant_in_o,
+    input logic  [NUM_PORTS-1:0][   VC_W-1:0] out_grant_vc_o,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_alloc_o,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0] active_q
+);
+
+  // Outputs granted to each input
+  logic [NUM_PORTS-1:0][3:0] grants_per_input;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      grants_per_input[i] = '0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (out_grant_o[o] && (out_grant_in_o[o] == port_e'(i))) begin
+          grants_per_input[i] = grants_per_input[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    // One grant per input, matching the output side
+    a_one_per_input :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grants_per_input[i] == (in_grant_o[i] ? 4'd1 : 4'd0))
+    else $error("bn_alloc_chk %m: input %0d has %0d output grants", i, grants_per_input[i]);
+
+    a_grant_has_flit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_grant_o[i] |-> req_valid_i[i][in_grant_vc_o[i]])
+    else $error("bn_alloc_chk %m: input %0d granted an empty VC", i);
+
+    // Only a head may start a packet
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      a_body_owns_vc :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (req_valid_i[i][v] && !req_head_i[i][v]) |-> active_q[i][v])
+      else $error("bn_alloc_chk %m: input %0d VC %0d body flit without an output VC", i, v);
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    logic [VC_W-1:0] in_vc;
+    logic            in_active;
+
+    assign in_vc     = in_grant_vc_o[out_grant_in_o[o]];
+    assign in_active = active_q[out_grant_in_o[o]][in_vc];
+
+    // Grant only with credit
+    a_grant_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_grant_o[o] |-> out_credit_i[o][out_grant_vc_o[o]])
+    else $error("bn_alloc_chk %m: output %0d VC %0d granted without credit", o, out_grant_vc_o[o]);
+
+    // A packet only takes a VC of its own kind
+    a_vc_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_grant_o[o] |-> ((in_vc[1] == out_grant_vc_o[o][1])
+        && (in_vc[1] || (in_vc == out_grant_vc_o[o]))))
+    else $error("bn_alloc_chk %m: input VC %0d sent on output VC %0d", in_vc, out_grant_vc_o[o]);
+
+    // A new packet gets its VC in the same cycle
+    a_head_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (out_grant_o[o] && !in_active) |-> out_alloc_o[o][out_grant_vc_o[o]])
+    else $error("bn_alloc_chk %m: output %0d VC %0d used without allocation", o, out_grant_vc_o[o]);
+
+    a_grant_route :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (out_grant_o[o] && !in_active)
+        |-> (req_out_i[out_grant_in_o[o]][in_vc] == port_e'(o)))
+    else $error("bn_alloc_chk %m: head sent to output %0d it did not choose", o);
+
+    // Allocate only free VCs with a credit
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      a_alloc_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_alloc_o[o][v] |-> (out_free_i[o][v] && out_credit_i[o][v]))
+      else
+        $error("bn_alloc_chk %m: output %0d VC %0d allocated while busy or without credit", o, v);
+    end
+  end
+
+endmodule
+
+bind bn_alloc bn_alloc_chk u_bn_alloc_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_valid_i   (req_valid_i),
+    .req_head_i    (req_head_i),
+    .req_out_i     (req_out_i),
+    .out_free_i    (out_free_i),
+    .out_credit_i  (out_credit_i),
+    .in_grant_o    (in_grant_o),
+    .in_grant_vc_o (in_grant_vc_o),
+    .out_grant_o   (out_grant_o),
+    .out_grant_in_o(out_grant_in_o),
+    .out_grant_vc_o(out_grant_vc_o),
+    .out_alloc_o   (out_alloc_o),
+    .active_q      (active_q)
+);

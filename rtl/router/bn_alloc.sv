@@ -1,0 +1,304 @@
+// VC and switch allocator
+
+module bn_alloc
+  import bn_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_valid_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_head_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_tail_i,
+    input  port_e [NUM_PORTS-1:0][NUM_VCS-1:0] req_out_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_free_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_credit_i,
+    output logic  [NUM_PORTS-1:0]              in_grant_o,
+    output logic  [NUM_PORTS-1:0][   VC_W-1:0] in_grant_vc_o,
+    output logic  [NUM_PORTS-1:0]              out_grant_o,
+    output port_e [NUM_PORTS-1:0]              out_grant_in_o,
+    output logic  [NUM_PORTS-1:0][   VC_W-1:0] out_grant_vc_o,
+    output logic  [NUM_PORTS-1:0]              out_grant_tail_o,
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_alloc_o
+);
+
+  localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
+
+  // Input VC allocation state
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           active_q;
+  port_e [NUM_PORTS-1:0][NUM_VCS-1:0]           out_port_q;
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] out_vc_q;
+
+  // Output VCs that are free and hold a credit
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           usable;
+  logic  [NUM_PORTS-1:0]                        usable_rsp;
+
+  assign usable = out_free_i & out_credit_i;
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      usable_rsp[o] = usable[o][VC_RSP0] | usable[o][VC_RSP1];
+    end
+  end
+
+  // Bids that can move now
+  // A head bids only when its output has a VC of its own kind free with a credit, so a blocked
+  // VC never holds the input arbiter away from the other class.
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] nonspec;
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] spec;
+  port_e [NUM_PORTS-1:0][NUM_VCS-1:0] bid_port;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic kind_usable;
+        if (v >= VC_RSP0) begin
+          kind_usable = usable_rsp[req_out_i[i][v]];
+        end else begin
+          kind_usable = usable[req_out_i[i][v]][v];
+        end
+        nonspec[i][v] = req_valid_i[i][v] && active_q[i][v]
+            && out_credit_i[out_port_q[i][v]][out_vc_q[i][v]];
+        spec[i][v] = req_valid_i[i][v] && !active_q[i][v] && req_head_i[i][v] && kind_usable;
+        bid_port[i][v] = active_q[i][v] ? out_port_q[i][v] : req_out_i[i][v];
+      end
+    end
+  end
+
+  // Sort VC requests by output and kind
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] va_req_write;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] va_req_read;
+  logic [NUM_PORTS-1:0][ RSP_REQS-1:0] va_req_rsp;
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        va_req_write[o][i] = spec[i][VC_REQ0] && (req_out_i[i][VC_REQ0] == port_e'(o));
+        va_req_read[o][i] = spec[i][VC_REQ1] && (req_out_i[i][VC_REQ1] == port_e'(o));
+        va_req_rsp[o][2*i] = spec[i][VC_RSP0] && (req_out_i[i][VC_RSP0] == port_e'(o));
+        va_req_rsp[o][2*i+1] = spec[i][VC_RSP1] && (req_out_i[i][VC_RSP1] == port_e'(o));
+      end
+    end
+  end
+
+  // VC allocators, one per output and kind
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] va_grant_write;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] va_grant_read;
+  logic [NUM_PORTS-1:0][ RSP_REQS-1:0] va_grant_rsp;
+  logic [NUM_PORTS-1:0][     VC_W-1:0] va_rsp_vc;
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_va
+    logic unused_high_write;
+    logic unused_high_read;
+    logic unused_high_rsp;
+
+    bn_alloc_rr #(
+        .N(NUM_PORTS)
+    ) u_write (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_high  (va_req_write[o]),
+        .req_low   ('0),
+        .advance   (1'b1),
+        .grant     (va_grant_write[o]),
+        .grant_high(unused_high_write)
+    );
+
+    bn_alloc_rr #(
+        .N(NUM_PORTS)
+    ) u_read (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_high  (va_req_read[o]),
+        .req_low   ('0),
+        .advance   (1'b1),
+        .grant     (va_grant_read[o]),
+        .grant_high(unused_high_read)
+    );
+
+    bn_alloc_rr #(
+        .N(RSP_REQS)
+    ) u_rsp (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_high  (va_req_rsp[o]),
+        .req_low   ('0),
+        .advance   (1'b1),
+        .grant     (va_grant_rsp[o]),
+        .grant_high(unused_high_rsp)
+    );
+
+    // Hand out RSP0 first when both are usable
+    assign va_rsp_vc[o] = usable[o][VC_RSP0] ? VC_W'(VC_RSP0) : VC_W'(VC_RSP1);
+
+    assign out_alloc_o[o][VC_REQ0] = |va_grant_write[o];
+    assign out_alloc_o[o][VC_REQ1] = |va_grant_read[o];
+    assign out_alloc_o[o][VC_RSP0] = (|va_grant_rsp[o]) && usable[o][VC_RSP0];
+    assign out_alloc_o[o][VC_RSP1] = (|va_grant_rsp[o]) && !usable[o][VC_RSP0];
+  end
+
+  // Fold VC grants back onto input VCs
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]           va_win;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] va_vc;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      va_win[i] = '0;
+      va_vc[i]  = '0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (va_grant_write[o][i]) begin
+          va_win[i][VC_REQ0] = 1'b1;
+          va_vc[i][VC_REQ0]  = VC_REQ0;
+        end
+        if (va_grant_read[o][i]) begin
+          va_win[i][VC_REQ1] = 1'b1;
+          va_vc[i][VC_REQ1]  = VC_REQ1;
+        end
+        if (va_grant_rsp[o][2*i]) begin
+          va_win[i][VC_RSP0] = 1'b1;
+          va_vc[i][VC_RSP0]  = va_rsp_vc[o];
+        end
+        if (va_grant_rsp[o][2*i+1]) begin
+          va_win[i][VC_RSP1] = 1'b1;
+          va_vc[i][VC_RSP1]  = va_rsp_vc[o];
+        end
+      end
+    end
+  end
+
+  // Switch allocation, input stage
+  // The winner's fields are picked with one-hot AND-OR muxes beside the output arbiters, so
+  // the S1 path is two arbiters deep and no index is decoded after them.
+  logic [NUM_PORTS-1:0][  NUM_VCS-1:0] sa_pick;
+  logic [NUM_PORTS-1:0]                sa_nonspec;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sa_port;
+  logic [NUM_PORTS-1:0]                sa_in_won;
+  logic [NUM_PORTS-1:0]                sa_va_ok;
+  logic [NUM_PORTS-1:0][     VC_W-1:0] sa_vc;
+  logic [NUM_PORTS-1:0][     VC_W-1:0] sa_out_vc;
+  logic [NUM_PORTS-1:0]                sa_tail;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_sa_in
+    bn_alloc_rr #(
+        .N(NUM_VCS)
+    ) u_rr (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_high  (nonspec[i]),
+        .req_low   (spec[i]),
+        .advance   (sa_in_won[i]),
+        .grant     (sa_pick[i]),
+        .grant_high(sa_nonspec[i])
+    );
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      sa_port[i]   = '0;
+      sa_va_ok[i]  = 1'b0;
+      sa_vc[i]     = '0;
+      sa_out_vc[i] = '0;
+      sa_tail[i]   = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (sa_pick[i][v]) begin
+          sa_port[i][bid_port[i][v]] = 1'b1;
+          sa_va_ok[i] = va_win[i][v];
+          sa_vc[i] = VC_W'(v);
+          sa_out_vc[i] = active_q[i][v] ? out_vc_q[i][v] : va_vc[i][v];
+          sa_tail[i] = req_tail_i[i][v];
+        end
+      end
+    end
+  end
+
+  // Switch allocation, output stage
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sa_req_high;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sa_req_low;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sa_out_pick;
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        sa_req_high[o][i] = sa_nonspec[i] && sa_port[i][o];
+        sa_req_low[o][i]  = !sa_nonspec[i] && sa_port[i][o];
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_sa_out
+    logic unused_high;
+
+    bn_alloc_rr #(
+        .N(NUM_PORTS)
+    ) u_rr (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req_high  (sa_req_high[o]),
+        .req_low   (sa_req_low[o]),
+        .advance   (1'b1),
+        .grant     (sa_out_pick[o]),
+        .grant_high(unused_high)
+    );
+  end
+
+  // Combine switch and VC results
+  // A speculative switch grant whose VC request lost leaves the output idle for the cycle.
+  logic [NUM_PORTS-1:0] moved_in;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      sa_in_won[i] = 1'b0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        sa_in_won[i] = sa_in_won[i] | sa_out_pick[o][i];
+      end
+      moved_in[i] = sa_in_won[i] && (sa_nonspec[i] || sa_va_ok[i]);
+      in_grant_o[i] = moved_in[i];
+      in_grant_vc_o[i] = sa_vc[i];
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      out_grant_o[o] = 1'b0;
+      out_grant_in_o[o] = PORT_LOCAL;
+      out_grant_vc_o[o] = '0;
+      out_grant_tail_o[o] = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (sa_out_pick[o][i]) begin
+          out_grant_o[o] = sa_nonspec[i] || sa_va_ok[i];
+          out_grant_in_o[o] = port_e'(i);
+          out_grant_vc_o[o] = sa_out_vc[i];
+          out_grant_tail_o[o] = sa_tail[i];
+        end
+      end
+    end
+  end
+
+  // Track input VC ownership
+  // A VC grant holds even when its switch bid failed, so the head bids without speculation next.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (moved_in[i] && (sa_vc[i] == VC_W'(v)) && req_tail_i[i][v]) begin
+            active_q[i][v] <= 1'b0;
+          end else if (va_win[i][v]) begin
+            active_q[i][v] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (va_win[i][v]) begin
+          out_port_q[i][v] <= req_out_i[i][v];
+          out_vc_q[i][v]   <= va_vc[i][v];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,381 @@
+// Router input port
+
+module bn_inport
+  import bn_pkg::*;
+#(
+    parameter  int unsigned DEPTH       = DEPTH_HORIZ,
+    parameter  bit          SPLIT       = 1'b0,
+    localparam int unsigned HALVES      = SPLIT ? 2 : 1,
+    localparam int unsigned HALF_VCS    = NUM_VCS / HALVES,
+    localparam int unsigned ARRAY_DEPTH = HALF_VCS * DEPTH,
+    localparam int unsigned ADDR_W      = $clog2(ARRAY_DEPTH)
+) (
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  node_t                                                  node_i,
+    input  route_mode_e                                            mode_i,
+    input  sel_mode_e                                              sel_i,
+    input  logic        [   HALVES-1:0]                            link_valid_i,
+    input  logic        [   HALVES-1:0][   VC_W-1:0]               link_vc_i,
+    input  flit_t       [   HALVES-1:0]                            link_flit_i,
+    output logic        [  NUM_VCS-1:0]                            credit_o,
+    input  logic        [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_count_i,
+    output node_t       [   HALVES-1:0]                            rank_dst_o,
+    input  logic        [   HALVES-1:0][ RANK_W-1:0]               rank_i,
+    output logic        [  NUM_VCS-1:0]                            req_valid_o,
+    output logic        [  NUM_VCS-1:0]                            req_head_o,
+    output logic        [  NUM_VCS-1:0]                            req_tail_o,
+    output port_e       [  NUM_VCS-1:0]                            req_out_o,
+    input  logic                                                   grant_i,
+    input  logic        [     VC_W-1:0]                            grant_vc_i,
+    output logic                                                   flit_valid_o,
+    output flit_t                                                  flit_o,
+    output port_mask_t                                             wake_o,
+    output logic                                                   idle_o
+);
+
+  localparam int unsigned SCORE_W = CREDIT_W + 1;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [SCORE_W-1:0] score_t;
+
+  // Storage layout
+  function automatic logic half_of(input logic [VC_W-1:0] vc);
+    return SPLIT && vc[VC_W-1];
+  endfunction
+
+  function automatic addr_t vc_base(input int unsigned vc);
+    return addr_t'((vc % HALF_VCS) * DEPTH);
+  endfunction
+
+  function automatic addr_t ptr_step(input int unsigned vc, input addr_t ptr);
+    return (ptr == vc_base(vc) + addr_t'(DEPTH - 1)) ? vc_base(vc) : ptr + addr_t'(1);
+  endfunction
+
+  // Per-VC pointers and occupancy
+  addr_t      [NUM_VCS-1:0]                  wr_ptr_q;
+  addr_t      [NUM_VCS-1:0]                  rd_ptr_q;
+  logic       [NUM_VCS-1:0][   CREDIT_W-1:0] count_q;
+  logic       [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q;
+  logic       [NUM_VCS-1:0]                  credit_q;
+
+  // Front flit of each VC
+  logic       [NUM_VCS-1:0]                  front_head_q;
+  logic       [NUM_VCS-1:0]                  front_tail_q;
+  port_e      [NUM_VCS-1:0]                  front_out_q;
+
+  // Per-slot packet fields
+  logic       [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_head_q;
+  logic       [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_tail_q;
+  port_e      [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_out_q;
+  port_mask_t [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_adm_q;
+  port_e      [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_pick_q;
+
+  // Accept nothing from the links while in reset
+  logic       [ HALVES-1:0]                  link_write;
+
+  assign link_write = rst_n ? link_valid_i : '0;
+
+  // Link writes per VC
+  logic [NUM_VCS-1:0] vc_write;
+  logic [NUM_VCS-1:0] vc_read;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_write[v] = 1'b0;
+      for (int h = 0; h < HALVES; h++) begin
+        vc_write[v] = vc_write[v] | (link_write[h] && (link_vc_i[h] == VC_W'(v)));
+      end
+      vc_read[v] = grant_i && (grant_vc_i == VC_W'(v));
+    end
+  end
+
+  // LT: select the output of an arriving head
+  hdr_t  [HALVES-1:0] lt_hdr;
+  port_e [HALVES-1:0] lt_choice;
+  addr_t [HALVES-1:0] lt_addr;
+  logic  [HALVES-1:0] lt_head;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_lt
+    logic   [          2:0] cand_valid;
+    port_e  [          2:0] cand_port;
+    score_t [          2:0] cand_score;
+    logic   [          2:0] beats_pick;
+    logic   [          2:0] best;
+    score_t                 pick_score;
+    logic                   rsp_kind;
+    score_t [NUM_PORTS-1:0] score;
+
+    assign lt_hdr[h]     = hdr_t'(link_flit_i[h].payload);
+    assign lt_addr[h]    = wr_ptr_q[link_vc_i[h]];
+    assign lt_head[h]    = link_write[h] && link_flit_i[h].head;
+    assign rsp_kind      = link_vc_i[h][1];
+    assign rank_dst_o[h] = lt_hdr[h].dst;
+
+    // Free credits of the packet's kind per output
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rsp_kind) begin
+          score[p] = score_t'(out_count_i[p][VC_RSP0]) + score_t'(out_count_i[p][VC_RSP1]);
+        end else begin
+          score[p] = score_t'(out_count_i[p][VC_REQ1]);
+        end
+      end
+    end
+
+    // One minimal candidate per dimension
+    assign cand_valid[0] = lt_hdr[h].adm[PORT_EAST] | lt_hdr[h].adm[PORT_WEST];
+    assign cand_port[0]  = lt_hdr[h].adm[PORT_EAST] ? PORT_EAST : PORT_WEST;
+    assign cand_valid[1] = lt_hdr[h].adm[PORT_NORTH] | lt_hdr[h].adm[PORT_SOUTH];
+    assign cand_port[1]  = lt_hdr[h].adm[PORT_NORTH] ? PORT_NORTH : PORT_SOUTH;
+    assign cand_valid[2] = lt_hdr[h].adm[PORT_UP] | lt_hdr[h].adm[PORT_DOWN];
+    assign cand_port[2]  = lt_hdr[h].adm[PORT_UP] ? PORT_UP : PORT_DOWN;
+    assign pick_score    = score[lt_hdr[h].pick];
+
+    // Compare all pairs at once to keep the path short
+    always_comb begin
+      for (int d = 0; d < 3; d++) begin
+        cand_score[d] = score[cand_port[d]];
+        beats_pick[d] = cand_valid[d] && (cand_port[d] != lt_hdr[h].pick)
+            && (cand_score[d] > pick_score);
+      end
+      for (int d = 0; d < 3; d++) begin
+        best[d] = beats_pick[d];
+        for (int e = 0; e < 3; e++) begin
+          if (e < d) begin
+            best[d] = best[d] && !(beats_pick[e] && (cand_score[e] >= cand_score[d]));
+          end else if (e > d) begin
+            best[d] = best[d] && !(beats_pick[e] && (cand_score[e] > cand_score[d]));
+          end
+        end
+      end
+    end
+
+    // Ordered packets and XYZ take the fixed pick
+    // Cost selection also takes the fixed pick until the rank table is connected.
+    always_comb begin
+      lt_choice[h] = lt_hdr[h].pick;
+      if (!lt_hdr[h].ordered && (mode_i != MODE_XYZ) && (sel_i == SEL_BUFFER)) begin
+        for (int d = 0; d < 3; d++) begin
+          if (best[d]) lt_choice[h] = cand_port[d];
+        end
+      end
+    end
+  end
+
+  // Rank input waits for the cost table
+  logic unused_rank;
+  assign unused_rank = ^rank_i;
+
+  // LT: slot fields
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < HALVES; h++) begin
+      if (link_write[h]) begin
+        slot_head_q[h][lt_addr[h]] <= link_flit_i[h].head;
+        slot_tail_q[h][lt_addr[h]] <= link_flit_i[h].tail;
+      end
+      if (lt_head[h]) begin
+        slot_out_q[h][lt_addr[h]] <= lt_choice[h];
+      end
+    end
+  end
+
+  // S1: lookahead route for the next router
+  logic  [HALVES-1:0] la_valid_q;
+  addr_t [HALVES-1:0] la_addr_q;
+  node_t [HALVES-1:0] la_dst_q;
+  port_e [HALVES-1:0] la_out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      la_valid_q <= '0;
+    end else begin
+      la_valid_q <= lt_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < HALVES; h++) begin
+      if (lt_head[h]) begin
+        la_addr_q[h] <= lt_addr[h];
+        la_dst_q[h]  <= lt_hdr[h].dst;
+        la_out_q[h]  <= lt_choice[h];
+      end
+    end
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_la
+    port_mask_t next_adm;
+    port_e      next_pick;
+
+    bn_route u_route (
+        .node   (node_step(node_i, la_out_q[h])),
+        .dst    (la_dst_q[h]),
+        .in_port(port_opposite(la_out_q[h])),
+        .mode   (mode_i),
+        .adm    (next_adm),
+        .pick   (next_pick)
+    );
+
+    always_ff @(posedge clk) begin
+      if (la_valid_q[h]) begin
+        slot_adm_q[h][la_addr_q[h]]  <= next_adm;
+        slot_pick_q[h][la_addr_q[h]] <= next_pick;
+      end
+    end
+  end
+
+  // Wake toward the chosen next hop
+  always_comb begin
+    wake_o = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      if (la_valid_q[h]) wake_o[la_out_q[h]] = 1'b1;
+    end
+  end
+
+  // Per-VC pointers and counts
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    logic [CREDIT_W-1:0] owed_total;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_ptr_q[v] <= vc_base(v);
+      end else if (vc_write[v]) begin
+        wr_ptr_q[v] <= ptr_step(v, wr_ptr_q[v]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rd_ptr_q[v] <= vc_base(v);
+      end else if (vc_read[v]) begin
+        rd_ptr_q[v] <= ptr_step(v, rd_ptr_q[v]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_q[v] <= '0;
+      end else if (vc_write[v] != vc_read[v]) begin
+        count_q[v] <= vc_write[v] ? count_q[v] + 1'b1 : count_q[v] - 1'b1;
+      end
+    end
+
+    // Return one credit a cycle, starting with the full depth after reset
+    assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed_q[v]   <= CREDIT_W'(DEPTH);
+        credit_q[v] <= 1'b0;
+      end else if ((owed_total != '0) || credit_q[v]) begin
+        owed_q[v]   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
+        credit_q[v] <= owed_total != '0;
+      end
+    end
+
+    // Keep the front flit's fields in flops
+    // S1 then starts from registers instead of a slot mux on the read pointer. An arriving flit
+    // becomes the front when the VC is empty or its last flit leaves in the same cycle.
+    localparam logic HALF = half_of(VC_W'(v));
+
+    addr_t next_ptr;
+    logic  load_arrival;
+    logic  load_next;
+
+    assign next_ptr = ptr_step(v, rd_ptr_q[v]);
+    assign load_arrival = vc_write[v] && ((count_q[v] == '0)
+        || ((count_q[v] == CREDIT_W'(1)) && vc_read[v]));
+    assign load_next = vc_read[v] && (count_q[v] > CREDIT_W'(1));
+
+    always_ff @(posedge clk) begin
+      if (load_arrival) begin
+        front_head_q[v] <= link_flit_i[HALF].head;
+        front_tail_q[v] <= link_flit_i[HALF].tail;
+        front_out_q[v]  <= lt_choice[HALF];
+      end else if (load_next) begin
+        front_head_q[v] <= slot_head_q[HALF][next_ptr];
+        front_tail_q[v] <= slot_tail_q[HALF][next_ptr];
+        front_out_q[v]  <= slot_out_q[HALF][next_ptr];
+      end
+    end
+
+    // Front flit toward the allocator
+    assign req_valid_o[v] = count_q[v] != '0;
+    assign req_head_o[v]  = front_head_q[v];
+    assign req_tail_o[v]  = front_tail_q[v];
+    assign req_out_o[v]   = front_out_q[v];
+  end
+
+  assign credit_o = credit_q;
+
+  // Storage arrays
+  logic  [HALVES-1:0] rd_en;
+  addr_t              rd_addr;
+  flit_t [HALVES-1:0] rd_data;
+
+  assign rd_addr = rd_ptr_q[grant_vc_i];
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_ram
+    assign rd_en[h] = rst_n && grant_i && (half_of(grant_vc_i) == 1'(h));
+
+    bn_ram_1r1w #(
+        .WIDTH(FLIT_W),
+        .DEPTH(ARRAY_DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (link_write[h]),
+        .wr_addr(lt_addr[h]),
+        .wr_data(link_flit_i[h]),
+        .rd_en  (rd_en[h]),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data[h])
+    );
+  end
+
+  // S2 stage registers
+  logic  s2_valid_q;
+  logic  s2_half_q;
+  addr_t s2_addr_q;
+  logic  s2_head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= grant_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_i) begin
+      s2_half_q <= half_of(grant_vc_i);
+      s2_addr_q <= rd_addr;
+      s2_head_q <= front_head_q[grant_vc_i];
+    end
+  end
+
+  // S2: rewrite the route fields of a head
+  hdr_t s2_hdr;
+
+  always_comb begin
+    flit_o = rd_data[s2_half_q];
+    s2_hdr = hdr_t'(flit_o.payload);
+    if (s2_head_q) begin
+      s2_hdr.adm     = slot_adm_q[s2_half_q][s2_addr_q];
+      s2_hdr.pick    = slot_pick_q[s2_half_q][s2_addr_q];
+      flit_o.payload = s2_hdr;
+    end
+  end
+
+  assign flit_valid_o = s2_valid_q;
+
+  // Port idle
+  always_comb begin
+    idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      idle_o = idle_o && (count_q[v] == '0) && (owed_q[v] == '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,358 @@
+// Seven-port wormhole router
+
+module bn_router
+  import bn_pkg::*;
+#(
+    parameter bit VERT_OUT_UNREG = 1'b1
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  node_t        node_i,
+    input  cfg_t         cfg_i,
+           bn_link_if.rx from_ni_init,
+           bn_link_if.rx from_ni_tgt,
+           bn_link_if.tx to_ni_tgt,
+           bn_link_if.tx to_ni_init,
+           bn_link_if.rx in_east,
+           bn_link_if.rx in_west,
+           bn_link_if.rx in_north,
+           bn_link_if.rx in_south,
+           bn_link_if.rx in_up,
+           bn_link_if.rx in_down,
+           bn_link_if.tx out_east,
+           bn_link_if.tx out_west,
+           bn_link_if.tx out_north,
+           bn_link_if.tx out_south,
+           bn_link_if.tx out_up,
+           bn_link_if.tx out_down,
+    output logic         idle_o
+);
+
+  localparam logic [NUM_VCS-1:0] REQ_VCS = 4'b0011;
+  localparam logic [NUM_VCS-1:0] RSP_VCS = 4'b1100;
+
+  // Link signals by port
+  port_mask_t                              rx_valid;
+  logic       [NUM_PORTS-1:0][   VC_W-1:0] rx_vc;
+  flit_t      [NUM_PORTS-1:0]              rx_flit;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rx_credit;
+  port_mask_t                              tx_valid;
+  logic       [NUM_PORTS-1:0][   VC_W-1:0] tx_vc;
+  flit_t      [NUM_PORTS-1:0]              tx_flit;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] tx_credit;
+  port_mask_t                              tx_ready;
+  port_mask_t                              tx_wake;
+
+  // Inputs
+  assign rx_valid[PORT_LOCAL] = from_ni_init.valid;
+  assign rx_vc[PORT_LOCAL]    = from_ni_init.vc;
+  assign rx_flit[PORT_LOCAL]  = from_ni_init.flit;
+  assign rx_valid[PORT_EAST]  = in_east.valid;
+  assign rx_vc[PORT_EAST]     = in_east.vc;
+  assign rx_flit[PORT_EAST]   = in_east.flit;
+  assign rx_valid[PORT_WEST]  = in_west.valid;
+  assign rx_vc[PORT_WEST]     = in_west.vc;
+  assign rx_flit[PORT_WEST]   = in_west.flit;
+  assign rx_valid[PORT_NORTH] = in_north.valid;
+  assign rx_vc[PORT_NORTH]    = in_north.vc;
+  assign rx_flit[PORT_NORTH]  = in_north.flit;
+  assign rx_valid[PORT_SOUTH] = in_south.valid;
+  assign rx_vc[PORT_SOUTH]    = in_south.vc;
+  assign rx_flit[PORT_SOUTH]  = in_south.flit;
+  assign rx_valid[PORT_UP]    = in_up.valid;
+  assign rx_vc[PORT_UP]       = in_up.vc;
+  assign rx_flit[PORT_UP]     = in_up.flit;
+  assign rx_valid[PORT_DOWN]  = in_down.valid;
+  assign rx_vc[PORT_DOWN]     = in_down.vc;
+  assign rx_flit[PORT_DOWN]   = in_down.flit;
+
+  // Credits back upstream
+  assign from_ni_init.credit  = rx_credit[PORT_LOCAL] & REQ_VCS;
+  assign from_ni_tgt.credit   = rx_credit[PORT_LOCAL] & RSP_VCS;
+  assign in_east.credit       = rx_credit[PORT_EAST];
+  assign in_west.credit       = rx_credit[PORT_WEST];
+  assign in_north.credit      = rx_credit[PORT_NORTH];
+  assign in_south.credit      = rx_credit[PORT_SOUTH];
+  assign in_up.credit         = rx_credit[PORT_UP];
+  assign in_down.credit       = rx_credit[PORT_DOWN];
+
+  // Link status after reset
+  logic up_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  assign from_ni_init.ready    = up_q;
+  assign from_ni_tgt.ready     = up_q;
+  assign in_east.ready         = up_q;
+  assign in_west.ready         = up_q;
+  assign in_north.ready        = up_q;
+  assign in_south.ready        = up_q;
+  assign in_up.ready           = up_q;
+  assign in_down.ready         = up_q;
+
+  // Outputs
+  // The Local output register feeds both NIs and the class picks the link.
+  assign to_ni_tgt.valid       = tx_valid[PORT_LOCAL] && !tx_vc[PORT_LOCAL][1];
+  assign to_ni_tgt.vc          = tx_vc[PORT_LOCAL];
+  assign to_ni_tgt.flit        = tx_flit[PORT_LOCAL];
+  assign to_ni_init.valid      = tx_valid[PORT_LOCAL] && tx_vc[PORT_LOCAL][1];
+  assign to_ni_init.vc         = tx_vc[PORT_LOCAL];
+  assign to_ni_init.flit       = tx_flit[PORT_LOCAL];
+  assign out_east.valid        = tx_valid[PORT_EAST];
+  assign out_east.vc           = tx_vc[PORT_EAST];
+  assign out_east.flit         = tx_flit[PORT_EAST];
+  assign out_west.valid        = tx_valid[PORT_WEST];
+  assign out_west.vc           = tx_vc[PORT_WEST];
+  assign out_west.flit         = tx_flit[PORT_WEST];
+  assign out_north.valid       = tx_valid[PORT_NORTH];
+  assign out_north.vc          = tx_vc[PORT_NORTH];
+  assign out_north.flit        = tx_flit[PORT_NORTH];
+  assign out_south.valid       = tx_valid[PORT_SOUTH];
+  assign out_south.vc          = tx_vc[PORT_SOUTH];
+  assign out_south.flit        = tx_flit[PORT_SOUTH];
+  assign out_up.valid          = tx_valid[PORT_UP];
+  assign out_up.vc             = tx_vc[PORT_UP];
+  assign out_up.flit           = tx_flit[PORT_UP];
+  assign out_down.valid        = tx_valid[PORT_DOWN];
+  assign out_down.vc           = tx_vc[PORT_DOWN];
+  assign out_down.flit         = tx_flit[PORT_DOWN];
+
+  assign tx_credit[PORT_LOCAL] = (to_ni_tgt.credit & REQ_VCS) | (to_ni_init.credit & RSP_VCS);
+  assign tx_credit[PORT_EAST]  = out_east.credit;
+  assign tx_credit[PORT_WEST]  = out_west.credit;
+  assign tx_credit[PORT_NORTH] = out_north.credit;
+  assign tx_credit[PORT_SOUTH] = out_south.credit;
+  assign tx_credit[PORT_UP]    = out_up.credit;
+  assign tx_credit[PORT_DOWN]  = out_down.credit;
+
+  assign tx_ready[PORT_LOCAL]  = to_ni_tgt.ready || to_ni_init.ready;
+  assign tx_ready[PORT_EAST]   = out_east.ready;
+  assign tx_ready[PORT_WEST]   = out_west.ready;
+  assign tx_ready[PORT_NORTH]  = out_north.ready;
+  assign tx_ready[PORT_SOUTH]  = out_south.ready;
+  assign tx_ready[PORT_UP]     = out_up.ready;
+  assign tx_ready[PORT_DOWN]   = out_down.ready;
+
+  // Sideband toward the neighbors
+  // The cost sideband stays silent until the cost network is connected.
+  assign to_ni_tgt.cost        = '0;
+  assign to_ni_init.cost       = '0;
+  assign out_east.cost         = '0;
+  assign out_west.cost         = '0;
+  assign out_north.cost        = '0;
+  assign out_south.cost        = '0;
+  assign out_up.cost           = '0;
+  assign out_down.cost         = '0;
+
+  assign to_ni_tgt.wake        = tx_wake[PORT_LOCAL];
+  assign to_ni_init.wake       = tx_wake[PORT_LOCAL];
+  assign out_east.wake         = tx_wake[PORT_EAST];
+  assign out_west.wake         = tx_wake[PORT_WEST];
+  assign out_north.wake        = tx_wake[PORT_NORTH];
+  assign out_south.wake        = tx_wake[PORT_SOUTH];
+  assign out_up.wake           = tx_wake[PORT_UP];
+  assign out_down.wake         = tx_wake[PORT_DOWN];
+
+  assign to_ni_tgt.alive       = up_q;
+  assign to_ni_init.alive      = up_q;
+  assign out_east.alive        = up_q;
+  assign out_west.alive        = up_q;
+  assign out_north.alive       = up_q;
+  assign out_south.alive       = up_q;
+  assign out_up.alive          = up_q;
+  assign out_down.alive        = up_q;
+
+  // Inputs not used by this router yet
+  logic unused_link;
+  assign unused_link = ^{
+      from_ni_init.cost,
+      from_ni_init.wake,
+      from_ni_init.alive,
+      from_ni_tgt.cost,
+      from_ni_tgt.wake,
+      from_ni_tgt.alive,
+      in_east.cost,
+      in_east.wake,
+      in_east.alive,
+      in_west.cost,
+      in_west.wake,
+      in_west.alive,
+      in_north.cost,
+      in_north.wake,
+      in_north.alive,
+      in_south.cost,
+      in_south.wake,
+      in_south.alive,
+      in_up.cost,
+      in_up.wake,
+      in_up.alive,
+      in_down.cost,
+      in_down.wake,
+      in_down.alive,
+      to_ni_tgt.credit & RSP_VCS,
+      to_ni_init.credit & REQ_VCS
+  };
+
+  logic unused_cfg;
+  assign unused_cfg = ^{
+      cfg_i.inject_hold,
+      cfg_i.cost_decay_shift,
+      cfg_i.cost_clamp,
+      cfg_i.cost_hyst,
+      cfg_i.gate_threshold,
+      cfg_i.off_threshold
+  };
+
+  // Allocator and output stage wiring
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               req_valid;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               req_head;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               req_tail;
+  port_e      [NUM_PORTS-1:0][NUM_VCS-1:0]               req_out;
+  logic       [NUM_PORTS-1:0]                            in_grant;
+  logic       [NUM_PORTS-1:0][   VC_W-1:0]               in_grant_vc;
+  logic       [NUM_PORTS-1:0]                            out_grant;
+  port_e      [NUM_PORTS-1:0]                            out_grant_in;
+  logic       [NUM_PORTS-1:0][   VC_W-1:0]               out_grant_vc;
+  logic       [NUM_PORTS-1:0]                            out_grant_tail;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               out_alloc;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               out_free;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               out_credit_nz;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_count;
+  flit_t      [NUM_PORTS-1:0]                            s2_flit;
+  logic       [NUM_PORTS-1:0]                            s2_valid;
+  port_mask_t [NUM_PORTS-1:0]                            port_wake;
+  logic       [NUM_PORTS-1:0]                            port_idle;
+  logic                                                  xbar_idle;
+
+  // Input ports
+  // The rank inputs are tied off until the cost network is built, so cost selection takes the
+  // fixed pick.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+    if (p == PORT_LOCAL) begin : g_local
+      node_t [1:0] rank_dst;
+      logic unused_rank_dst;
+
+      bn_inport #(
+          .DEPTH(DEPTH_LOCAL),
+          .SPLIT(1'b1)
+      ) u_inport (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .node_i      (node_i),
+          .mode_i      (cfg_i.route_mode),
+          .sel_i       (cfg_i.sel_mode),
+          .link_valid_i({from_ni_tgt.valid, rx_valid[p]}),
+          .link_vc_i   ({from_ni_tgt.vc, rx_vc[p]}),
+          .link_flit_i ({from_ni_tgt.flit, rx_flit[p]}),
+          .credit_o    (rx_credit[p]),
+          .out_count_i (out_count),
+          .rank_dst_o  (rank_dst),
+          .rank_i      ('0),
+          .req_valid_o (req_valid[p]),
+          .req_head_o  (req_head[p]),
+          .req_tail_o  (req_tail[p]),
+          .req_out_o   (req_out[p]),
+          .grant_i     (in_grant[p]),
+          .grant_vc_i  (in_grant_vc[p]),
+          .flit_valid_o(s2_valid[p]),
+          .flit_o      (s2_flit[p]),
+          .wake_o      (port_wake[p]),
+          .idle_o      (port_idle[p])
+      );
+
+      assign unused_rank_dst = ^rank_dst;
+    end else begin : g_link
+      node_t unused_rank_dst;
+
+      bn_inport #(
+          .DEPTH(((p == PORT_UP) || (p == PORT_DOWN)) ? DEPTH_VERT : DEPTH_HORIZ),
+          .SPLIT(1'b0)
+      ) u_inport (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .node_i      (node_i),
+          .mode_i      (cfg_i.route_mode),
+          .sel_i       (cfg_i.sel_mode),
+          .link_valid_i(rx_valid[p]),
+          .link_vc_i   (rx_vc[p]),
+          .link_flit_i (rx_flit[p]),
+          .credit_o    (rx_credit[p]),
+          .out_count_i (out_count),
+          .rank_dst_o  (unused_rank_dst),
+          .rank_i      ('0),
+          .req_valid_o (req_valid[p]),
+          .req_head_o  (req_head[p]),
+          .req_tail_o  (req_tail[p]),
+          .req_out_o   (req_out[p]),
+          .grant_i     (in_grant[p]),
+          .grant_vc_i  (in_grant_vc[p]),
+          .flit_valid_o(s2_valid[p]),
+          .flit_o      (s2_flit[p]),
+          .wake_o      (port_wake[p]),
+          .idle_o      (port_idle[p])
+      );
+    end
+  end
+
+  // Wake requests by output
+  always_comb begin
+    tx_wake = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tx_wake = tx_wake | port_wake[p];
+    end
+  end
+
+  // Allocation
+  bn_alloc u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_valid_i     (req_valid),
+      .req_head_i      (req_head),
+      .req_tail_i      (req_tail),
+      .req_out_i       (req_out),
+      .out_free_i      (out_free),
+      .out_credit_i    (out_credit_nz),
+      .in_grant_o      (in_grant),
+      .in_grant_vc_o   (in_grant_vc),
+      .out_grant_o     (out_grant),
+      .out_grant_in_o  (out_grant_in),
+      .out_grant_vc_o  (out_grant_vc),
+      .out_grant_tail_o(out_grant_tail),
+      .out_alloc_o     (out_alloc)
+  );
+
+  // Crossbar and outputs
+  bn_xbar_out #(
+      .VERT_OUT_UNREG(VERT_OUT_UNREG)
+  ) u_xbar_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .grant_i     (out_grant),
+      .grant_in_i  (out_grant_in),
+      .grant_vc_i  (out_grant_vc),
+      .grant_tail_i(out_grant_tail),
+      .alloc_i     (out_alloc),
+      .in_flit_i   (s2_flit),
+      .credit_i    (tx_credit),
+      .ready_i     (tx_ready),
+      .out_valid_o (tx_valid),
+      .out_vc_o    (tx_vc),
+      .out_flit_o  (tx_flit),
+      .free_o      (out_free),
+      .credit_nz_o (out_credit_nz),
+      .count_o     (out_count),
+      .idle_o      (xbar_idle)
+  );
+
+  // Router idle
+  logic unused_s2_valid;
+  assign unused_s2_valid = ^s2_valid;
+  assign idle_o = (&port_idle) && xbar_idle;
+
+endmodule

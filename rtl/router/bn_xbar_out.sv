@@ -1,0 +1,158 @@
+// Crossbar and output stage
+
+module bn_xbar_out
+  import bn_pkg::*;
+  import bn_router_pkg::*;
+#(
+    parameter bit VERT_OUT_UNREG = 1'b1
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic  [NUM_PORTS-1:0]                            grant_i,
+    input  port_e [NUM_PORTS-1:0]                            grant_in_i,
+    input  logic  [NUM_PORTS-1:0][   VC_W-1:0]               grant_vc_i,
+    input  logic  [NUM_PORTS-1:0]                            grant_tail_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               alloc_i,
+    input  flit_t [NUM_PORTS-1:0]                            in_flit_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_i,
+    input  logic  [NUM_PORTS-1:0]                            ready_i,
+    output logic  [NUM_PORTS-1:0]                            out_valid_o,
+    output logic  [NUM_PORTS-1:0][   VC_W-1:0]               out_vc_o,
+    output flit_t [NUM_PORTS-1:0]                            out_flit_o,
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               free_o,
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_nz_o,
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_o,
+    output logic                                             idle_o
+);
+
+  // Downstream VC state and credits
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               busy_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               sent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               closed;
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        sent[o][v]   = grant_i[o] && (grant_vc_i[o] == VC_W'(v));
+        closed[o][v] = sent[o][v] && grant_tail_i[o];
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_state
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      // Free again once the tail has left, so the next head may follow it
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          busy_q[o][v] <= 1'b0;
+        end else if (alloc_i[o][v] || closed[o][v]) begin
+          busy_q[o][v] <= !closed[o][v];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          count_q[o][v] <= '0;
+        end else if (credit_i[o][v] != sent[o][v]) begin
+          count_q[o][v] <= credit_i[o][v] ? count_q[o][v] + 1'b1 : count_q[o][v] - 1'b1;
+        end
+      end
+
+      assign credit_nz_o[o][v] = count_q[o][v] != '0;
+    end
+  end
+
+  assign free_o  = ~busy_q;
+  assign count_o = count_q;
+
+  // S2: crossbar
+  logic  [NUM_PORTS-1:0]           s2_valid_q;
+  port_e [NUM_PORTS-1:0]           s2_in_q;
+  logic  [NUM_PORTS-1:0][VC_W-1:0] s2_vc_q;
+  flit_t [NUM_PORTS-1:0]           s2_flit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= '0;
+    end else begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        s2_valid_q[o] <= grant_i[o];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (grant_i[o]) begin
+        s2_in_q[o] <= grant_in_i[o];
+        s2_vc_q[o] <= grant_vc_i[o];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      s2_flit[o] = in_flit_i[s2_in_q[o]];
+    end
+  end
+
+  // Output registers
+  // The vertical outputs skip the register because the vertical link's crossing FIFO captures
+  // them at the clock edge.
+  logic  [NUM_PORTS-1:0]           out_valid_q;
+  logic  [NUM_PORTS-1:0][VC_W-1:0] out_vc_q;
+  flit_t [NUM_PORTS-1:0]           out_flit_q;
+  logic  [NUM_PORTS-1:0]           registered;
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      registered[o] = !(VERT_OUT_UNREG && ((port_e'(o) == PORT_UP) || (port_e'(o) == PORT_DOWN)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= '0;
+    end else begin
+      out_valid_q <= s2_valid_q & registered;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (s2_valid_q[o] && registered[o]) begin
+        out_vc_q[o]   <= s2_vc_q[o];
+        out_flit_q[o] <= s2_flit[o];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (registered[o]) begin
+        out_valid_o[o] = out_valid_q[o];
+        out_vc_o[o]    = out_vc_q[o];
+        out_flit_o[o]  = out_flit_q[o];
+      end else begin
+        out_valid_o[o] = s2_valid_q[o];
+        out_vc_o[o]    = s2_vc_q[o];
+        out_flit_o[o]  = s2_flit[o];
+      end
+    end
+  end
+
+  // Output side idle
+  // An output whose receiver is not ready is a mesh edge and never gets its credits.
+  always_comb begin
+    idle_o = (s2_valid_q == '0) && (out_valid_q == '0);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (ready_i[o]) begin
+          idle_o = idle_o && (count_q[o][v] == CREDIT_W'(out_depth(port_e'(o))));
+        end
+      end
+    end
+  end
+
+endmodule

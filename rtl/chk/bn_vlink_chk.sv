@@ -1,0 +1,202 @@
+// Vertical link checks
+
+module bn_vlink_chk
+  import bn_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 rst_link_n,
+    input logic                                 link_up,
+    input logic                                 clear,
+    input logic                                 alive,
+    input logic                                 entry_write,
+    input logic [VLINK_PTR_W-1:0]               wptr,
+    input logic [VLINK_PTR_W-1:0]               wptr_gray,
+    input logic [VLINK_PTR_W-1:0]               rptr_sync,
+    input logic                                 entry_read,
+    input logic [VLINK_PTR_W-1:0]               rptr,
+    input logic [VLINK_PTR_W-1:0]               rptr_gray,
+    input logic [VLINK_PTR_W-1:0]               wptr_sync,
+    input logic [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray,
+    input logic [   CREDIT_W-1:0]               held       [NUM_VCS],
+    input logic [   CREDIT_W-1:0]               own        [NUM_VCS],
+    input logic [    NUM_VCS-1:0]               rx_open,
+    input logic [    NUM_VCS-1:0]               rx_cut,
+    input logic [    NUM_VCS-1:0]               rx_lend,
+    input logic                                 hold_lend,
+    input logic                                 tx_valid,
+    input logic [       VC_W-1:0]               tx_vc,
+    input logic                                 rx_valid,
+    input logic [       VC_W-1:0]               rx_vc,
+    input logic                                 rx_head,
+    input logic                                 rx_tail,
+    input logic                                 rx_poison
+);
+
+  typedef logic [VLINK_PTR_W-1:0] ptr_t;
+
+  function automatic ptr_t gray_to_bin(input ptr_t gray);
+    ptr_t bin;
+    bin[VLINK_PTR_W-1] = gray[VLINK_PTR_W-1];
+    for (int i = VLINK_PTR_W - 2; i >= 0; i--) bin[i] = bin[i+1] ^ gray[i];
+    return bin;
+  endfunction
+
+  // Occupancy as each end sees it
+  ptr_t tx_fill;
+  ptr_t rx_fill;
+
+  assign tx_fill = wptr - gray_to_bin(rptr_sync);
+  assign rx_fill = gray_to_bin(wptr_sync) - rptr;
+
+  // Sender FIFO
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) link_up |-> tx_fill <= ptr_t'(VLINK_FIFO_DEPTH))
+  else $error("bn_vlink: crossing FIFO holds %0d entries", tx_fill);
+
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_up && entry_write |-> tx_fill < ptr_t'(VLINK_FIFO_DEPTH))
+  else $error("bn_vlink: write into a full crossing FIFO");
+
+  a_write_up :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> link_up && rst_link_n)
+  else $error("bn_vlink: FIFO written while the link is down");
+
+  // Receiver reads only written entries
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_read |-> (rx_fill != '0) && (rx_fill <= ptr_t'(VLINK_FIFO_DEPTH)))
+  else $error("bn_vlink: read of an unwritten entry (fill %0d)", rx_fill);
+
+  a_read_up :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_read |-> link_up)
+  else $error("bn_vlink: FIFO read while the link is down");
+
+  // Gray codes step one bit at a time, or restart at zero
+  a_wptr_gray :
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+      wptr_gray ^ $past(wptr_gray)
+  ) <= 1) || (wptr_gray == '0))
+  else $error("bn_vlink: write pointer changed %h to %h", $past(wptr_gray), wptr_gray);
+
+  a_rptr_gray :
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+      rptr_gray ^ $past(rptr_gray)
+  ) <= 1) || (rptr_gray == '0))
+  else $error("bn_vlink: read pointer changed %h to %h", $past(rptr_gray), rptr_gray);
+
+  a_gray_binary :
+  assert property (@(posedge clk) disable iff (!rst_n) (gray_to_bin(
+      wptr_gray
+  ) == wptr) && (gray_to_bin(
+      rptr_gray
+  ) == rptr))
+  else $error("bn_vlink: gray and binary pointers disagree");
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    a_credit_gray :
+    assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+        credit_gray[v] ^ $past(credit_gray[v])
+    ) <= 1) || (credit_gray[v] == '0))
+    else
+      $error(
+          "bn_vlink: credit count %0d changed %h to %h", v, $past(credit_gray[v]), credit_gray[v]
+      );
+
+    // Counters stay within the input depth
+    a_held_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) held[v] <= CREDIT_W'(DEPTH_VERT))
+    else $error("bn_vlink: router holds %0d credits on VC %0d", held[v], v);
+
+    a_own_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) own[v] <= CREDIT_W'(DEPTH_VERT))
+    else $error("bn_vlink: %0d free input slots on VC %0d", own[v], v);
+  end
+
+  // The router sends only with a credit, and the link writes the router input only into a
+  // slot the input has credited
+  a_router_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> held[tx_vc] != '0)
+  else $error("bn_vlink: router sent on VC %0d without a credit", tx_vc);
+
+  a_input_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> own[rx_vc] != '0)
+  else $error("bn_vlink: router input written on VC %0d without a slot", rx_vc);
+
+  // Packets stay contiguous per VC into the router
+  a_head_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_head |-> !rx_open[rx_vc])
+  else $error("bn_vlink: head on VC %0d inside an open packet", rx_vc);
+
+  a_body_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_head |-> rx_open[rx_vc])
+  else $error("bn_vlink: body flit on VC %0d outside a packet", rx_vc);
+
+  a_poison_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_poison |-> rx_tail && !rx_head)
+  else $error("bn_vlink: poisoned flit that is not a tail");
+
+  // A poisoned tail closes only a packet cut by a session end, and a cut VC lends nothing
+  a_poison_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_poison |-> rx_cut[rx_vc])
+  else $error("bn_vlink: poisoned tail on VC %0d that was not cut", rx_vc);
+
+  a_lend_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_lend & rx_cut) == '0)
+  else $error("bn_vlink: credit lent on a VC still waiting for its poisoned tail");
+
+  // Cover the unusual cases
+  c_poison_up :
+  cover property (@(posedge clk) disable iff (!rst_n) link_up && rx_valid && rx_poison);
+
+  c_poison_down :
+  cover property (@(posedge clk) disable iff (!rst_n) !link_up && rx_valid && rx_poison);
+
+  c_hold_lend :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_lend);
+
+  c_fifo_deep :
+  cover property (@(posedge clk) disable iff (!rst_n) link_up && tx_fill >= ptr_t'(5));
+
+  // Alive falls with the link reset and the session counters clear only while alive is low
+  a_alive_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_link_n |-> !alive)
+  else $error("bn_vlink: alive while the link is in reset");
+
+  a_clear_down :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !alive && !link_up)
+  else $error("bn_vlink: session cleared while alive");
+
+endmodule
+
+bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_link_n (rst_link_n),
+    .link_up    (link_up),
+    .clear      (clear),
+    .alive      (alive),
+    .entry_write(u_tx.entry_write),
+    .wptr       (u_tx.wptr),
+    .wptr_gray  (u_tx.wptr_gray),
+    .rptr_sync  (u_tx.rptr_sync),
+    .entry_read (u_rx.entry_read),
+    .rptr       (u_rx.rptr),
+    .rptr_gray  (u_rx.rptr_gray),
+    .wptr_sync  (u_rx.wptr_sync),
+    .credit_gray(bwd_o.credit_gray),
+    .held       (u_tx.held),
+    .own        (u_rx.own),
+    .rx_open    (u_rx.open_packet),
+    .rx_cut     (u_rx.cut),
+    .rx_lend    (u_rx.lend),
+    .hold_lend  (u_rx.hold_lend),
+    .tx_valid   (from_router.valid),
+    .tx_vc      (from_router.vc),
+    .rx_valid   (to_router.valid),
+    .rx_vc      (to_router.vc),
+    .rx_head    (to_router.flit.head),
+    .rx_tail    (to_router.flit.tail),
+    .rx_poison  (to_router.flit.poison)
+);

@@ -1,0 +1,101 @@
+// Vertical link adapter
+
+module bn_vlink
+  import bn_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         rst_link_n,
+           bn_link_if.rx from_router,
+           bn_link_if.tx to_router,
+    output bond_fwd_t    fwd_o,
+    input  bond_bwd_t    bwd_i,
+    input  bond_fwd_t    fwd_i,
+    output bond_bwd_t    bwd_o,
+    output logic         link_up_o,
+    output logic         edge_o,
+    output logic         idle_o
+);
+
+  logic alive;
+  logic link_up;
+  logic clear;
+  logic far_edge;
+  logic bond_zero;
+  logic primed;
+  logic tx_idle;
+  logic rx_idle;
+
+  // An all-zero bond input is a tie-off at the stack end
+  // The entry is left out because it is not reset, so an unwritten far FIFO cannot make the
+  // edge flag unknown.
+  assign bond_zero = !fwd_i.alive && !fwd_i.wake && !fwd_i.sleep && (fwd_i.wptr_gray == '0)
+      && (bwd_i == '0);
+
+  // Link state
+  bn_vlink_ctrl u_ctrl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_link_n (rst_link_n),
+      .far_alive_i(fwd_i.alive),
+      .bond_zero_i(bond_zero),
+      .primed_i   (primed),
+      .alive_o    (alive),
+      .up_o       (link_up),
+      .clear_o    (clear),
+      .edge_o     (far_edge)
+  );
+
+  // Sender toward the far tier
+  bn_vlink_tx u_tx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .up_i         (link_up),
+      .clear_i      (clear),
+      .edge_i       (far_edge),
+      .from_router  (from_router),
+      .entry_o      (fwd_o.entry),
+      .wptr_gray_o  (fwd_o.wptr_gray),
+      .rptr_gray_i  (bwd_i.rptr_gray),
+      .credit_gray_i(bwd_i.credit_gray),
+      .idle_o       (tx_idle)
+  );
+
+  // Receiver from the far tier
+  bn_vlink_rx u_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .up_i         (link_up),
+      .clear_i      (clear),
+      .to_router    (to_router),
+      .entry_i      (fwd_i.entry),
+      .wptr_gray_i  (fwd_i.wptr_gray),
+      .rptr_gray_o  (bwd_o.rptr_gray),
+      .credit_gray_o(bwd_o.credit_gray),
+      .primed_o     (primed),
+      .idle_o       (rx_idle)
+  );
+
+  // Drive the bond flags; sleep and wake are not used yet
+  assign fwd_o.alive = alive;
+  assign fwd_o.wake = 1'b0;
+  assign fwd_o.sleep = 1'b0;
+  assign bwd_o.alive = alive;
+  assign bwd_o.awake = 1'b0;
+
+  // Face the router as a receiver and sender that are up whenever this tier is out of reset
+  // The router never sees a bond reset. Credits stay consistent across it here.
+  assign from_router.ready = rst_link_n;
+  assign to_router.alive = rst_link_n;
+
+  // The router's alive and wake and the router input's ready carry nothing the link needs
+  logic unused_flags;
+
+  assign unused_flags = from_router.alive ^ from_router.wake ^ to_router.ready;
+
+  // Report status
+  assign link_up_o = link_up;
+  assign edge_o    = far_edge;
+  assign idle_o    = far_edge || (tx_idle && rx_idle);
+
+endmodule

@@ -1,0 +1,225 @@
+// Vertical link receiver
+
+module bn_vlink_rx
+  import bn_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         up_i,
+    input  logic                                         clear_i,
+           bn_link_if.tx                                 to_router,
+    input  vlink_entry_t                                 entry_i,
+    input  logic         [VLINK_PTR_W-1:0]               wptr_gray_i,
+    output logic         [VLINK_PTR_W-1:0]               rptr_gray_o,
+    output logic         [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray_o,
+    output logic                                         primed_o,
+    output logic                                         idle_o
+);
+
+  localparam int unsigned LENT_W = CREDIT_W + 2;
+
+  typedef logic [VLINK_PTR_W-1:0] ptr_t;
+  typedef logic [CREDIT_W-1:0] count_t;
+  typedef logic signed [LENT_W-1:0] lent_t;
+
+  function automatic count_t count_gray_inc(input count_t gray);
+    count_t bin;
+    bin[CREDIT_W-1] = gray[CREDIT_W-1];
+    for (int i = CREDIT_W - 2; i >= 0; i--) bin[i] = bin[i+1] ^ gray[i];
+    bin = bin + 1'b1;
+    return bin ^ (bin >> 1);
+  endfunction
+
+  ptr_t wptr_sync;
+  ptr_t rptr;
+  ptr_t rptr_gray;
+
+  // Per-VC state
+  // own counts the router's free input slots that it has credited to this link, and lent the
+  // ones passed on to the far sender in this session. lent can go negative for a while after a
+  // far-only reset, when the far router spends credits it kept from the last session before
+  // this end has lent them again.
+  count_t own[NUM_VCS];
+  lent_t lent[NUM_VCS];
+  count_t credit_gray[NUM_VCS];
+  logic [NUM_VCS-1:0] open_packet;
+  logic [NUM_VCS-1:0] cut;
+  logic [NUM_VCS-1:0] lend;
+  logic [NUM_VCS-1:0] poison_want;
+  logic [NUM_VCS-1:0] flit_to_router;
+  logic [NUM_VCS-1:0] flit_from_bond;
+
+  // Synchronize the far write pointer
+  bn_sync2 #(
+      .WIDTH(VLINK_PTR_W)
+  ) u_wptr_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (wptr_gray_i),
+      .q    (wptr_sync)
+  );
+
+  // Read one entry a cycle while the link is up
+  logic entry_read;
+  logic bond_flit;
+
+  assign entry_read = up_i && (wptr_sync != rptr_gray);
+  assign bond_flit  = entry_read && entry_i.flit_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_i) begin
+      rptr      <= '0;
+      rptr_gray <= '0;
+    end else if (entry_read) begin
+      rptr      <= rptr + 1'b1;
+      rptr_gray <= (rptr + 1'b1) ^ ((rptr + 1'b1) >> 1);
+    end
+  end
+
+  assign rptr_gray_o = rptr_gray;
+
+  // Pick a VC to close with a poisoned tail
+  // A packet cut by the end of a session is closed as soon as its VC has a free input slot and
+  // the router input is not taken by a flit from the bond. The link does not wait for this, so
+  // other VCs restart even when the cut packet's VC is full and drains only once they do.
+  localparam int unsigned STARVE_W = 3;
+
+  logic poison_valid;
+  logic [VC_W-1:0] poison_vc;
+  logic poison_ready;
+  logic [STARVE_W-1:0] starve_count;
+  logic hold_lend;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_want
+    assign poison_want[v] = cut[v] && (own[v] != '0);
+  end
+
+  assign poison_ready = (poison_want != '0);
+  assign poison_valid = poison_ready && !bond_flit;
+
+  always_comb begin
+    poison_vc = '0;
+    for (int v = NUM_VCS - 1; v >= 0; v--) begin
+      if (poison_want[v]) poison_vc = VC_W'(v);
+    end
+  end
+
+  // Stop lending on every VC while a poisoned tail keeps losing the router input, so the far
+  // sender runs out of credits and leaves it a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starve_count <= '0;
+    end else if (!poison_ready || poison_valid) begin
+      starve_count <= '0;
+    end else if (!hold_lend) begin
+      starve_count <= starve_count + 1'b1;
+    end
+  end
+
+  assign hold_lend = (starve_count == '1);
+
+  // Drive the router input
+  // Bond data is passed only in a read cycle, so an idle link does not toggle the input. A
+  // poisoned tail can share a cycle with a cost-only entry.
+  always_comb begin
+    to_router.valid = bond_flit || poison_valid;
+    to_router.vc    = poison_vc;
+    to_router.flit  = '0;
+    to_router.cost  = '0;
+    if (entry_read) begin
+      to_router.cost = entry_i.cost;
+    end
+    if (bond_flit) begin
+      to_router.vc   = entry_i.vc;
+      to_router.flit = entry_i.flit;
+    end else if (poison_valid) begin
+      to_router.flit.tail   = 1'b1;
+      to_router.flit.poison = 1'b1;
+    end
+  end
+
+  assign to_router.wake = 1'b0;
+
+  // Count credits and lend them across the bond
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    lent_t unlent;
+
+    assign flit_to_router[v] = to_router.valid && (to_router.vc == v);
+    assign flit_from_bond[v] = flit_to_router[v] && bond_flit;
+
+    // Lend a credit in the cycle it comes back from the router
+    assign unlent = lent_t'(own[v]) - lent[v] + lent_t'(to_router.credit[v]);
+    assign lend[v] = up_i && !cut[v] && !hold_lend && (unlent > 0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        own[v]         <= '0;
+        lent[v]        <= '0;
+        credit_gray[v] <= '0;
+        open_packet[v] <= 1'b0;
+        cut[v]         <= 1'b0;
+      end else begin
+        own[v] <= own[v] + count_t'(to_router.credit[v]) - count_t'(flit_to_router[v]);
+
+        // Take back what the far sender held once the session ends
+        if (!up_i) begin
+          lent[v] <= '0;
+        end else begin
+          lent[v] <= lent[v] + lent_t'(lend[v]) - lent_t'(flit_from_bond[v]);
+        end
+
+        if (clear_i) begin
+          credit_gray[v] <= '0;
+        end else if (lend[v]) begin
+          credit_gray[v] <= count_gray_inc(credit_gray[v]);
+        end
+
+        if (flit_to_router[v]) begin
+          open_packet[v] <= !to_router.flit.tail;
+        end
+
+        // Mark the packets a session end cuts; the poisoned tail clears the mark
+        if (flit_to_router[v] && poison_valid) begin
+          cut[v] <= 1'b0;
+        end else if (!up_i && open_packet[v]) begin
+          cut[v] <= 1'b1;
+        end
+      end
+    end
+
+    assign credit_gray_o[v] = credit_gray[v];
+  end
+
+  // Report bring-up progress
+  // The router input advertises its whole depth after a core reset; waiting for it keeps credits
+  // that the far router kept from the last session backed by real slots.
+  logic all_own;
+
+  always_comb begin
+    all_own = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (own[v] != count_t'(DEPTH_VERT)) all_own = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      primed_o <= 1'b0;
+    end else if (all_own) begin
+      primed_o <= 1'b1;
+    end
+  end
+
+  // Report idle
+  logic credits_lent;
+
+  always_comb begin
+    credits_lent = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (lent_t'(own[v]) != lent[v]) credits_lent = 1'b0;
+    end
+  end
+
+  assign idle_o = up_i && (wptr_sync == rptr_gray) && credits_lent && (cut == '0);
+
+endmodule

@@ -1,0 +1,206 @@
+// Vertical link sender
+
+module bn_vlink_tx
+  import bn_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         up_i,
+    input  logic                                         clear_i,
+    input  logic                                         edge_i,
+           bn_link_if.rx                                 from_router,
+    output vlink_entry_t                                 entry_o,
+    output logic         [VLINK_PTR_W-1:0]               wptr_gray_o,
+    input  logic         [VLINK_PTR_W-1:0]               rptr_gray_i,
+    input  logic         [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray_i,
+    output logic                                         idle_o
+);
+
+  localparam int unsigned SLOT_W = $clog2(VLINK_FIFO_DEPTH);
+  localparam int unsigned OWE_W = 6;
+
+  typedef logic [VLINK_PTR_W-1:0] ptr_t;
+  typedef logic [CREDIT_W-1:0] count_t;
+  typedef logic signed [OWE_W-1:0] owe_t;
+
+  function automatic logic [SLOT_W-1:0] ptr_slot(input ptr_t gray);
+    ptr_t bin;
+    bin[VLINK_PTR_W-1] = gray[VLINK_PTR_W-1];
+    for (int i = VLINK_PTR_W - 2; i >= 0; i--) bin[i] = bin[i+1] ^ gray[i];
+    return bin[SLOT_W-1:0];
+  endfunction
+
+  function automatic count_t count_gray_inc(input count_t gray);
+    count_t bin;
+    bin[CREDIT_W-1] = gray[CREDIT_W-1];
+    for (int i = CREDIT_W - 2; i >= 0; i--) bin[i] = bin[i+1] ^ gray[i];
+    bin = bin + 1'b1;
+    return bin ^ (bin >> 1);
+  endfunction
+
+  // Crossing FIFO in flops
+  vlink_entry_t fifo_mem[VLINK_FIFO_DEPTH];
+  ptr_t wptr;
+  ptr_t wptr_gray;
+  ptr_t rptr_sync;
+
+  // Per-VC packet and credit state
+  logic [NUM_VCS-1:0] open_packet;
+  logic [NUM_VCS-1:0] discard;
+  logic [NUM_VCS-1:0] drop;
+  logic [NUM_VCS-1:0] arrival;
+  logic [NUM_VCS-1:0] pulse;
+  count_t delivered_gray[NUM_VCS];
+  count_t credit_sync[NUM_VCS];
+  count_t held[NUM_VCS];
+  count_t held_next[NUM_VCS];
+  owe_t owe[NUM_VCS];
+
+  // Split the router flit into kept and dropped
+  // A flit is dropped while the link is down and for the rest of any packet cut by a link
+  // reset. Its credit goes back to the router through the owe count.
+  logic flit_keep;
+  logic entry_write;
+  vlink_entry_t entry_in;
+
+  assign flit_keep   = from_router.valid && up_i && !discard[from_router.vc];
+  assign entry_write = up_i && (flit_keep || from_router.cost.valid);
+
+  always_comb begin
+    entry_in            = '0;
+    entry_in.flit_valid = flit_keep;
+    entry_in.vc         = from_router.vc;
+    entry_in.flit       = from_router.flit;
+    entry_in.cost       = from_router.cost;
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_drop
+    assign drop[v] = from_router.valid && (from_router.vc == v) && !flit_keep;
+  end
+
+  // Store entries
+  always_ff @(posedge clk) begin
+    if (entry_write) begin
+      fifo_mem[wptr[SLOT_W-1:0]] <= entry_in;
+    end
+  end
+
+  // Advance the write pointer
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_i) begin
+      wptr      <= '0;
+      wptr_gray <= '0;
+    end else if (entry_write) begin
+      wptr      <= wptr + 1'b1;
+      wptr_gray <= (wptr + 1'b1) ^ ((wptr + 1'b1) >> 1);
+    end
+  end
+
+  assign wptr_gray_o = wptr_gray;
+
+  // Present the entry the far receiver points at
+  // The far read pointer is used as an address without synchronization. The entry it selects
+  // was written at least two far cycles before the far end could see it.
+  logic [SLOT_W-1:0] read_slot;
+
+  assign read_slot = ptr_slot(rptr_gray_i);
+  assign entry_o   = fifo_mem[read_slot];
+
+  // Synchronize the far read pointer
+  // The far end may advance twice within one local cycle while the phase drifts, so the
+  // synchronizer's one-bit gray check is left off here and the sources are checked instead.
+  bn_sync2 #(
+      .WIDTH(VLINK_PTR_W)
+  ) u_rptr_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rptr_gray_i),
+      .q    (rptr_sync)
+  );
+
+  // Track packets and credits per VC
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    logic flit_here;
+
+    assign flit_here = from_router.valid && (from_router.vc == v);
+
+    bn_sync2 #(
+        .WIDTH(CREDIT_W)
+    ) u_credit_sync (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .d    (credit_gray_i[v]),
+        .q    (credit_sync[v])
+    );
+
+    // Take one returned credit a cycle; a second one seen in the same cycle waits
+    assign arrival[v] = up_i && (credit_sync[v] != delivered_gray[v]);
+
+    // Pass a credit to the router when one is owed, without a register on the arrival path
+    // With no far end the link acts as an empty receiver, so the router's credits stay home.
+    always_comb begin
+      if (up_i) begin
+        pulse[v] = (owe[v] > 0) || ((owe[v] == 0) && arrival[v]);
+      end else begin
+        pulse[v] = edge_i && ((held[v] != count_t'(DEPTH_VERT)) || flit_here);
+      end
+    end
+
+    assign held_next[v] = held[v] + count_t'(pulse[v]) - count_t'(flit_here);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        delivered_gray[v] <= '0;
+        held[v]           <= '0;
+        owe[v]            <= '0;
+        open_packet[v]    <= 1'b0;
+        discard[v]        <= 1'b0;
+      end else begin
+        held[v] <= held_next[v];
+
+        // Count credits returned by the far end
+        if (clear_i) begin
+          delivered_gray[v] <= '0;
+        end else if (arrival[v]) begin
+          delivered_gray[v] <= count_gray_inc(delivered_gray[v]);
+        end
+
+        // Hold the owe count at minus the router's credits while the link is down
+        // The router keeps its credits across a link reset, so the first credits of a new
+        // session back those before any more are passed on.
+        if (!up_i) begin
+          owe[v] <= -owe_t'(held_next[v]);
+        end else begin
+          owe[v] <= owe[v] + owe_t'(arrival[v]) + owe_t'(drop[v]) - owe_t'(pulse[v]);
+        end
+
+        // Follow packet boundaries
+        if (!up_i) begin
+          open_packet[v] <= 1'b0;
+          discard[v]     <= drop[v] ? !from_router.flit.tail : (discard[v] || open_packet[v]);
+        end else if (drop[v]) begin
+          discard[v] <= !from_router.flit.tail;
+        end else if (flit_here) begin
+          open_packet[v] <= !from_router.flit.tail;
+        end
+      end
+    end
+  end
+
+  assign from_router.credit = pulse;
+
+  // Report idle
+  logic credits_home;
+
+  always_comb begin
+    credits_home = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if ((held[v] != count_t'(DEPTH_VERT)) || (owe[v] != '0) || arrival[v] || discard[v]) begin
+        credits_home = 1'b0;
+      end
+    end
+  end
+
+  assign idle_o = up_i && (wptr_gray == rptr_sync) && credits_home;
+
+endmodule

@@ -1,0 +1,17 @@
+rtl/bn_pkg.sv
+rtl/if/bn_link_if.sv
+rtl/if/bn_axi_if.sv
+rtl/lib/bn_ram_1r1w.sv
+rtl/lib/bn_ram_1p.sv
+rtl/router/bn_route.sv
+rtl/ni/bn_ni_init_decode.sv
+rtl/ni/bn_ni_init_order.sv
+rtl/ni/bn_ni_init_rd.sv
+rtl/ni/bn_ni_init_wr.sv
+rtl/ni/bn_ni_init_inject.sv
+rtl/ni/bn_ni_init_eject.sv
+rtl/ni/bn_ni_init_arb.sv
+rtl/ni/bn_ni_init.sv
+dv/model/bn_route_model_pkg.sv
+dv/unit/ni_init/bn_ni_init_port_chk.sv
+dv/unit/ni_init/tb_ni_init.sv

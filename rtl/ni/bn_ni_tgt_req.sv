@@ -1,0 +1,261 @@
+// Target NI request issue
+
+module bn_ni_tgt_req
+  import bn_pkg::*;
+  import bn_ni_tgt_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  node_t            node_i,
+    input  cfg_t             cfg_i,
+    input  flit_t            wr_flit,
+    input  logic             wr_valid,
+    output logic             wr_pop,
+    input  rd_req_t          rd_req,
+    input  logic             rd_valid,
+    output logic             rd_pop,
+    output logic             wctx_push,
+    output ctx_t             wctx_data,
+    input  logic             wctx_full,
+    output logic             rctx_push,
+    output ctx_t             rctx_data,
+    input  logic             rctx_full,
+           bn_axi_if.manager axi,
+    output logic             idle_o
+);
+
+  hdr_t wr_hdr;
+
+  assign wr_hdr = hdr_t'(wr_flit.payload);
+
+  // First-hop route fields for the responses
+  port_mask_t wr_adm;
+  port_e      wr_pick;
+  port_mask_t rd_adm;
+  port_e      rd_pick;
+
+  bn_route u_wr_route (
+      .node   (node_i),
+      .dst    (wr_hdr.src),
+      .in_port(PORT_LOCAL),
+      .mode   (cfg_i.route_mode),
+      .adm    (wr_adm),
+      .pick   (wr_pick)
+  );
+
+  bn_route u_rd_route (
+      .node   (node_i),
+      .dst    (rd_req.src),
+      .in_port(PORT_LOCAL),
+      .mode   (cfg_i.route_mode),
+      .adm    (rd_adm),
+      .pick   (rd_pick)
+  );
+
+  // Contexts
+  always_comb begin
+    wctx_data.dst   = wr_hdr.src;
+    wctx_data.tag   = wr_hdr.tag;
+    wctx_data.epoch = wr_hdr.epoch;
+    wctx_data.id    = wr_hdr.id;
+    wctx_data.addr  = wr_hdr.addr;
+    wctx_data.len   = wr_hdr.len;
+    wctx_data.size  = wr_hdr.size;
+    wctx_data.burst = wr_hdr.burst;
+    wctx_data.adm   = wr_adm;
+    wctx_data.pick  = wr_pick;
+  end
+
+  always_comb begin
+    rctx_data.dst   = rd_req.src;
+    rctx_data.tag   = rd_req.tag;
+    rctx_data.epoch = rd_req.epoch;
+    rctx_data.id    = rd_req.id;
+    rctx_data.addr  = rd_req.addr;
+    rctx_data.len   = rd_req.len;
+    rctx_data.size  = rd_req.size;
+    rctx_data.burst = rd_req.burst;
+    rctx_data.adm   = rd_adm;
+    rctx_data.pick  = rd_pick;
+  end
+
+  // Output registers take a new entry when empty or being accepted
+  logic aw_free;
+  logic w_free;
+  logic ar_free;
+
+  assign aw_free = !axi.awvalid || axi.awready;
+  assign w_free  = !axi.wvalid || axi.wready;
+  assign ar_free = !axi.arvalid || axi.arready;
+
+  // Write depacketizer
+  wr_state_e                 wr_state;
+  logic      [AXI_LEN_W-1:0] wr_beat;
+  logic      [AXI_LEN_W-1:0] wr_len;
+  logic                      wr_is_head;
+  logic                      aw_load;
+  logic                      w_load;
+  logic                      w_fill;
+  logic                      w_last;
+  logic                      wr_cut;
+
+  assign wr_is_head = wr_flit.head && !wr_flit.poison;
+  assign w_last     = (wr_beat == wr_len);
+
+  always_comb begin
+    aw_load = 1'b0;
+    w_load  = 1'b0;
+    w_fill  = 1'b0;
+    wr_cut  = 1'b0;
+    wr_pop  = 1'b0;
+    case (wr_state)
+      WR_HEAD: begin
+        // Drop anything but a head; a stray poisoned tail closes nothing here
+        if (wr_valid) begin
+          if (!wr_is_head) begin
+            wr_pop = 1'b1;
+          end else if (aw_free && !wctx_full) begin
+            aw_load = 1'b1;
+            wr_pop  = 1'b1;
+          end
+        end
+      end
+      WR_DATA: begin
+        if (wr_valid) begin
+          if (wr_flit.poison) begin
+            wr_cut = 1'b1;
+            wr_pop = 1'b1;
+          end else if (w_free) begin
+            w_load = 1'b1;
+            wr_pop = 1'b1;
+          end
+        end
+      end
+      WR_FILL: begin
+        if (w_free) begin
+          w_fill = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_state <= WR_HEAD;
+      wr_beat  <= '0;
+      wr_len   <= '0;
+    end else begin
+      if (aw_load) begin
+        wr_state <= WR_DATA;
+        wr_beat  <= '0;
+        wr_len   <= wr_hdr.len;
+      end
+      if (wr_cut) begin
+        wr_state <= WR_FILL;
+      end
+      if (w_load || w_fill) begin
+        wr_beat <= wr_beat + 1'b1;
+        if (w_last) begin
+          wr_state <= WR_HEAD;
+        end
+      end
+    end
+  end
+
+  assign wctx_push = aw_load;
+
+  // Write address channel
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi.awvalid <= 1'b0;
+    end else if (aw_free) begin
+      axi.awvalid <= aw_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      axi.awaddr  <= wr_hdr.addr;
+      axi.awlen   <= wr_hdr.len;
+      axi.awsize  <= wr_hdr.size;
+      axi.awburst <= wr_hdr.burst;
+      axi.awcache <= wr_hdr.cache;
+      axi.awprot  <= wr_hdr.prot;
+      axi.awqos   <= wr_hdr.qos;
+    end
+  end
+
+  // Exclusive accesses are issued as normal ones
+  assign axi.awid   = '0;
+  assign axi.awlock = 1'b0;
+
+  // Write data channel; a cut burst is finished with empty beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi.wvalid <= 1'b0;
+    end else if (w_free) begin
+      axi.wvalid <= w_load || w_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      axi.wdata <= wr_flit.payload;
+      axi.wstrb <= wr_flit.side[AXI_STRB_W-1:0];
+      axi.wlast <= w_last;
+    end else if (w_fill) begin
+      axi.wdata <= '0;
+      axi.wstrb <= '0;
+      axi.wlast <= w_last;
+    end
+  end
+
+  // Read address channel
+  logic ar_load;
+
+  always_comb begin
+    ar_load = 1'b0;
+    rd_pop  = 1'b0;
+    if (rd_valid) begin
+      if (!rd_req.head || rd_req.poison) begin
+        rd_pop = 1'b1;
+      end else if (ar_free && !rctx_full) begin
+        ar_load = 1'b1;
+        rd_pop  = 1'b1;
+      end
+    end
+  end
+
+  assign rctx_push = ar_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi.arvalid <= 1'b0;
+    end else if (ar_free) begin
+      axi.arvalid <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      axi.araddr  <= rd_req.addr;
+      axi.arlen   <= rd_req.len;
+      axi.arsize  <= rd_req.size;
+      axi.arburst <= rd_req.burst;
+      axi.arcache <= rd_req.cache;
+      axi.arprot  <= rd_req.prot;
+      axi.arqos   <= rd_req.qos;
+    end
+  end
+
+  assign axi.arid = '0;
+  assign axi.arlock = 1'b0;
+
+  assign idle_o = (wr_state == WR_HEAD) && !axi.awvalid && !axi.wvalid && !axi.arvalid;
+
+  // Unused here
+  logic unused;
+  assign unused = ^{wr_hdr, wr_flit.tail, rd_req.tail, rd_req.ptype, cfg_i};
+
+endmodule

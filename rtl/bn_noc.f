@@ -1,0 +1,2 @@
+-f rtl/bn_tier.f
+rtl/top/bn_noc.sv

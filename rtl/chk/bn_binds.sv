@@ -1,0 +1,113 @@
+// Checker binds for the tile and tier
+
+bind bn_rst_seq bn_rst_seq_chk #(
+    .RST_LEAD(RST_LEAD)
+) u_bn_rst_seq_chk (
+    .clk       (clk),
+    .por_n     (por_n),
+    .rst_link_n(rst_link_n),
+    .rst_n     (rst_n)
+);
+
+bind bn_recover bn_recover_chk #(
+    .QUIET_CYCLES(QUIET_CYCLES)
+) u_bn_recover_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .recover_o    (recover_o),
+    .reset_seen   (reset_seen),
+    .neighbor_left(neighbor_left),
+    .quiet_count  (8'(quiet_count_q))
+);
+
+bind bn_tile bn_tile_chk u_bn_tile_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_open_i(port_open_i),
+    .s_awready  (s_awready),
+    .s_wready   (s_wready),
+    .s_bvalid   (s_bvalid),
+    .s_arready  (s_arready),
+    .s_rvalid   (s_rvalid),
+    .m_awvalid  (m_awvalid),
+    .m_wvalid   (m_wvalid),
+    .m_bready   (m_bready),
+    .m_arvalid  (m_arvalid),
+    .m_rready   (m_rready),
+    .idle_o     (idle_o)
+);
+
+// Link protocol on every horizontal output and on both network interface injection links
+bind bn_tile bn_link_chk #(
+    .DEPTH(bn_pkg::DEPTH_HORIZ)
+) u_east_link_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (east_fwd_o.valid),
+    .vc       (east_fwd_o.vc),
+    .flit     (east_fwd_o.flit),
+    .credit   (east_bwd_i.credit),
+    .occupancy('0)
+);
+
+bind bn_tile bn_link_chk #(
+    .DEPTH(bn_pkg::DEPTH_HORIZ)
+) u_west_link_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (west_fwd_o.valid),
+    .vc       (west_fwd_o.vc),
+    .flit     (west_fwd_o.flit),
+    .credit   (west_bwd_i.credit),
+    .occupancy('0)
+);
+
+bind bn_tile bn_link_chk #(
+    .DEPTH(bn_pkg::DEPTH_HORIZ)
+) u_north_link_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (north_fwd_o.valid),
+    .vc       (north_fwd_o.vc),
+    .flit     (north_fwd_o.flit),
+    .credit   (north_bwd_i.credit),
+    .occupancy('0)
+);
+
+bind bn_tile bn_link_chk #(
+    .DEPTH(bn_pkg::DEPTH_HORIZ)
+) u_south_link_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (south_fwd_o.valid),
+    .vc       (south_fwd_o.vc),
+    .flit     (south_fwd_o.flit),
+    .credit   (south_bwd_i.credit),
+    .occupancy('0)
+);
+
+bind bn_tile bn_link_chk #(
+    .DEPTH  (bn_pkg::DEPTH_LOCAL),
+    .VC_USED(4'b0011)
+) u_init_link_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (init_to_router.valid),
+    .vc       (init_to_router.vc),
+    .flit     (init_to_router.flit),
+    .credit   (init_to_router.credit),
+    .occupancy('0)
+);
+
+bind bn_tile bn_link_chk #(
+    .DEPTH  (bn_pkg::DEPTH_LOCAL),
+    .VC_USED(4'b1100)
+) u_tgt_link_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (tgt_to_router.valid),
+    .vc       (tgt_to_router.vc),
+    .flit     (tgt_to_router.flit),
+    .credit   (tgt_to_router.credit),
+    .occupancy('0)
+);

@@ -1,0 +1,40 @@
+// Recovery controller checks
+
+module bn_recover_chk #(
+    parameter int unsigned QUIET_CYCLES = 16
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       recover_o,
+    input logic       reset_seen,
+    input logic       neighbor_left,
+    input logic [7:0] quiet_count
+);
+
+  a_recover_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> recover_o)
+  else $error("bn_recover_chk %m: out of reset without recovery");
+
+  a_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      recover_o
+  ) |-> $past(
+      neighbor_left || 32'(quiet_count) == QUIET_CYCLES
+  ))
+  else $error("bn_recover_chk %m: left recovery without a quiet network or a neighbor leaving");
+
+  a_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      recover_o
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      reset_seen
+  ))
+  else $error("bn_recover_chk %m: entered recovery without a reset event");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(recover_o))
+  else $error("bn_recover_chk %m: recovery state unknown");
+
+endmodule

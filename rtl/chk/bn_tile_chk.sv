@@ -1,0 +1,29 @@
+// Tile port checks
+
+module bn_tile_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic port_open_i,
+    input logic s_awready,
+    input logic s_wready,
+    input logic s_bvalid,
+    input logic s_arready,
+    input logic s_rvalid,
+    input logic m_awvalid,
+    input logic m_wvalid,
+    input logic m_bready,
+    input logic m_arvalid,
+    input logic m_rready,
+    input logic idle_o
+);
+
+  a_closed_in_reset :
+  assert property (@(posedge clk) !port_open_i |-> !(s_awready || s_wready || s_bvalid ||
+      s_arready || s_rvalid || m_awvalid || m_wvalid || m_bready || m_arvalid || m_rready))
+  else $error("bn_tile_chk %m: AXI handshake signal asserted while the tile is in reset");
+
+  a_idle_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(idle_o))
+  else $error("bn_tile_chk %m: idle unknown");
+
+endmodule

@@ -1,0 +1,83 @@
+// Tier reset sequencer
+
+module bn_rst_seq #(
+    parameter int unsigned RST_LEAD = 8
+) (
+    input  logic clk,
+    input  logic por_in_n,
+    input  logic rst_in_n,
+    output logic por_n,
+    output logic rst_link_n,
+    output logic rst_n
+);
+
+  localparam int unsigned COUNT_W = $clog2(RST_LEAD + 1);
+
+  typedef enum logic [1:0] {
+    SEQ_RUN,
+    SEQ_LEAD,
+    SEQ_HOLD
+  } seq_state_e;
+
+  logic                     por_sync_n;
+  logic                     rst_sync_n;
+  logic                     rst_req_n;
+  seq_state_e               state_q;
+  logic       [COUNT_W-1:0] count_q;
+
+  // Synchronize both reset inputs; power-on reset implies the functional reset
+  assign rst_req_n = rst_in_n & por_in_n;
+
+  bn_rst_sync u_por_sync (
+      .clk      (clk),
+      .rst_in_n (por_in_n),
+      .rst_out_n(por_sync_n)
+  );
+
+  bn_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_in_n (rst_req_n),
+      .rst_out_n(rst_sync_n)
+  );
+
+  // Step the link reset ahead of the core reset
+  always_ff @(posedge clk) begin
+    if (!por_sync_n) begin
+      state_q <= SEQ_HOLD;
+      count_q <= '0;
+    end else begin
+      case (state_q)
+        SEQ_RUN: begin
+          count_q <= '0;
+          if (!rst_sync_n) begin
+            state_q <= SEQ_LEAD;
+          end
+        end
+        SEQ_LEAD: begin
+          if (count_q == COUNT_W'(RST_LEAD - 1)) begin
+            state_q <= SEQ_HOLD;
+            count_q <= '0;
+          end else begin
+            count_q <= count_q + 1'b1;
+          end
+        end
+        SEQ_HOLD: begin
+          if (count_q != COUNT_W'(RST_LEAD)) begin
+            count_q <= count_q + 1'b1;
+          end else if (rst_sync_n) begin
+            state_q <= SEQ_RUN;
+          end
+        end
+        default: state_q <= SEQ_HOLD;
+      endcase
+    end
+  end
+
+  // Drive every reset from a flop
+  always_ff @(posedge clk) begin
+    por_n      <= por_sync_n;
+    rst_link_n <= por_sync_n && state_q == SEQ_RUN && rst_sync_n;
+    rst_n      <= por_sync_n && state_q != SEQ_HOLD;
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+# Bastnasite-NoC build and regression
+
+BUILD_DIR ?= build
+JOBS ?= 4
+export BUILD_DIR JOBS
+
+.PHONY: ci lint test test-full elab synth pnr model mutants mutants-draw clean
+
+ci: lint elab test
+
+lint:
+	scripts/lint.sh
+
+test:
+	scripts/run_tests.sh
+
+test-full:
+	TEST_LISTS="tests.txt tests_full.txt" scripts/run_tests.sh
+
+elab:
+	scripts/elab.sh
+
+synth:
+	syn/synth.sh
+
+pnr:
+	syn/pnr.sh
+
+model:
+	scripts/run_models.sh
+
+mutants:
+	scripts/mutants_run.sh
+
+mutants-draw:
+	scripts/mutants_draw.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

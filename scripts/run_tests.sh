@@ -1,0 +1,157 @@
+#!/usr/bin/env bash
+# Testbench build and regression runner
+#
+# Every folder under dv/ with a tests.txt is a testbench: tb.f lists its sources,
+# tb_<folder> is its top module, and each tests.txt line is one run. Set TESTS to
+# a space-separated list of <tb> or <tb>/<test> to run a subset. Set TEST_LISTS to
+# "tests.txt tests_full.txt" to add the runs that are too slow for every landing.
+set -u -o pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root" || exit 2
+build_dir=${BUILD_DIR:-build}/test
+jobs=${JOBS:-4}
+test_timeout=${TEST_TIMEOUT:-600}
+known_file=dv/known_failing.txt
+verilator_flags=(--binary --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
+
+# Build one testbench
+build_one() {
+  local dir=$1 name
+  name=$(basename "$dir")
+  mkdir -p "$build_dir/$name"
+  echo "build  $name"
+  if verilator "${verilator_flags[@]}" -f "$dir/tb.f" --top-module "tb_$name" \
+      -Mdir "$build_dir/$name/obj" -o "../sim" >"$build_dir/$name/build.log" 2>&1 \
+      && [ -x "$build_dir/$name/sim" ]; then
+    echo "built  $name"
+  else
+    rm -f "$build_dir/$name/sim"
+    echo "build FAILED $name (see $build_dir/$name/build.log)"
+  fi
+}
+
+# Run one tests.txt line and record the verdict
+run_one() {
+  local name=$1 test=$2
+  shift 2
+  local out=$build_dir/$name/$test
+  local sim=$build_dir/$name/sim verdict status
+  rm -f "$out.log" "$out.result"
+  if [ ! -x "$sim" ]; then
+    echo "FAIL testbench did not build" >"$out.result"
+  else
+    (cd "$build_dir/$name" && timeout "$test_timeout" ./sim "$@") >"$out.log" 2>&1
+    status=$?
+    local passed failed
+    passed=$(grep -c "^TEST PASSED $test\$" "$out.log")
+    failed=$(grep -c "^TEST FAILED $test" "$out.log")
+    if [ "$status" -eq 124 ]; then
+      verdict="FAIL timed out after ${test_timeout}s"
+    elif [ "$failed" -ne 0 ]; then
+      verdict="FAIL $(grep -m1 "^TEST FAILED $test" "$out.log" | sed 's/^TEST FAILED [^ ]* *//')"
+    elif [ "$passed" -ne 1 ]; then
+      verdict="FAIL no single TEST PASSED line (exit $status)"
+    elif [ "$status" -ne 0 ]; then
+      verdict="FAIL exit status $status after TEST PASSED"
+    else
+      verdict="PASS"
+    fi
+    echo "$verdict" >"$out.result"
+  fi
+  echo "$(cut -c1-4 "$out.result") $name/$test"
+}
+
+case "${1:-}" in
+  --build) build_one "$2"; exit 0 ;;
+  --run) set -f; set -- $2; run_one "$@"; exit 0 ;;
+esac
+
+# Select testbenches and tests
+selected() {
+  local key=$1 name=${1%%/*} pattern
+  [ -z "${TESTS:-}" ] && return 0
+  for pattern in $TESTS; do
+    [ "$pattern" = "$key" ] || [ "$pattern" = "$name" ] && return 0
+  done
+  return 1
+}
+
+test_lists=${TEST_LISTS:-tests.txt}
+find_args=()
+for list in $test_lists; do
+  find_args+=(${find_args:+-o} -name "$list")
+done
+mapfile -t tb_dirs < <(find dv \( "${find_args[@]}" \) -printf '%h\n' | sort -u)
+declare -A seen
+dirs=()
+runs=()
+for dir in "${tb_dirs[@]}"; do
+  name=$(basename "$dir")
+  if [ -n "${seen[$name]:-}" ]; then
+    echo "ERROR: testbench name $name used by $dir and ${seen[$name]}"
+    exit 2
+  fi
+  seen[$name]=$dir
+  want=0
+  for list in $test_lists; do
+    [ -f "$dir/$list" ] || continue
+    while read -r test args; do
+      case "$test" in '' | '#'*) continue ;; esac
+      if selected "$name/$test"; then
+        runs+=("$name $test $args")
+        want=1
+      fi
+    done <"$dir/$list"
+  done
+  [ "$want" -eq 1 ] && dirs+=("$dir")
+done
+
+if [ "${#runs[@]}" -eq 0 ]; then
+  echo "ERROR: no tests selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Read the known-failing list
+declare -A known
+if [ -f "$known_file" ]; then
+  while read -r key reason; do
+    case "$key" in ''|'#'*) continue ;; esac
+    if [ -z "$reason" ]; then
+      echo "ERROR: $known_file entry $key has no reason"
+      exit 2
+    fi
+    known[$key]=$reason
+  done <"$known_file"
+fi
+
+# Build in parallel, then run in parallel
+echo "== building ${#dirs[@]} testbenches"
+printf '%s\n' "${dirs[@]}" | xargs -P "$jobs" -I{} "$0" --build {}
+echo "== running ${#runs[@]} tests"
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$((jobs * 2))" -I{} "$0" --run {}
+
+# Summarize
+pass=0
+fail=0
+known_fail=0
+echo "== results"
+for run in "${runs[@]}"; do
+  read -r name test _ <<<"$run"
+  result=$(cat "$build_dir/$name/$test.result" 2>/dev/null || echo "FAIL no result recorded")
+  key=$name/$test
+  if [ "$result" = PASS ]; then
+    pass=$((pass + 1))
+    [ -n "${known[$key]:-}" ] && echo "PASS   $key (listed as known failing; remove it from $known_file)"
+  elif [ -n "${known[$key]:-}" ]; then
+    known_fail=$((known_fail + 1))
+    echo "KNOWN  $key: ${result#FAIL } [known failing: ${known[$key]}]"
+  else
+    fail=$((fail + 1))
+    echo "FAILED $key: ${result#FAIL } (log $build_dir/$name/$test.log)"
+  fi
+done
+echo "$known_fail known failing"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]

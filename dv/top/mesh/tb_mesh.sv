@@ -1,0 +1,884 @@
+// Mesh testbench
+
+module tb_mesh;
+  import bn_pkg::*;
+  import bn_dv_pkg::*;
+  import bn_ref_pkg::*;
+
+  localparam int unsigned MESH_X = 4;
+  localparam int unsigned MESH_Y = 4;
+  localparam int unsigned MESH_Z = 4;
+  localparam int unsigned T = MESH_X * MESH_Y;
+  localparam int unsigned N = T * MESH_Z;
+  localparam int unsigned PERIOD = 2500;
+  localparam logic [AXI_ADDR_W-1:0] MAP_BASE = MAP_BASE_DEFAULT;
+  localparam int unsigned FWD_W = $bits(bond_fwd_t);
+  localparam int unsigned BWD_W = $bits(bond_bwd_t);
+  localparam int unsigned TIER_W = $bits(bond_tier_t);
+
+  // Clocks and resets
+  logic [MESH_Z-1:0] clk;
+  logic [MESH_Z-1:0] por_n;
+  logic [MESH_Z-1:0] rst_n;
+  logic [MESH_Z-1:0] dev_rst_n;
+
+  assign dev_rst_n = por_n & rst_n;
+
+  bn_clk_gen #(
+      .NUM(MESH_Z),
+      .PERIOD(PERIOD)
+  ) u_clk (
+      .clk(clk)
+  );
+
+  // Initiator ports by node
+  logic [N-1:0] s_awvalid;
+  logic [N-1:0] s_awready;
+  logic [N-1:0][AXI_ID_W-1:0] s_awid;
+  logic [N-1:0][AXI_ADDR_W-1:0] s_awaddr;
+  logic [N-1:0][AXI_LEN_W-1:0] s_awlen;
+  logic [N-1:0][3-1:0] s_awsize;
+  logic [N-1:0][2-1:0] s_awburst;
+  logic [N-1:0] s_awlock;
+  logic [N-1:0][4-1:0] s_awcache;
+  logic [N-1:0][3-1:0] s_awprot;
+  logic [N-1:0][4-1:0] s_awqos;
+  logic [N-1:0] s_wvalid;
+  logic [N-1:0] s_wready;
+  logic [N-1:0][AXI_DATA_W-1:0] s_wdata;
+  logic [N-1:0][AXI_STRB_W-1:0] s_wstrb;
+  logic [N-1:0] s_wlast;
+  logic [N-1:0] s_bvalid;
+  logic [N-1:0] s_bready;
+  logic [N-1:0][AXI_ID_W-1:0] s_bid;
+  logic [N-1:0][2-1:0] s_bresp;
+  logic [N-1:0] s_arvalid;
+  logic [N-1:0] s_arready;
+  logic [N-1:0][AXI_ID_W-1:0] s_arid;
+  logic [N-1:0][AXI_ADDR_W-1:0] s_araddr;
+  logic [N-1:0][AXI_LEN_W-1:0] s_arlen;
+  logic [N-1:0][3-1:0] s_arsize;
+  logic [N-1:0][2-1:0] s_arburst;
+  logic [N-1:0] s_arlock;
+  logic [N-1:0][4-1:0] s_arcache;
+  logic [N-1:0][3-1:0] s_arprot;
+  logic [N-1:0][4-1:0] s_arqos;
+  logic [N-1:0] s_rvalid;
+  logic [N-1:0] s_rready;
+  logic [N-1:0][AXI_ID_W-1:0] s_rid;
+  logic [N-1:0][AXI_DATA_W-1:0] s_rdata;
+  logic [N-1:0][2-1:0] s_rresp;
+  logic [N-1:0] s_rlast;
+
+  // Slice ports by node
+  logic [N-1:0] m_awvalid;
+  logic [N-1:0] m_awready;
+  logic [N-1:0][AXI_ID_W-1:0] m_awid;
+  logic [N-1:0][AXI_ADDR_W-1:0] m_awaddr;
+  logic [N-1:0][AXI_LEN_W-1:0] m_awlen;
+  logic [N-1:0][3-1:0] m_awsize;
+  logic [N-1:0][2-1:0] m_awburst;
+  logic [N-1:0] m_awlock;
+  logic [N-1:0][4-1:0] m_awcache;
+  logic [N-1:0][3-1:0] m_awprot;
+  logic [N-1:0][4-1:0] m_awqos;
+  logic [N-1:0] m_wvalid;
+  logic [N-1:0] m_wready;
+  logic [N-1:0][AXI_DATA_W-1:0] m_wdata;
+  logic [N-1:0][AXI_STRB_W-1:0] m_wstrb;
+  logic [N-1:0] m_wlast;
+  logic [N-1:0] m_bvalid;
+  logic [N-1:0] m_bready;
+  logic [N-1:0][AXI_ID_W-1:0] m_bid;
+  logic [N-1:0][2-1:0] m_bresp;
+  logic [N-1:0] m_arvalid;
+  logic [N-1:0] m_arready;
+  logic [N-1:0][AXI_ID_W-1:0] m_arid;
+  logic [N-1:0][AXI_ADDR_W-1:0] m_araddr;
+  logic [N-1:0][AXI_LEN_W-1:0] m_arlen;
+  logic [N-1:0][3-1:0] m_arsize;
+  logic [N-1:0][2-1:0] m_arburst;
+  logic [N-1:0] m_arlock;
+  logic [N-1:0][4-1:0] m_arcache;
+  logic [N-1:0][3-1:0] m_arprot;
+  logic [N-1:0][4-1:0] m_arqos;
+  logic [N-1:0] m_rvalid;
+  logic [N-1:0] m_rready;
+  logic [N-1:0][AXI_ID_W-1:0] m_rid;
+  logic [N-1:0][AXI_DATA_W-1:0] m_rdata;
+  logic [N-1:0][2-1:0] m_rresp;
+  logic [N-1:0] m_rlast;
+
+  // Bond
+  logic [MESH_Z-1:0][T-1:0][FWD_W-1:0] up_fwd_o;
+  logic [MESH_Z-1:0][T-1:0][BWD_W-1:0] up_bwd_i;
+  logic [MESH_Z-1:0][T-1:0][FWD_W-1:0] up_fwd_i;
+  logic [MESH_Z-1:0][T-1:0][BWD_W-1:0] up_bwd_o;
+  logic [MESH_Z-1:0][T-1:0][FWD_W-1:0] down_fwd_o;
+  logic [MESH_Z-1:0][T-1:0][BWD_W-1:0] down_bwd_i;
+  logic [MESH_Z-1:0][T-1:0][FWD_W-1:0] down_fwd_i;
+  logic [MESH_Z-1:0][T-1:0][BWD_W-1:0] down_bwd_o;
+  logic [MESH_Z-1:0][TIER_W-1:0] up_tier_o;
+  logic [MESH_Z-1:0][TIER_W-1:0] up_tier_i;
+  logic [MESH_Z-1:0][TIER_W-1:0] down_tier_o;
+  logic [MESH_Z-1:0][TIER_W-1:0] down_tier_i;
+
+  // Registers and power controller
+  logic [MESH_Z-1:0][31:0] prdata;
+  logic [MESH_Z-1:0] pready;
+  logic [MESH_Z-1:0] pslverr;
+  logic [MESH_Z-1:0][T-1:0] pctl_off_req;
+
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_tier
+    bn_tier #(
+        .MESH_X  (MESH_X),
+        .MESH_Y  (MESH_Y),
+        .MESH_Z  (MESH_Z),
+        .MAP_BASE(MAP_BASE)
+    ) u_tier (
+        .clk(clk[z]),
+        .por_n(por_n[z]),
+        .rst_n(rst_n[z]),
+        .tier_id(COORD_W'(z)),
+        .s_awvalid(s_awvalid[z*T+:T]),
+        .s_awready(s_awready[z*T+:T]),
+        .s_awid(s_awid[z*T+:T]),
+        .s_awaddr(s_awaddr[z*T+:T]),
+        .s_awlen(s_awlen[z*T+:T]),
+        .s_awsize(s_awsize[z*T+:T]),
+        .s_awburst(s_awburst[z*T+:T]),
+        .s_awlock(s_awlock[z*T+:T]),
+        .s_awcache(s_awcache[z*T+:T]),
+        .s_awprot(s_awprot[z*T+:T]),
+        .s_awqos(s_awqos[z*T+:T]),
+        .s_wvalid(s_wvalid[z*T+:T]),
+        .s_wready(s_wready[z*T+:T]),
+        .s_wdata(s_wdata[z*T+:T]),
+        .s_wstrb(s_wstrb[z*T+:T]),
+        .s_wlast(s_wlast[z*T+:T]),
+        .s_bvalid(s_bvalid[z*T+:T]),
+        .s_bready(s_bready[z*T+:T]),
+        .s_bid(s_bid[z*T+:T]),
+        .s_bresp(s_bresp[z*T+:T]),
+        .s_arvalid(s_arvalid[z*T+:T]),
+        .s_arready(s_arready[z*T+:T]),
+        .s_arid(s_arid[z*T+:T]),
+        .s_araddr(s_araddr[z*T+:T]),
+        .s_arlen(s_arlen[z*T+:T]),
+        .s_arsize(s_arsize[z*T+:T]),
+        .s_arburst(s_arburst[z*T+:T]),
+        .s_arlock(s_arlock[z*T+:T]),
+        .s_arcache(s_arcache[z*T+:T]),
+        .s_arprot(s_arprot[z*T+:T]),
+        .s_arqos(s_arqos[z*T+:T]),
+        .s_rvalid(s_rvalid[z*T+:T]),
+        .s_rready(s_rready[z*T+:T]),
+        .s_rid(s_rid[z*T+:T]),
+        .s_rdata(s_rdata[z*T+:T]),
+        .s_rresp(s_rresp[z*T+:T]),
+        .s_rlast(s_rlast[z*T+:T]),
+        .m_awvalid(m_awvalid[z*T+:T]),
+        .m_awready(m_awready[z*T+:T]),
+        .m_awid(m_awid[z*T+:T]),
+        .m_awaddr(m_awaddr[z*T+:T]),
+        .m_awlen(m_awlen[z*T+:T]),
+        .m_awsize(m_awsize[z*T+:T]),
+        .m_awburst(m_awburst[z*T+:T]),
+        .m_awlock(m_awlock[z*T+:T]),
+        .m_awcache(m_awcache[z*T+:T]),
+        .m_awprot(m_awprot[z*T+:T]),
+        .m_awqos(m_awqos[z*T+:T]),
+        .m_wvalid(m_wvalid[z*T+:T]),
+        .m_wready(m_wready[z*T+:T]),
+        .m_wdata(m_wdata[z*T+:T]),
+        .m_wstrb(m_wstrb[z*T+:T]),
+        .m_wlast(m_wlast[z*T+:T]),
+        .m_bvalid(m_bvalid[z*T+:T]),
+        .m_bready(m_bready[z*T+:T]),
+        .m_bid(m_bid[z*T+:T]),
+        .m_bresp(m_bresp[z*T+:T]),
+        .m_arvalid(m_arvalid[z*T+:T]),
+        .m_arready(m_arready[z*T+:T]),
+        .m_arid(m_arid[z*T+:T]),
+        .m_araddr(m_araddr[z*T+:T]),
+        .m_arlen(m_arlen[z*T+:T]),
+        .m_arsize(m_arsize[z*T+:T]),
+        .m_arburst(m_arburst[z*T+:T]),
+        .m_arlock(m_arlock[z*T+:T]),
+        .m_arcache(m_arcache[z*T+:T]),
+        .m_arprot(m_arprot[z*T+:T]),
+        .m_arqos(m_arqos[z*T+:T]),
+        .m_rvalid(m_rvalid[z*T+:T]),
+        .m_rready(m_rready[z*T+:T]),
+        .m_rid(m_rid[z*T+:T]),
+        .m_rdata(m_rdata[z*T+:T]),
+        .m_rresp(m_rresp[z*T+:T]),
+        .m_rlast(m_rlast[z*T+:T]),
+        .psel(1'b0),
+        .penable(1'b0),
+        .pwrite(1'b0),
+        .paddr(12'h0),
+        .pwdata(32'h0),
+        .pstrb(4'h0),
+        .pprot(3'h0),
+        .prdata(prdata[z]),
+        .pready(pready[z]),
+        .pslverr(pslverr[z]),
+        .pctl_off_req(pctl_off_req[z]),
+        .pctl_off_ack('0),
+        .bond_up_fwd_o(up_fwd_o[z]),
+        .bond_up_bwd_i(up_bwd_i[z]),
+        .bond_up_fwd_i(up_fwd_i[z]),
+        .bond_up_bwd_o(up_bwd_o[z]),
+        .bond_down_fwd_o(down_fwd_o[z]),
+        .bond_down_bwd_i(down_bwd_i[z]),
+        .bond_down_fwd_i(down_fwd_i[z]),
+        .bond_down_bwd_o(down_bwd_o[z]),
+        .bond_up_tier_o(up_tier_o[z]),
+        .bond_up_tier_i(up_tier_i[z]),
+        .bond_down_tier_o(down_tier_o[z]),
+        .bond_down_tier_i(down_tier_i[z])
+    );
+
+    // Power is not built, so the tier never asks to remove it
+    a_no_power_off :
+    assert property (@(posedge clk[z]) disable iff (!dev_rst_n[z]) pctl_off_req[z] == '0)
+    else fail($sformatf("tier %0d: pctl_off_req %h", z, pctl_off_req[z]));
+  end
+
+  bn_bond_model #(
+      .NUM_TIERS(MESH_Z),
+      .T(T)
+  ) u_bond (
+      .up_fwd_o(up_fwd_o),
+      .up_bwd_o(up_bwd_o),
+      .down_fwd_o(down_fwd_o),
+      .down_bwd_o(down_bwd_o),
+      .up_tier_o(up_tier_o),
+      .down_tier_o(down_tier_o),
+      .up_fwd_i(up_fwd_i),
+      .up_bwd_i(up_bwd_i),
+      .down_fwd_i(down_fwd_i),
+      .down_bwd_i(down_bwd_i),
+      .up_tier_i(up_tier_i),
+      .down_tier_i(down_tier_i)
+  );
+
+  // Generator controls and status
+  logic [N-1:0] gen_enable;
+  int unsigned gen_quota[N];
+  logic [N-1:0] gen_target[N];
+  int unsigned gen_issued[N];
+  int unsigned gen_open[N];
+
+  // Port timestamps for the latency test
+  time s_ar_hs[N];
+  time s_wlast_hs[N];
+  time s_r_first[N];
+  time s_b_first[N];
+  time m_ar_first[N];
+  time m_aw_first[N];
+  time m_rlast_hs[N];
+  time m_b_hs[N];
+
+  for (genvar n = 0; n < N; n++) begin : g_node
+    localparam int unsigned Z = n / T;
+
+    bn_axi_if s_axi ();
+    bn_axi_if m_axi ();
+
+    // Initiator side
+    assign s_awvalid[n] = s_axi.awvalid;
+    assign s_axi.awready = s_awready[n];
+    assign s_awid[n] = s_axi.awid;
+    assign s_awaddr[n] = s_axi.awaddr;
+    assign s_awlen[n] = s_axi.awlen;
+    assign s_awsize[n] = s_axi.awsize;
+    assign s_awburst[n] = s_axi.awburst;
+    assign s_awlock[n] = s_axi.awlock;
+    assign s_awcache[n] = s_axi.awcache;
+    assign s_awprot[n] = s_axi.awprot;
+    assign s_awqos[n] = s_axi.awqos;
+    assign s_wvalid[n] = s_axi.wvalid;
+    assign s_axi.wready = s_wready[n];
+    assign s_wdata[n] = s_axi.wdata;
+    assign s_wstrb[n] = s_axi.wstrb;
+    assign s_wlast[n] = s_axi.wlast;
+    assign s_axi.bvalid = s_bvalid[n];
+    assign s_bready[n] = s_axi.bready;
+    assign s_axi.bid = s_bid[n];
+    assign s_axi.bresp = s_bresp[n];
+    assign s_arvalid[n] = s_axi.arvalid;
+    assign s_axi.arready = s_arready[n];
+    assign s_arid[n] = s_axi.arid;
+    assign s_araddr[n] = s_axi.araddr;
+    assign s_arlen[n] = s_axi.arlen;
+    assign s_arsize[n] = s_axi.arsize;
+    assign s_arburst[n] = s_axi.arburst;
+    assign s_arlock[n] = s_axi.arlock;
+    assign s_arcache[n] = s_axi.arcache;
+    assign s_arprot[n] = s_axi.arprot;
+    assign s_arqos[n] = s_axi.arqos;
+    assign s_axi.rvalid = s_rvalid[n];
+    assign s_rready[n] = s_axi.rready;
+    assign s_axi.rid = s_rid[n];
+    assign s_axi.rdata = s_rdata[n];
+    assign s_axi.rresp = s_rresp[n];
+    assign s_axi.rlast = s_rlast[n];
+
+    // Slice side
+    assign m_axi.awvalid = m_awvalid[n];
+    assign m_awready[n] = m_axi.awready;
+    assign m_axi.awid = m_awid[n];
+    assign m_axi.awaddr = m_awaddr[n];
+    assign m_axi.awlen = m_awlen[n];
+    assign m_axi.awsize = m_awsize[n];
+    assign m_axi.awburst = m_awburst[n];
+    assign m_axi.awlock = m_awlock[n];
+    assign m_axi.awcache = m_awcache[n];
+    assign m_axi.awprot = m_awprot[n];
+    assign m_axi.awqos = m_awqos[n];
+    assign m_axi.wvalid = m_wvalid[n];
+    assign m_wready[n] = m_axi.wready;
+    assign m_axi.wdata = m_wdata[n];
+    assign m_axi.wstrb = m_wstrb[n];
+    assign m_axi.wlast = m_wlast[n];
+    assign m_bvalid[n] = m_axi.bvalid;
+    assign m_axi.bready = m_bready[n];
+    assign m_bid[n] = m_axi.bid;
+    assign m_bresp[n] = m_axi.bresp;
+    assign m_axi.arvalid = m_arvalid[n];
+    assign m_arready[n] = m_axi.arready;
+    assign m_axi.arid = m_arid[n];
+    assign m_axi.araddr = m_araddr[n];
+    assign m_axi.arlen = m_arlen[n];
+    assign m_axi.arsize = m_arsize[n];
+    assign m_axi.arburst = m_arburst[n];
+    assign m_axi.arlock = m_arlock[n];
+    assign m_axi.arcache = m_arcache[n];
+    assign m_axi.arprot = m_arprot[n];
+    assign m_axi.arqos = m_arqos[n];
+    assign m_rvalid[n] = m_axi.rvalid;
+    assign m_axi.rready = m_rready[n];
+    assign m_rid[n] = m_axi.rid;
+    assign m_rdata[n] = m_axi.rdata;
+    assign m_rresp[n] = m_axi.rresp;
+    assign m_rlast[n] = m_axi.rlast;
+
+    bn_axi_init #(
+        .NODE(n),
+        .SEED(n + 1)
+    ) u_init (
+        .clk(clk[Z]),
+        .rst_n(dev_rst_n[Z]),
+        .enable(gen_enable[n]),
+        .quota(gen_quota[n]),
+        .target_mask(gen_target[n]),
+        .issued(gen_issued[n]),
+        .open_count(gen_open[n]),
+        .axi(s_axi.manager)
+    );
+
+    bn_axi_slice #(
+        .SLICE_ID(n),
+        .SEED(n + 101)
+    ) u_slice (
+        .clk  (clk[Z]),
+        .rst_n(dev_rst_n[Z]),
+        .axi  (m_axi.subordinate)
+    );
+
+    bn_axi_if_chk #(
+        .NAME("initiator port"),
+        .INDEX(n),
+        .RESET_IDLE_LAG(2)
+    ) u_s_chk (
+        .clk(clk[Z]),
+        .rst_n(dev_rst_n[Z]),
+        .awvalid(s_awvalid[n]),
+        .awready(s_awready[n]),
+        .awid(s_awid[n]),
+        .awaddr(s_awaddr[n]),
+        .awlen(s_awlen[n]),
+        .awsize(s_awsize[n]),
+        .awburst(s_awburst[n]),
+        .awlock(s_awlock[n]),
+        .awcache(s_awcache[n]),
+        .awprot(s_awprot[n]),
+        .awqos(s_awqos[n]),
+        .wvalid(s_wvalid[n]),
+        .wready(s_wready[n]),
+        .wdata(s_wdata[n]),
+        .wstrb(s_wstrb[n]),
+        .wlast(s_wlast[n]),
+        .bvalid(s_bvalid[n]),
+        .bready(s_bready[n]),
+        .bid(s_bid[n]),
+        .bresp(s_bresp[n]),
+        .arvalid(s_arvalid[n]),
+        .arready(s_arready[n]),
+        .arid(s_arid[n]),
+        .araddr(s_araddr[n]),
+        .arlen(s_arlen[n]),
+        .arsize(s_arsize[n]),
+        .arburst(s_arburst[n]),
+        .arlock(s_arlock[n]),
+        .arcache(s_arcache[n]),
+        .arprot(s_arprot[n]),
+        .arqos(s_arqos[n]),
+        .rvalid(s_rvalid[n]),
+        .rready(s_rready[n]),
+        .rid(s_rid[n]),
+        .rdata(s_rdata[n]),
+        .rresp(s_rresp[n]),
+        .rlast(s_rlast[n])
+    );
+
+    bn_axi_if_chk #(
+        .NAME("slice port"),
+        .INDEX(n),
+        .CHECK_ZERO_ID_LOCK(1'b1),
+        .RESET_IDLE_LAG(2)
+    ) u_m_chk (
+        .clk(clk[Z]),
+        .rst_n(dev_rst_n[Z]),
+        .awvalid(m_awvalid[n]),
+        .awready(m_awready[n]),
+        .awid(m_awid[n]),
+        .awaddr(m_awaddr[n]),
+        .awlen(m_awlen[n]),
+        .awsize(m_awsize[n]),
+        .awburst(m_awburst[n]),
+        .awlock(m_awlock[n]),
+        .awcache(m_awcache[n]),
+        .awprot(m_awprot[n]),
+        .awqos(m_awqos[n]),
+        .wvalid(m_wvalid[n]),
+        .wready(m_wready[n]),
+        .wdata(m_wdata[n]),
+        .wstrb(m_wstrb[n]),
+        .wlast(m_wlast[n]),
+        .bvalid(m_bvalid[n]),
+        .bready(m_bready[n]),
+        .bid(m_bid[n]),
+        .bresp(m_bresp[n]),
+        .arvalid(m_arvalid[n]),
+        .arready(m_arready[n]),
+        .arid(m_arid[n]),
+        .araddr(m_araddr[n]),
+        .arlen(m_arlen[n]),
+        .arsize(m_arsize[n]),
+        .arburst(m_arburst[n]),
+        .arlock(m_arlock[n]),
+        .arcache(m_arcache[n]),
+        .arprot(m_arprot[n]),
+        .arqos(m_arqos[n]),
+        .rvalid(m_rvalid[n]),
+        .rready(m_rready[n]),
+        .rid(m_rid[n]),
+        .rdata(m_rdata[n]),
+        .rresp(m_rresp[n]),
+        .rlast(m_rlast[n])
+    );
+
+    // Stamp the first cycle of each new request or response
+    logic s_r_busy;
+    logic s_b_busy;
+    logic m_ar_busy;
+    logic m_aw_busy;
+
+    always @(posedge clk[Z]) begin
+      if (s_arvalid[n] && s_arready[n]) s_ar_hs[n] = $time;
+      if (s_wvalid[n] && s_wready[n] && s_wlast[n]) s_wlast_hs[n] = $time;
+      if (s_rvalid[n] && !s_r_busy) s_r_first[n] = $time;
+      if (s_bvalid[n] && !s_b_busy) s_b_first[n] = $time;
+      if (m_arvalid[n] && !m_ar_busy) m_ar_first[n] = $time;
+      if (m_awvalid[n] && !m_aw_busy) m_aw_first[n] = $time;
+      if (m_rvalid[n] && m_rready[n] && m_rlast[n]) m_rlast_hs[n] = $time;
+      if (m_bvalid[n] && m_bready[n]) m_b_hs[n] = $time;
+      s_r_busy  <= s_rvalid[n] && !(s_rready[n] && s_rlast[n]);
+      s_b_busy  <= s_bvalid[n] && !s_bready[n];
+      m_ar_busy <= m_arvalid[n] && !m_arready[n];
+      m_aw_busy <= m_awvalid[n] && !m_awready[n];
+    end
+  end
+
+  // Test control
+  string scenario;
+  bn_ref_axi model;
+  bn_ref_sb sb;
+  bn_rand test_rng;
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  int unsigned progress_every;
+  bit finished;
+  int unsigned checks_failed;
+  string check_reason;
+
+  always @(posedge clk[0]) cycle <= cycle + 1;
+
+  // Show the tier status each tier sends over the bond
+  function automatic void show_tier_status();
+    for (int z = 0; z < MESH_Z; z++) begin
+      bond_tier_t up;
+      bond_tier_t down;
+      up   = bond_tier_t'(up_tier_o[z]);
+      down = bond_tier_t'(down_tier_o[z]);
+      $display(
+          "tier %0d status up: in_reset %0d busy %0d held_busy %0d, down: in_reset %0d busy %0d held_busy %0d",
+          z, up.in_reset, up.busy, up.held_busy, down.in_reset, down.busy, down.held_busy);
+    end
+  endfunction
+
+  task automatic fail(string reason);
+    finished = 1'b1;
+    show_tier_status();
+    if (sb != null) begin
+      sb.dump_open(10);
+      sb.summary();
+    end
+    $display("TEST FAILED %s: %s", test_name, reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // Directed checks record the first failure and carry on
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      $display("check passed: %s", what);
+    end else begin
+      $display("CHECK FAILED: %s", what);
+      if (checks_failed == 0) check_reason = what;
+      checks_failed++;
+    end
+  endfunction
+
+  function automatic int unsigned total_issued();
+    int unsigned sum;
+    sum = 0;
+    for (int n = 0; n < N; n++) sum += gen_issued[n];
+    return sum;
+  endfunction
+
+  function automatic bit all_done();
+    for (int n = 0; n < N; n++) begin
+      if (gen_enable[n] && gen_issued[n] < gen_quota[n]) return 1'b0;
+      if (gen_open[n] != 0 || directed_q[n].size() != 0) return 1'b0;
+    end
+    return sb.open_count() == 0;
+  endfunction
+
+  // Watchdog and progress
+  always @(posedge clk[0]) begin
+    if (!finished && cycle > max_cycles)
+      fail($sformatf("watchdog after %0d cycles with %0d transactions open", cycle, sb.open_count()
+           ));
+    if (!finished && progress_every != 0 && cycle != 0 && cycle % 64'(progress_every) == 0)
+      $display(
+          "%0t cycle %0d: %0d issued, %0d reads and %0d writes done, %0d open",
+          $time,
+          cycle,
+          total_issued(),
+          sb.reads_done,
+          sb.writes_done,
+          sb.open_count()
+      );
+  end
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk[0]);
+  endtask
+
+  task automatic wait_done();
+    while (!all_done()) @(posedge clk[0]);
+  endtask
+
+  // Give every selected generator another quota
+  task automatic start_traffic(int unsigned quota, logic [N-1:0] nodes);
+    for (int n = 0; n < N; n++) begin
+      if (nodes[n]) begin
+        gen_quota[n]  = gen_issued[n] + quota;
+        gen_enable[n] = 1'b1;
+      end
+    end
+  endtask
+
+  // Pulse rst_n or por_n of the tiers in mask at an arbitrary phase
+  task automatic pulse_reset(logic [MESH_Z-1:0] mask, bit use_por, int unsigned length);
+    #(test_rng.range(1, PERIOD - 1));
+    $display("%0t cycle %0d: %s asserted on tiers %b with %0d transactions open", $time, cycle,
+             use_por ? "por_n" : "rst_n", mask, sb.open_count());
+    for (int k = 0; k < MESH_Z; k++) if (mask[k]) sb.reset_begin(k * T, T);
+    if (use_por) por_n = por_n & ~mask;
+    else rst_n = rst_n & ~mask;
+    wait_cycles(length);
+    #(test_rng.range(1, PERIOD - 1));
+    por_n = por_n | mask;
+    rst_n = rst_n | mask;
+    for (int k = 0; k < MESH_Z; k++) if (mask[k]) sb.reset_end();
+    $display("%0t cycle %0d: reset released on tiers %b", $time, cycle, mask);
+  endtask
+
+  function automatic logic [N-1:0] tier_nodes(int unsigned z);
+    logic [N-1:0] mask;
+    mask = '0;
+    for (int n = 0; n < N; n++) mask[n] = (n / T) == z;
+    return mask;
+  endfunction
+
+  function automatic addr_t node_addr(int unsigned node, addr_t offset);
+    return MAP_BASE + (addr_t'(node) << SLICE_OFFSET_W) + offset;
+  endfunction
+
+  function automatic bn_axi_txn make_write(addr_t addr, int unsigned id, int unsigned len);
+    bn_axi_txn t;
+    t = new();
+    t.write = 1'b1;
+    t.id    = id_t'(id);
+    t.addr  = addr;
+    t.len   = 8'(len);
+    t.size  = 3'd5;
+    t.burst = BURST_INCR;
+    for (int b = 0; b <= int'(len); b++) begin
+      t.data.push_back(test_rng.data());
+      t.strb.push_back(beat_lanes(t.addr, t.size, t.len, t.burst, b));
+    end
+    return t;
+  endfunction
+
+  function automatic bn_axi_txn make_read(addr_t addr, int unsigned id, int unsigned len);
+    bn_axi_txn t;
+    t = new();
+    t.write = 1'b0;
+    t.id    = id_t'(id);
+    t.addr  = addr;
+    t.len   = 8'(len);
+    t.size  = 3'd5;
+    t.burst = BURST_INCR;
+    return t;
+  endfunction
+
+  // Issue one directed request and wait for its answer
+  task automatic run_txn(int unsigned node, bn_axi_txn t);
+    directed_q[node].push_back(t);
+    while (t.t_end == 0) @(posedge clk[0]);
+  endtask
+
+  function automatic bit same_data(bn_axi_txn got, bn_axi_txn expected);
+    if (got.data.size() != expected.data.size()) return 1'b0;
+    foreach (got.data[b]) if (got.data[b] != expected.data[b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Random traffic on every initiator, once recovery after power-on has had time to end
+  task automatic run_random();
+    int unsigned quota;
+    quota = plusarg_uint("quota", 40);
+    wait_cycles(plusarg_uint("start_delay", 200));
+    start_traffic(quota, '1);
+    wait_done();
+  endtask
+
+  // Reset in mid-traffic, then traffic again from the first cycle after reset
+  task automatic run_reset(logic [MESH_Z-1:0] mask, bit use_por, logic [N-1:0] nodes);
+    int unsigned quota;
+    quota = plusarg_uint("quota", 40);
+    wait_cycles(plusarg_uint("start_delay", 200));
+    start_traffic(quota, nodes);
+    wait_cycles(plusarg_uint("reset_at", 1500));
+    pulse_reset(mask, use_por, plusarg_uint("reset_len", 20));
+    start_traffic(quota, nodes);
+    wait_done();
+    check(1'b1, "traffic completed after the reset");
+  endtask
+
+  // A write held at its slice is aborted by a reset between source and target
+  task automatic run_reset_write_order();
+    int unsigned src;
+    int unsigned dst;
+    int unsigned other;
+    addr_t addr;
+    bn_axi_txn first;
+    bn_axi_txn second;
+    bn_axi_txn read;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    src = 0;
+    dst = 32;
+    other = 48;
+    addr = node_addr(dst, 32'h0000_1000);
+    slice_hold_req[dst] = 1'b1;
+    first = make_write(addr, 1, 1);
+    directed_q[src].push_back(first);
+    wait_cycles(300);
+    pulse_reset(4'b0010, 1'b0, 30);
+    wait_cycles(100);
+    slice_hold_req[dst] = 1'b0;
+    while (first.t_end == 0) @(posedge clk[0]);
+    check(first.resp[0] == RESP_SLVERR, $sformatf(
+          "write held across the reset of tier 1 answered %0d, SLVERR expected", first.resp[0]));
+    second = make_write(addr, 2, 1);
+    run_txn(other, second);
+    check(second.resp[0] == RESP_OKAY, "second write to the same address answered OKAY");
+    wait_cycles(500);
+    read = make_read(addr, 3, 1);
+    run_txn(16, read);
+    check(same_data(read, second), "read after both writes returns the second write's data");
+  endtask
+
+  // An old slice response must never answer a newer read
+  task automatic run_reset_stale_read();
+    int unsigned src;
+    int unsigned dst;
+    int unsigned tier;
+    addr_t addr;
+    bn_axi_txn old_write;
+    bn_axi_txn old_read;
+    bn_axi_txn new_write;
+    bn_axi_txn new_read;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    src = 0;
+    dst = 34;
+    tier = plusarg_uint("stale_reset_tier", 0);
+    addr = node_addr(dst, 32'h0000_2000);
+    old_write = make_write(addr, 3, 0);
+    run_txn(src, old_write);
+    slice_hold_rsp[dst] = 1'b1;
+    old_read = make_read(addr, 3, 0);
+    directed_q[src].push_back(old_read);
+    wait_cycles(300);
+    pulse_reset(MESH_Z'(1) << tier, 1'b0, 30);
+    wait_cycles(50);
+    new_write = make_write(addr, 3, 0);
+    directed_q[src].push_back(new_write);
+    wait_cycles(200);
+    slice_hold_rsp[dst] = 1'b0;
+    while (new_write.t_end == 0) @(posedge clk[0]);
+    check(new_write.resp[0] == RESP_OKAY, "write after the reset answered OKAY");
+    new_read = make_read(addr, 3, 0);
+    run_txn(src, new_read);
+    check(same_data(new_read, new_write), "read after the reset returns the new data");
+    if (tier != 0)
+      check(old_read.t_end != 0 && old_read.resp[0] == RESP_SLVERR,
+            "read cut by the reset of the target tier answered SLVERR");
+  endtask
+
+  // Heavy reads between tiers 0 and 2 while tier 1 resets
+  task automatic run_reset_heavy_reads();
+    logic [N-1:0] nodes;
+    nodes = tier_nodes(0) | tier_nodes(2);
+    for (int n = 0; n < N; n++) gen_target[n] = (n / T == 0) ? tier_nodes(2) : tier_nodes(0);
+    run_reset(4'b0010, 1'b0, nodes);
+  endtask
+
+  // Zero-load latency from the ports at several distances
+  task automatic run_latency();
+    int unsigned dests[8];
+    int lat[4][8];
+    int hop[4];
+    int vert[4];
+    int ni[4];
+    string path[4];
+    int hops;
+    dests = '{0, 1, 2, 3, 15, 16, 32, 48};
+    wait_cycles(plusarg_uint("start_delay", 200));
+    path = '{"read request", "read response", "write request", "write response"};
+    $display("latency method: one packet in flight, phase 0 on every tier, source node 0.");
+    $display("latency method: one-way cycles from the completing handshake at one port to the");
+    $display("latency method: first valid cycle at the other; per hop is the rise per added hop,");
+    $display("latency method: per NI is half of the distance-0 figure less one hop.");
+    foreach (dests[i]) begin
+      bn_axi_txn   rd;
+      bn_axi_txn   wr;
+      int unsigned d;
+      d  = dests[i];
+      rd = make_read(node_addr(d, 32'h0000_0400), 0, 0);
+      run_txn(0, rd);
+      wait_cycles(20);
+      lat[0][i] = int'((m_ar_first[d] - s_ar_hs[0]) / time'(PERIOD));
+      lat[1][i] = int'((s_r_first[0] - m_rlast_hs[d]) / time'(PERIOD));
+      wr = make_write(node_addr(d, 32'h0000_0800), 0, 0);
+      run_txn(0, wr);
+      wait_cycles(20);
+      lat[2][i] = int'((m_aw_first[d] - s_wlast_hs[0]) / time'(PERIOD));
+      lat[3][i] = int'((s_b_first[0] - m_b_hs[d]) / time'(PERIOD));
+      $display("latency to node %0d (%0d horizontal, %0d vertical hops): %0d %0d %0d %0d cycles",
+               d, (d % 4) + ((d / 4) % 4), d / 16, lat[0][i], lat[1][i], lat[2][i], lat[3][i]);
+    end
+
+    // Rise per hop along x, then y, then z
+    for (int p = 0; p < 4; p++) begin
+      hop[p]  = 0;
+      vert[p] = 0;
+      for (int i = 1; i < 4; i++)
+      if (lat[p][i] - lat[p][i-1] > hop[p]) hop[p] = lat[p][i] - lat[p][i-1];
+      hops = 3;
+      if ((lat[p][4] - lat[p][3] + hops - 1) / hops > hop[p])
+        hop[p] = (lat[p][4] - lat[p][3] + hops - 1) / hops;
+      if (lat[p][5] - lat[p][0] > vert[p]) vert[p] = lat[p][5] - lat[p][0];
+      for (int i = 6; i < 8; i++)
+      if (lat[p][i] - lat[p][i-1] > vert[p]) vert[p] = lat[p][i] - lat[p][i-1];
+      ni[p] = (lat[p][0] - hop[p] + 1) / 2;
+      $display("%s: %0d cycles per horizontal hop, %0d per vertical hop, %0d per NI", path[p],
+               hop[p], vert[p], ni[p]);
+      check(hop[p] <= 3, $sformatf("%s horizontal hop %0d <= 3 cycles", path[p], hop[p]));
+      check(vert[p] <= 6, $sformatf("%s vertical hop %0d <= 6 cycles", path[p], vert[p]));
+      check(ni[p] <= 4, $sformatf("%s NI %0d <= 4 cycles", path[p], ni[p]));
+    end
+  endtask
+
+  // Drain, then judge
+  task automatic finish_test();
+    wait_cycles(plusarg_uint("drain", 300));
+    sb.final_check();
+    sb.summary();
+    finished = 1'b1;
+    if (sb.errors != 0)
+      fail($sformatf("%0d scoreboard errors, first: %s", sb.errors, sb.first_error));
+    if (checks_failed != 0)
+      fail($sformatf("%0d checks failed, first: %s", checks_failed, check_reason));
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    max_cycles = 64'(plusarg_uint("max_cycles", 100000));
+    progress_every = plusarg_uint("progress", 2000);
+    test_rng = new(longint'(plusarg_uint("seed", 1)) + 64'd77);
+    model = new(MAP_BASE, MESH_X, MESH_Y, MESH_Z);
+    sb = new(model);
+    observer = sb;
+    finished = 1'b0;
+    checks_failed = 0;
+    cycle = 0;
+    gen_enable = '0;
+    for (int n = 0; n < N; n++) begin
+      gen_quota[n]  = 0;
+      gen_target[n] = '1;
+    end
+    por_n = '0;
+    rst_n = '0;
+    $display("test %s: scenario %s, seed %0d", test_name, scenario, plusarg_uint("seed", 1));
+    $fflush();
+
+    // Power-on reset of the whole stack
+    wait_cycles(10);
+    #(PERIOD / 3);
+    por_n = '1;
+    rst_n = '1;
+
+    case (scenario)
+      "random": run_random();
+      "full_reset": run_reset('1, 1'b0, '1);
+      "tier_reset":
+      run_reset(MESH_Z'(1) << plusarg_uint("reset_tier", 0), plusarg_uint("use_por", 0) != 0, '1);
+      "reset_write_order": run_reset_write_order();
+      "reset_stale_read": run_reset_stale_read();
+      "reset_heavy_reads": run_reset_heavy_reads();
+      "latency": run_latency();
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    finish_test();
+  end
+
+endmodule

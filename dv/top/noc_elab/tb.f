@@ -1,0 +1,4 @@
+-f rtl/bn_noc.f
+-f rtl/bn_chk.f
+dv/top/noc_elab/noc_elab_harness.sv
+dv/top/noc_elab/tb_noc_elab.sv

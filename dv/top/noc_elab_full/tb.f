@@ -1,0 +1,6 @@
+--hierarchical
+dv/top/noc_elab_full/hier.vlt
+-f rtl/bn_noc.f
+-f rtl/bn_chk.f
+dv/top/noc_elab/noc_elab_harness.sv
+dv/top/noc_elab_full/tb_noc_elab_full.sv

@@ -32,7 +32,7 @@ Structure
    |  tier 0   bn_tier (z = 0)      |   bond_down_* of the bottom tier tied to 0
    +--------------------------------+
 
-   bn_tier: 4x4 bn_tile, bn_csr, reset sequencer (bn_rst_seq),
+   bn_tier: 4x4 bn_tile, register port, reset sequencer (bn_rst_seq),
             recovery controller (bn_recover), edge tie-offs
 
 A tile looks like this:
@@ -73,8 +73,9 @@ crossing FIFO in ``bn_vlink`` captures them at the clock edge in its place.
      - Four ``bn_tier`` instances with the bond wired through. The top for
        ``make synth`` and the whole-network tests.
    * - ``bn_tier``
-     - One die: sixteen ``bn_tile``, the register block, the reset sequencer,
-       the recovery controller and the edge tie-offs. Flat ports only.
+     - One die: sixteen ``bn_tile``, the register port, the reset
+       sequencer, the recovery controller and the edge tie-offs. Flat ports
+       only.
    * - ``bn_tile``
      - ``bn_router``, ``bn_ni_init``, ``bn_ni_tgt`` and two ``bn_vlink``. The
        block taken through ``make pnr``. Coordinates arrive on pins, so all
@@ -134,21 +135,33 @@ Input buffers
    * - East, West, North, South
      - 5
      - 4
-     - 1R1W array, 20 entries
+     - 1R1W array, 20 entries, register-file macros
    * - Up, Down
      - 8
      - 4
-     - 1R1W array, 32 entries
+     - 1R1W array, 32 entries, register-file macros
    * - Local
      - 5
      - 2 + 2
-     - Two flop arrays of 10 entries
+     - Two 1R1W arrays of 10 entries, flops
 
 The Local port has two halves. ``bn_ni_init`` writes the request VCs over its
 own link and ``bn_ni_tgt`` writes the response VCs over another, each with its
 own credits. The port presents one flit a cycle to the crossbar. The Local
 output carries request-class flits to ``bn_ni_tgt`` and response-class flits
 to ``bn_ni_init``.
+
+Every array sits behind ``bn_ram_1r1w``. In the ASAP7 build an array of
+more than 4,096 bits maps to register-file macros, in whichever of the
+32x46, 64x64 and 128x64 shapes tiles it in the least area, and a smaller
+array stays in flops. The NI arrays follow the same rule. The first
+synthesis of the tile placed 43 macros, 35 of 32x46 and 8 of 128x64.
+
+The output port chosen at LT, and the next router's route fields computed
+in the cycle after LT, are stored per buffer slot beside the flit rather
+than per VC. Because output VC reuse is not atomic, one input VC can hold the
+tail of one packet and the head of the next, and a per-VC register would be
+overwritten by the second head while the first packet still drains.
 
 A credit is returned when a flit wins S1 for good, not on a failed
 speculation. It is registered, crosses the link in one cycle, and is added by
@@ -174,9 +187,10 @@ Routing
 next hop and by both NIs for the first hop. It returns the admissible set and
 the fixed pick for a packet entering a router. Write requests and all XYZ
 traffic take the pick. Reads and responses select at LT among the admissible
-ports by credits (buffer-level selection) or by cost (cost selection, which
-falls back to the pick until the cost network is built). The rules are in the
-Interface Specification, section Routing.
+ports by credits (buffer-level selection) or by cost (cost selection). The
+rank input that cost selection reads is left unconnected until ``bn_cost``
+exists, and until then cost selection takes the fixed pick. The rules are
+in the Interface Specification, section Routing.
 
 Vertical links
 --------------
@@ -192,16 +206,48 @@ per-VC gray counts that the sender synchronizes and compares with its own
 count.
 
 Both tiers run at one frequency, so the FIFO occupancy is bounded and any
-phase and slow drift are tolerated. A vertical hop is four cycles plus the
-phase wait. Every flop of a die runs on that die's clock, and the only
-crossings in the design are these FIFOs, the ``bond_tier_t`` status and the
-reset synchronizers.
+phase and slow drift are tolerated. In the vertical link testbench a hop
+measured 3 cycles in the fixed-phase and drift runs and at most 4 with
+skewed bond bits under drift, against a design target of 5. Every flop of
+a die runs on that die's clock, and the only crossings in the design are
+these FIFOs, the ``bond_tier_t`` status and the reset synchronizers.
+
+``bn_vlink`` hides link sessions from the router. Toward the router it is a
+receiver and sender that are up whenever the tier is out of link reset, so
+the router's credit counters never restart on a link reset. The link
+reconciles them instead:
+
+* The sender side tracks the credits the router holds. While the link is
+  down it drops the router's flits, and the rest of any packet the session
+  end cut, and hands their credits straight back. The first credits of a
+  new session only back what the router already holds, and later ones are
+  passed on.
+* The receiver side counts the router input slots it holds and lends them
+  across the bond. A VC with a cut packet lends nothing until its poisoned
+  tail has been placed, which happens as soon as that VC has a free slot
+  and the router input is not taken by a bond flit. If the poisoned tail
+  keeps losing the input, the receiver stops lending on every VC for a
+  while so that the far sender leaves it a cycle.
+* Bring-up waits until the router input has advertised its full depth to
+  the link after a core reset. Credits the far router kept from the last
+  session are then backed by real slots.
 
 Each ``bn_vlink`` gets two resets: ``rst_link_n``, which drops ``alive`` and
-stops FIFO writes at once, and the core ``rst_n``, which clears pointers and
-counters eight cycles later. Clearing the pointers only after the far end has
-seen ``alive`` low keeps a pointer change and a link-down from crossing in
-different synchronizers and pushing a stale flit into the running tier.
+stops FIFO writes at once, and the core ``rst_n`` eight cycles later. A
+link-down seen from the far end follows the same order inside the link,
+where a small counter delays the clearing of the session's pointers and
+counters and then the return of ``alive``. Clearing the pointers only after
+the far end has seen ``alive`` low keeps a pointer change and a link-down
+from crossing in different synchronizers and pushing a stale flit into the
+running tier.
+
+An all-zero bond is taken as the stack end only after a wait far longer
+than any reset, because a far tier in reset reads the same. The link then
+acts as an empty receiver toward the router, so the router's Up or Down
+credits stay home. The tile's idle status does not use this flag, because
+it also rises for a far tier held in reset for a long time. A vertical link
+counts as idle only once it is up, unless ``tier_id`` places the tile at
+the top or bottom of the stack on that side.
 
 Network interfaces
 ------------------
@@ -248,6 +294,19 @@ Responses from the network are matched to their slot by tag and epoch. A
 response is accepted only when its slot holds an injected transaction of the
 same epoch. Anything else is counted as stale and discarded.
 
+R beats leave through one arbiter over the head slots of all IDs. It stays
+with a burst while that burst's beats are present, so bursts of different
+IDs interleave only while one waits for data from the network. A beat that
+the NI answers itself (an error, or the remainder of a cut or aborted read)
+reads no storage and carries RDATA 0.
+
+On the rising edge of ``recover_i`` the NI advances its epoch and marks every
+injected, unfinished slot as aborted. The beats that a read has already
+received stay in storage and may still be returned, and its remaining beats
+wait as SLVERR until recovery ends. Requests that wait behind the injection
+hold do not keep the NI from reporting idle, because they enter the network
+only after the hold, with the epoch and mode of that time.
+
 Target NI
 ~~~~~~~~~
 
@@ -259,7 +318,15 @@ the slice answers in order and the NI keeps its request context in in-order
 queues. A read response is injected once its whole burst is in a staging
 buffer of two bursts, which keeps a nine-flit packet from holding VCs across
 the mesh while the slice pauses. A write whose packet ends in a poisoned tail
-has its missing beats written with zero strobes and is answered SLVERR.
+is finished toward the slice with empty beats, and its B carries whatever the
+slice answers.
+
+Each response packet goes on the response VC with more free credits, and
+the NI alternates between RSP0 and RSP1 when they are equal. A write
+response is one flit, so it may take the other VC while a read burst waits
+for credits on its own. The NI reports idle only when every credit has come
+home in both directions: its own ejection buffers have advertised their full
+depth to the router and it holds every credit for the router's Local input.
 
 Clocks and resets
 -----------------
@@ -316,6 +383,6 @@ Registers (not yet built)
 and power settings, the injection hold, the tier status and the counters
 listed in the Interface Specification, section Registers. Until it is built,
 the APB port answers every transfer with PSLVERR, and ``bn_tier`` drives the
-routers with XYZ routing, buffer-level selection and the documented reset
-values. The C header ``include/bn_noc_regs.h`` already carries the planned
-map.
+routers with the documented reset values, which select XYZ routing and
+buffer-level selection. The C header ``include/bn_noc_regs.h`` already
+carries the planned map.

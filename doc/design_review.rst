@@ -29,8 +29,10 @@ First review
        overflows or traffic toward it stalls. Likewise when ni_tgt still
        holds credits at commit.
      - Serious
-     - One link bring-up after every reset and wake clears both ends, and
-       sleep needs every output credit home, toward both NIs too.
+     - Every link session after a reset or wake starts both bond ends from
+       zero, and the vertical link reconciles the router's kept credits
+       with the new session. Sleep needs every output credit home, toward
+       both NIs too.
      - Bring-up after reset: vlink ``reset_low``, ``reset_high``,
        ``reset_both``. Sleep and wake: no test yet (power not built).
    * - DR-02
@@ -55,9 +57,9 @@ First review
      - The reset event reaches every tier over the bond. Every initiator NI
        advances its epoch, answers outstanding transactions SLVERR in ID
        order, and discards other epochs.
-     - mesh ``tier_reset_0`` to ``tier_reset_3``, ``reset_stale_read_src``,
-       ``reset_stale_read_dst``; ni_init ``ni_init_recover``; Murphi
-       ``bn_order``.
+     - mesh_small ``tier_reset_0`` to ``tier_reset_3``,
+       ``reset_stale_read_src``, ``reset_stale_read_dst``; ni_init
+       ``ni_init_recover``; recover ``recover_stack``; Murphi ``bn_order``.
    * - DR-05
      - A router gates its clock the cycle a flit arrives, or ni_init injects
        just after the router committed to power-off. The flit is lost.
@@ -87,8 +89,8 @@ First review
      - Serious
      - Selection moves to LT, the next hop's route to the cycle after LT,
        S1 is allocation only and S2 is read, crossbar and header mux.
-     - router ``router_latency`` (3 cycles a hop); timing in ``make synth``
-       and ``make pnr``, not yet run.
+     - router ``router_latency`` (3 cycles a hop). Timing: ``make pnr`` not
+       yet run, and no ``make synth`` timing result is recorded.
    * - DR-09
      - Store-and-forward writes at ni_tgt and cut-through read responses that
        wait on slice gaps break the 4-cycle NI budget or hold VCs at every hop.
@@ -126,7 +128,7 @@ First review
        output register, and the synchronized credit count is compared
        directly.
      - vlink ``phase_0``, ``phase_half``, ``phase_lag``, ``load_full``,
-       ``loop_half``; mesh ``phase_sweep``.
+       ``loop_half``; mesh_small ``phase_sweep``.
    * - DR-14
      - A hysteresis threshold above 1 leaves a neighbor's copy one step above
        the hop count forever once c decays.
@@ -194,16 +196,17 @@ Second review
      - Injection is held in every tier and aborted transactions are answered
        only once the whole network is quiet.
      - Murphi ``bn_order`` (and its ``EARLY_SLVERR`` variant, which finds
-       the fault); mesh ``reset_write_order``.
+       the fault); mesh_small ``reset_write_order``.
    * - SR-02
      - Link bring-up that waits for empty VCs deadlocks when the reset tier
        sits between tiers that exchange reads and responses.
      - Serious
-     - The sender starts with zero credits. The receiver returns one per
-       free slot after placing any poisoned tail, and never waits for
-       empty VCs.
+     - Bring-up never waits for empty VCs or for every poisoned tail. A VC
+       with a cut packet lends no credit until its poisoned tail is placed,
+       and the router's kept credits are backed by the first credits of the
+       new session.
      - vlink ``reset_low``, ``reset_high``, ``reset_half``,
-       ``reset_slow_advert``; mesh ``tier_reset_1``, ``tier_reset_2``,
+       ``reset_slow_advert``; mesh_small ``tier_reset_1``, ``tier_reset_2``,
        ``reset_heavy_reads``.
    * - SR-03
      - After a tier reset an old slice response is paired with a new read.
@@ -212,7 +215,7 @@ Second review
        rule). Outside the reset tier the SLVERR rule applies. The reset
        tier's own transactions are dropped with its initiators.
      - Murphi ``bn_order`` (its ``KEEP_SLICE`` variant finds the fault);
-       ni_tgt ``ni_tgt_reset``; mesh ``reset_stale_read_dst``.
+       ni_tgt ``ni_tgt_reset``; mesh_small ``reset_stale_read_dst``.
    * - SR-04
      - A lone por_n reuses an epoch value, so a stale response could match a
        new transaction.
@@ -222,7 +225,7 @@ Second review
        is taken from a running neighbor (with the registers, not yet built).
      - Murphi ``bn_order`` with a single epoch value and its two-reset
        run with two values (the ``LOCAL_RECOVERY`` variant finds the
-       fault); mesh ``tier_por_2``.
+       fault); mesh_small ``tier_por_2``.
    * - SR-05
      - Resetting the sender's FIFO pointer pushes a stale flit into a running
        tier when the pointer and link-down cross in different synchronizers.

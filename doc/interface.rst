@@ -137,7 +137,8 @@ the flattened vector.
    * - ``tier_id``
      - in
      - 2
-     - Strap giving this tier's z coordinate. Must be static.
+     - Strap giving this tier's z coordinate. Must be static. It also
+       tells the tier whether the stack has a tier above and below it.
 
 .. list-table:: Initiator ports (AXI4 subordinate, one per tile)
    :header-rows: 1
@@ -340,8 +341,12 @@ in, and so on). ``m_awid`` and ``m_arid`` are always driven 0, and
 Tiers are stacked by wiring tier k's ``bond_up_*_o`` to tier k+1's
 ``bond_down_*_i`` and tier k+1's ``bond_down_*_o`` to tier k's
 ``bond_up_*_i``. The top tier's up inputs and the bottom tier's down inputs
-must be tied to zero. An all-zero bond input means that no tier is there, and
-every link on that side then stays down and counts as a mesh edge.
+must be tied to zero. A vertical link whose bond inputs read all zero for
+255 cycles (every field except the FIFO entry) takes that side as a mesh
+edge (``bn_vlink`` reports it on ``edge_o``). The link stays down while the
+bond reads all zero, and after those 255 cycles it answers the router like
+an empty receiver. The wait is long because a far tier in reset also reads
+as all zero.
 
 The network (bn_noc)
 ~~~~~~~~~~~~~~~~~~~~
@@ -413,7 +418,11 @@ Bond bundles
 ``fwd.entry`` is the FIFO entry selected by the far receiver's read pointer
 (``bwd.rptr_gray`` converted to binary). It is stable by the time the
 receiver reads it, because the write pointer that announces it has passed
-two synchronizer flops.
+two synchronizer flops. The path from ``bwd_i.rptr_gray`` through the
+sender's read multiplexer to ``fwd_o.entry`` is combinational, and together
+with the bond wires in both directions it must settle within one cycle of
+the reading tier's clock. The tile's SDC gives it a one-period maximum delay
+as a timing exception for this reason, in place of the usual port budgets.
 
 .. list-table:: ``bond_bwd_t`` (22 bits)
    :header-rows: 1
@@ -453,23 +462,29 @@ two synchronizer flops.
      - Meaning
    * - ``in_reset``
      - 4
-     - The sending tier, or a tier beyond it, is in reset
+     - The sending tier is in its link reset, or some tier beyond it is in
+       reset. A rising edge puts the receiving tier into recovery.
    * - ``busy``
      - 3
-     - The sending tier, or a tier beyond it, is running or is in recovery
-       and not quiet
+     - Some tier on this side is not quiet: it is in reset, it is running,
+       or it is in recovery while its own tiles are not all idle and held
    * - ``held_busy``
      - 2
-     - The sending tier, or a tier beyond it, has left recovery and no longer
-       holds injection
+     - Some tier on this side has left recovery. A rising edge makes the
+       receiving tier leave recovery too.
    * - ``mode``
      - 1:0
-     - The sending tier's routing mode (``route_mode_e``)
+     - The sending tier's own routing mode (``route_mode_e``), not merged.
+       No receiver uses it yet.
 
-"Beyond" means farther along the stack in the direction the bundle travels
-from. Each tier combines its own status with what it receives from the other
-side, so the bottom and top tiers see the whole stack. All bond inputs are
-asynchronous to the receiving tier and pass through two-flop synchronizers.
+"This side" means the sending tier and every tier beyond it, away from the
+receiver. Each tier merges its own status with what it receives from the
+other side before passing it on, so the bottom and top tiers see the whole
+stack. A tier in its link reset sends ``in_reset`` and ``busy`` high and
+``held_busy`` low. After its reset it passes on a far tier's ``held_busy``
+only once its synchronizers hold real values, so that their reset state is
+never taken as a tier leaving recovery. All bond inputs are asynchronous to
+the receiving tier and pass through two-flop synchronizers.
 
 Flits and packets
 -----------------
@@ -520,7 +535,8 @@ The head flit's payload is an ``hdr_t``.
      - Zero
    * - ``resp``
      - 96:95
-     - BRESP on a write response, 0 otherwise
+     - BRESP on a write response, 0 (OKAY) otherwise. A read response
+       carries its codes per beat in the data flits' ``side``.
    * - ``lock``
      - 94
      - AxLOCK of the request
@@ -675,12 +691,12 @@ the sum of the sender's credits, the flits in flight, the flits held by the
 receiver and the credits in flight equals the depth at every clock edge once
 the link is up.
 
-Every sender's credit counters reset to zero. After a reset, and after every
-link bring-up, the receiver returns one credit per VC per cycle until it has
-advertised every free slot. It keeps a per-VC count of slots not yet
-advertised for this. A sender therefore cannot send in the first cycle after
-reset. A test may rely on the count of credits that arrive, never on the
-cycle in which the last one arrives.
+Every sender's credit counters reset to zero. After a reset the receiver
+returns one credit per VC per cycle until it has advertised every free
+slot, and keeps a per-VC count of slots not yet advertised for this. A
+sender therefore cannot send in the first cycle after reset. A test may rely
+on the count of credits that arrive, never on the cycle in which the last
+one arrives.
 
 Output VC reuse is not atomic. An output VC is free for the next packet once
 the tail of the previous one has been sent, so a downstream VC can hold one
@@ -698,47 +714,58 @@ counts (modulo 16) that the sender synchronizes and compares with its own
 count of credits received.
 
 The tier clocks share one frequency at any phase, and a slow drift is
-allowed. A vertical hop is at most six cycles at zero load and the vertical
-credit loop is at most eight, which eight flits per VC cover. The FIFO never
-overflows (an assertion checks this).
+allowed. The target for the vertical credit loop is at most eight cycles,
+which eight flits per VC cover. The FIFO never overflows (an assertion
+checks this).
 
 Link bring-up and link down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A link is up when both ends are out of reset and each has seen the other's
-``alive`` through its synchronizer. The bring-up is the same after every
-reset and, later, every wake:
+Only a vertical link can go down while its tier runs. Each end runs the link
+in sessions, and the router never sees a session end: toward the router,
+``bn_vlink`` is a receiver and sender that are up whenever its tier is out
+of link reset. A session starts in the same way after every reset and,
+later, every wake:
 
-1. Both ends clear their pointers and counters while in reset. The sender's
-   credits are zero.
-2. Before it advertises any slot, the receiver has closed, with a poisoned
-   tail, every packet that was cut when the link last went down (see
-   below).
-3. The receiver then returns one credit per VC per cycle for every free slot
-   in its VCs. It never waits for its VCs to empty, because flits already
-   buffered drain into a running network on their own.
-4. Cost tables are resent in full in both directions (cost network, not yet
+1. The end holds ``alive`` low for at least 12 cycles. After 8 of them it
+   returns its write pointer, read pointer and credit counts to zero, when
+   the far end has stopped reading them.
+2. It raises ``alive`` once its link reset is released, it has seen the far
+   ``alive`` low, and its router input has advertised its full depth to the
+   link since the last core reset.
+3. The link is up when each end has seen the other's ``alive`` through its
+   synchronizer.
+4. The receiver lends the far sender one credit per VC per cycle for the
+   router input slots it holds, and from then on one for each slot the
+   router frees. It never waits for its VCs to empty, because flits already
+   buffered drain into a running network on their own, and it does not wait
+   for every poisoned tail. A VC with a cut packet lends no credit until the
+   packet's poisoned tail has been placed.
+5. Cost tables are resent in full in both directions (cost network, not yet
    built), and flits flow as credits arrive.
 
-A link goes down when either end enters reset. The tier drives its link
-reset (``rst_link_n``) first, which drops ``alive`` and stops FIFO writes at
-once. Pointers and counters are cleared by the core reset, ``RST_LEAD``
-cycles later, when the far end has already seen ``alive`` low. This staging
-keeps a stale FIFO entry from being read into a running tier.
+A session ends when either end enters reset. The tier drives its link reset
+(``rst_link_n``) first, which drops ``alive`` and stops FIFO writes at once.
+The core reset follows ``RST_LEAD`` cycles later, when the far end has
+already seen ``alive`` low. This staging keeps a stale FIFO entry from being
+read into a running tier.
 
 When an end sees its partner's ``alive`` fall:
 
-* The receiver stops reading the FIFO and closes every packet it had begun
-  receiving on any VC with a poisoned tail, so every VC downstream is
-  released.
-* The sender discards the rest of any packet it had begun sending over that
-  link, and holds traffic until the link is up again.
+* The receiver stops reading the FIFO. It closes every packet it had begun
+  passing to the router with a poisoned tail, on each VC as soon as that VC
+  has a free input slot, so every VC downstream is released.
+* The sender drops every flit that the router sends while the link is down,
+  and the rest of any packet cut by the session end, and returns their
+  credits to the router. The router keeps its output credit count across
+  the session end. The first credits of the new session, as many as the
+  router still holds, back that count and are not passed on to the router.
 
-A poisoned tail carries no data. A write request closed by a poisoned tail
-is completed at the slice with its missing beats written with zero strobes,
-and its write response is SLVERR. A read response closed by a poisoned tail
-completes the initiator's slot with SLVERR for the beats that did not
-arrive.
+The flits lost in this way are bounded by the credits that the router still
+held plus the rest of one cut packet per VC. A session ends only with a
+reset event, so the recovery of the whole network (section Recovery) aborts
+the transactions they belong to. A poisoned tail carries no data. How the
+NIs complete a packet closed by one is given in section Errors.
 
 Within one tier all links reset together. A tier's edge ports are tied off,
 never appear in an admissible set, and report no traffic.
@@ -780,11 +807,15 @@ Each initiator port accepts one AR, one AW and one W beat per cycle, and
 returns one R beat and one B response per cycle, sustained.
 
 * A request takes a slot of its kind (32 for reads, 32 for writes) when it is
-  accepted, including one that the NI answers itself. ``s_arready`` or
-  ``s_awready`` is low while no slot of that kind is free. So at most 32
-  reads and 32 writes are outstanding.
+  accepted, including one that the NI answers itself. The slot is freed
+  when the last R beat or the B of the transaction is handshaked.
+  ``s_arready`` or ``s_awready`` is low while no slot of that kind is free,
+  so at most 32 reads and 32 writes are outstanding. ``s_awready`` can also
+  be low with a slot free while the NI's queue of 32 accepted bursts has not
+  drained.
 * ``s_wready`` is low until the AW of the burst has been accepted. W beats
-  belong to accepted AWs in AW order. A write packet is injected once its
+  belong to accepted AWs in AW order, and the NI counts them from AWLEN
+  (AWLEN + 1 beats) and ignores WLAST. A write packet is injected once its
   whole burst is in the NI's write staging buffer, which holds two bursts,
   and write packets are injected in AW order.
 * AWSIZE and ARSIZE up to 5 and every burst type are carried to the slice
@@ -860,21 +891,25 @@ Errors
 
    * - Case
      - Outcome
-   * - Unmapped address
+   * - Unmapped address, any AxLEN
      - DECERR from the NI, with no network traffic. A read gets len+1 R beats
        with RRESP DECERR and RLAST on the last. A write has all its W beats
        accepted and then one B with DECERR.
-   * - AxLEN > 7
-     - SLVERR from the NI, in the same way as DECERR (for a write every W
-       beat up to WLAST is accepted)
+   * - AxLEN > 7, mapped address
+     - SLVERR from the NI, in the same way as DECERR
    * - Slice SLVERR or DECERR
      - Passed through, per beat for reads, as BRESP for writes
    * - Exclusive access
      - Performed as a normal access, response OKAY (or the slice's error)
    * - Write closed by a poisoned tail
-     - Missing beats written with zero strobes, BRESP SLVERR
+     - The target NI completes the burst toward the slice with zero-strobe,
+       zero-data beats, WLAST on the last, and returns the slice's BRESP.
+       A link goes down only with a reset event, which has already advanced
+       the initiator's epoch, so the initiator normally discards this
+       response as stale.
    * - Read response closed by a poisoned tail, current epoch
      - Beats that arrived keep their data and response, the rest SLVERR
+       with RDATA 0
    * - Response with a stale epoch
      - Discarded and counted. Its slot was already aborted.
    * - Transaction aborted by a reset event
@@ -950,26 +985,32 @@ and every tier leaves recovery only when the whole network is quiet.
    packet already partly sent completes). It keeps accepting AXI requests
    into free slots.
 3. On entering RECOVER each initiator port advances its epoch (modulo 16)
-   and marks every transaction already injected as aborted. A response that
+   and marks every transaction already injected as aborted. The epoch is 0
+   after ``por_n``, nothing else resets it, and it changes only on a rising
+   edge of the tier's recovery state. A response that
    arrives later with another epoch is discarded and counted as stale. So is
    a response whose slot holds no injected transaction, which is how a tier
    that was reset discards answers to the transactions it dropped. The
    epoch advances in the reset tier too, because it survives ``rst_n``.
 4. The network is quiet when every tier is held, every router, vertical link
-   and NI is idle (nothing to inject, nothing outstanding at any slice, every
-   credit home), and every link is up. A tier leaves RECOVER once the
-   network has been quiet for ``QUIET_CYCLES`` cycles, or once a neighbor
-   tier reports that it has left RECOVER, so that no tier misses the window.
+   and NI is idle (nothing partly injected, nothing outstanding at any
+   slice, every credit home in both directions), and every link is up.
+   Requests that wait behind the hold are not in the network and count as
+   idle, so an initiator that keeps issuing during recovery cannot keep it
+   from ending. A tier leaves RECOVER once the network has been quiet for
+   ``QUIET_CYCLES`` cycles, or once a neighbor tier reports that it has
+   left RECOVER, so that no tier misses the window.
 5. On leaving RECOVER each initiator port answers every aborted transaction
-   with SLVERR in ID order (a read with all its remaining R beats, RDATA 0)
-   and resumes injection.
+   with SLVERR in ID order and resumes injection.
 
 A write answered SLVERR in this way may have been performed in whole, in
-part or not at all, but it is never performed after its response. A read
-outstanding at the reset event returns any prefix of its beats with their
-real data and response, and SLVERR for the rest. Because every tier holds
-injection until no old response remains anywhere, a reused epoch value can
-never match a stale response.
+part or not at all, but it is never performed after its response. An
+aborted read keeps the beats it received before the abort, with their real
+data and response, and these may be returned during recovery. Its remaining
+beats are returned with SLVERR and RDATA 0 after recovery ends.
+
+Because every tier holds injection until no old response remains anywhere,
+a reused epoch value can never match a stale response.
 
 These rules were model-checked in Murphi before the RTL was written. The
 models, their results and what they leave out are described in the
@@ -999,9 +1040,9 @@ Modes
      - 2
      - Dimension order, x then y then z
 
-Balanced odd-even with cost selection is the reset default of the register
-block. Until the register block is built, ``bn_tier`` runs every router in
-XYZ mode with buffer-level selection. The rules follow the odd-even turn
+XYZ with buffer-level selection is the reset value of the ``MODE``
+register, and until the register block is built ``bn_tier`` runs every
+router in that mode. The rules follow the odd-even turn
 model and its plane-balanced 3D extension (Dahir et al., "Plane-Balanced and
 Deadlock-Free Adaptive Routing for 3D Networks-on-Chip", sections 2.2, 3.1
 and 3.2).
@@ -1060,8 +1101,9 @@ reduces the distance to ``dst``) whose turn is legal at ``node`` and from
 whose next router a minimal legal path to ``dst`` still exists. It is the
 largest such set and is never empty. At the destination it is {Local}.
 
-The fixed pick is the lowest-numbered port in ``adm``, so the priority order
-is East, West, North, South, Up, Down (Local only occurs alone). The pick is
+The fixed pick is the lowest-numbered port in ``adm``, in ``port_e`` order:
+Local, East, West, North, South, Up, Down. Local is admissible only at the
+destination, where it is the only member. The pick is
 always legal and never leads to a dead end. XYZ mode admits exactly one
 direction, which is also the pick.
 
@@ -1221,9 +1263,10 @@ Registers
 The register block ``bn_csr`` is one APB4 subordinate per tier, 4 KiB, with
 32-bit registers on the tier clock. It is not yet built. Until it is, the
 APB port completes every transfer at once with ``pready`` = 1 and
-``pslverr`` = 1 and reads 0, and the tier runs with XYZ routing, buffer-level
-selection, no injection hold and the reset values below for every other
-setting.
+``pslverr`` = 1 and reads 0, and the tier runs with the reset values below
+(XYZ routing, buffer-level selection, no injection hold, decay shift 4,
+clamp 16, hysteresis 1, gating after 16 idle cycles and power-off after
+65,536).
 
 Access rules
 ~~~~~~~~~~~~
@@ -1267,7 +1310,7 @@ Register map
    * - 0x010
      - ``MODE``
      - RW, sticky
-     - 0x0000_0000
+     - 0x0000_0012
      - Routing and selection mode
    * - 0x014
      - ``HOLD``
@@ -1388,8 +1431,8 @@ value clears it.
    * - ``STATUS``
      - ``HELD``
      - 0
-     - Every initiator port of the tier holds injection with nothing
-       partly sent
+     - Every initiator port of the tier holds injection, for recovery or
+       for ``HOLD.INJECT``, with nothing partly sent
    * -
      - ``IDLE``
      - 1

@@ -112,9 +112,6 @@ These are now part of the specification:
 * The epoch advances in the reset tier too. It survives ``rst_n``.
 * An initiator injects its writes in AW order, so that same-ID writes to one
   target stay in order from the port to the slice.
-* A write closed by a poisoned tail is answered SLVERR by the target NI.
-  Normally the initiator discards that answer as stale, but a partly written
-  burst must never be reported OKAY.
 * A tier already in recovery that sees a further reset event stays in
   recovery and does not advance its epoch again, because it has injected
   nothing since it entered.
@@ -156,3 +153,10 @@ with one transaction per initiator.
 Link bring-up, credits and poisoned tails at flit level are covered by the
 vertical link testbench instead. The cycle model leaves out the read-data
 beats (a release is one cycle) and the write side, which uses the same list.
+
+The message model's target NI answers a write closed by a poisoned tail
+with SLVERR. The design returns the slice's BRESP instead (Interface
+Specification, section Errors) and relies on the initiator to discard that
+answer as stale, because a link goes down only with a reset event that has
+already advanced the initiator's epoch. The model has not been run with the
+slice's answer in this case.

@@ -164,7 +164,7 @@ Vertical link (dv/unit/vlink)
    * - ``phase_0``, ``phase_quarter``, ``phase_half``,
        ``phase_three_quarters``, ``phase_lead``, ``phase_lag``
      - Flits and cost entries cross in order at fixed phases, hop of at most
-       six cycles, FIFO never overflows
+       five cycles (the design target), FIFO never overflows
      - A5, I2
    * - ``load_full``, ``drain_slow``
      - Full load with and without a slow receiver, credits conserved
@@ -182,16 +182,22 @@ Vertical link (dv/unit/vlink)
        ``reset_aligned_low``, ``reset_aligned_high``,
        ``reset_aligned_both``, ``reset_half``, ``reset_drift``
      - Link down and bring-up under load: poisoned tails close open
-       packets, credits restart at zero, bring-up never waits for empty VCs
+       packets, the router keeps its credits while the bond counts restart,
+       bring-up never waits for empty VCs
      - R, I2
    * - ``skew_traffic``, ``reset_skew_low``, ``reset_skew_high``,
        ``reset_skew_drift``
      - Alive, pointer and data bits arriving a cycle apart. The staged reset
        keeps a stale entry out of the running side.
      - R, I2
-   * - ``reset_slow_advert``
-     - A receiver slow to advertise its free slots after bring-up
+   * - ``reset_slow_advert``, ``reset_slow_advert_light``
+     - A router input slow to advertise its free slots after reset, under
+       heavy and light load
      - R
+   * - ``reset_full_input``, ``reset_saturated``
+     - Link resets while the receiving router input is full or drains
+       slowly
+     - R, I2
 
 Initiator NI (dv/unit/ni_init)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -228,6 +234,13 @@ Initiator NI (dv/unit/ni_init)
    * - ``ni_init_small_mesh``
      - Nodes outside a smaller mesh are unmapped
      - A1
+   * - ``ni_init_same_target``
+     - Two IDs to two targets with delayed responses, per-ID order
+     - A1
+   * - ``ni_init_por``
+     - ``por_n`` among resets and recovery pulses. After ``por_n`` the
+       epoch starts again from its power-on value.
+     - R
 
 Target NI (dv/unit/ni_tgt)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -252,7 +265,8 @@ Target NI (dv/unit/ni_tgt)
      - Slice SLVERR and DECERR passed through per beat and on B
      - A1
    * - ``ni_tgt_poison``
-     - Writes closed by a poisoned tail finish with zero strobes
+     - Writes closed by a poisoned tail finish with zero-strobe beats and
+       return the slice's BRESP
      - A1, R
    * - ``ni_tgt_backpressure``, ``ni_tgt_full_rate``
      - Stalls on every channel, and one beat a cycle sustained
@@ -301,16 +315,29 @@ Storage wrappers (dv/unit/lib)
 ``lib_macros`` checks the RAM wrappers in their flop and macro shapes
 against a reference array.
 
+Recovery controller (dv/unit/recover)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``recover_stack`` joins four ``bn_recover`` instances through their bond
+status and drives each tier's quiet input. It runs a staggered power-up, a
+tier reset while another tier drains, back-to-back resets and a
+full-network reset, and checks that every tier enters recovery, that no
+tier leaves while any tier is still busy, and that every tier leaves in the
+end (items R and CP-RS-04).
+
 Top-level testbenches
 ---------------------
 
-Mesh (dv/top/mesh)
-~~~~~~~~~~~~~~~~~~
+Mesh (dv/top/mesh and dv/top/mesh_small)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mesh testbench runs all 64 nodes with per-tile AXI traffic generators,
+The mesh testbench runs every node with per-tile AXI traffic generators,
 memory slices with random latency and ready backpressure, a bond model with
 a phase per tier, and a shadow-memory scoreboard that accepts every outcome
-the Interface Specification allows.
+the Interface Specification allows. ``mesh`` builds it at 4x4x4 for the runs
+that need all 64 initiators or the longest distances. ``mesh_small`` builds
+the same testbench at 2x2x4, which keeps the four tiers at a fraction of the
+build and run time, for the per-tier reset and phase runs.
 
 .. list-table::
    :header-rows: 1
@@ -319,43 +346,72 @@ the Interface Specification allows.
    * - Test
      - Checks
      - Items
-   * - ``random_s1``, ``random_s3_busy``
+   * - mesh ``random_s1``, ``random_s3_busy``
      - Random mixes on all initiators, the busy one at full outstanding
        counts with 16 IDs
      - A1
-   * - ``random_s2_errors``
+   * - mesh ``random_s2_errors``
      - Slice errors and slices that hold AWREADY until WVALID
      - A1
-   * - ``full_reset``
+   * - mesh ``poweron_first_access``
+     - Traffic that starts in the first cycle after power-on reset
+     - R
+   * - mesh ``full_reset``
      - Full-network reset in mid-traffic
      - A1, R
-   * - ``tier_reset_0`` to ``tier_reset_3``, ``tier_por_2``
+   * - mesh ``latency``
+     - Zero-load latency at several distances, up to three hops in x and y
+     - A3
+   * - mesh_small ``tier_reset_0`` to ``tier_reset_3``, ``tier_por_2``
      - Each tier's ``rst_n`` alone and one tier's ``por_n`` in mid-traffic
      - R
-   * - ``reset_write_order``
+   * - mesh_small ``reset_write_order``
      - A write held at its slice across the reset of a tier between source
        and target is answered SLVERR, and a later write to the same address
        wins
      - R
-   * - ``reset_stale_read_src``, ``reset_stale_read_dst``
+   * - mesh_small ``reset_stale_read_src``, ``reset_stale_read_dst``
      - An old slice answer never reaches a newer read, for a reset of the
        source tier and of the target tier
      - R
-   * - ``reset_heavy_reads``
+   * - mesh_small ``reset_heavy_reads``
      - Reads between tiers 0 and 2 while tier 1 resets
      - R
-   * - ``phase_half``, ``phase_sweep``, ``phase_drift``
+   * - mesh_small ``phase_half``, ``phase_sweep``, ``phase_drift``
      - Traffic at half a cycle, at swept phases and drifting
      - A5
-   * - ``latency``
-     - Zero-load latency at several distances
-     - A3
 
-Network smoke (dv/top/noc) and elaboration (dv/top/noc_elab)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Other top-level testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``noc_smoke`` runs a short random mix through ``bn_noc``. ``noc_elab_4x4x4``
-and ``noc_elab_2x2x2`` elaborate the network at both sizes.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Testbench and test
+     - Checks
+     - Items
+   * - noc ``noc_smoke``
+     - A short random mix through ``bn_noc``
+     - A1
+   * - noc_elab ``noc_elab_2x2x2``, ``noc_elab_2x2x4``
+     - The network at 2x2x2 and 2x2x4 with directed writes and reads
+       between nodes
+     - A1
+   * - noc_elab ``first_cycle_2x2x2_phase0``, ``first_cycle_2x2x2_phase3``,
+       ``first_cycle_2x2x4_phase0``, ``first_cycle_2x2x4_phase2``,
+       ``first_cycle_2x2x4_half``
+     - Requests presented in the first cycle after power-on and after each
+       tier's ``rst_n``, at several tier phases
+     - R
+   * - noc_elab_full ``noc_elab_4x4x4``
+     - The network at full size. It is listed for ``make test-full`` only,
+       because its build takes too long for every landing.
+     - A1
+   * - axi_chk ``reset_idle``
+     - Self-test of the AXI port checker: readies in the first cycle after
+       reset pass, a ready held high in reset is flagged
+     - R
 
 Protocol model counterexamples
 ------------------------------
@@ -370,16 +426,16 @@ Each fault that a protocol model finds in an earlier rule has a test.
      - Test
      - Status
    * - ``EARLY_SLVERR``: write performed after its SLVERR
-     - mesh ``reset_write_order``
+     - mesh_small ``reset_write_order``
      - Exists
    * - ``LOCAL_RECOVERY``: a dropped write from a reset tier lands after
        newer traffic
-     - mesh: a tier-1 initiator's write held at a tier-0 slice across a
+     - mesh_small: a tier-1 initiator's write held at a tier-0 slice across a
        ``por_n`` of tier 1, then a newer write from another initiator to the
        same address, then a read that must see the newer data
      - Not written yet
    * - ``KEEP_SLICE``: an old slice answer paired with a new request
-     - mesh ``reset_stale_read_dst``; ni_tgt ``ni_tgt_reset``
+     - mesh_small ``reset_stale_read_dst``; ni_tgt ``ni_tgt_reset``
      - Exists
    * - ``NO_BYPASS``: tail released while the same ID allocates
      - ni_init: one ID, a read whose response completes in the cycle the next
@@ -435,7 +491,7 @@ testbench counter that the named test prints and requires to be non-zero.
      - router ``router_stream``
    * - CP-LK-03
      - Poisoned tail on a write request and on a read response
-     - vlink ``reset_low``, mesh ``tier_reset_1``
+     - vlink ``reset_low``, mesh_small ``tier_reset_1``
    * - CP-LK-04
      - Bring-up with flits still in the receiver's VCs
      - vlink ``reset_half``
@@ -450,16 +506,16 @@ testbench counter that the named test prints and requires to be non-zero.
      - router ``router_balanced_buffer``
    * - CP-RS-01
      - AXI request presented in the first cycle after reset
-     - mesh ``tier_reset_0``, ni_pair ``ni_pair_reset``
+     - mesh_small ``tier_reset_0``, ni_pair ``ni_pair_reset``
    * - CP-RS-02
      - Stale response discarded
-     - mesh ``reset_stale_read_src``
+     - mesh_small ``reset_stale_read_src``
    * - CP-RS-03
      - Poisoned response with the current epoch answered SLVERR
      - ni_init ``ni_init_poison``
    * - CP-RS-04
      - Reset event seen by a tier already in recovery
-     - no test yet
+     - recover ``recover_stack``
    * - CP-C2
      - A 9-flit write waits behind saturated reads while the initiator's
        reorder buffer is full
@@ -476,8 +532,9 @@ the known-issues list:
 * Formal (``make formal``): the SymbiYosys proofs of credit conservation, no
   loss or duplication, and a progress bound for the response class on a
   2x2x2 mesh are not written.
-* Mutants: ``make mutants-draw`` and ``make mutants`` exist, but no drawn
-  table or mutant run is recorded in this plan.
+* Mutants: ``make mutants-draw`` has drawn the table in
+  ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
+  This plan records no mutant score.
 * Power (A4 and C1): ``bn_pwr`` is not built, so there are no gating, wake or
   enable-ratio tests.
 * Cost network (I3 and C3): ``bn_cost`` is not built, so there is no

@@ -30,7 +30,7 @@
 
 /* Routing and selection mode, sticky across rst_n */
 #define BN_NOC_MODE 0x010u
-#define BN_NOC_MODE_RESET 0x00000000u
+#define BN_NOC_MODE_RESET 0x00000012u
 #define BN_NOC_MODE_ROUTE_SHIFT 0u
 #define BN_NOC_MODE_ROUTE_MASK 0x00000003u
 #define BN_NOC_MODE_ROUTE_BALANCED 0u

@@ -6,6 +6,7 @@ module bn_ram_1p_chk #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic              clk,
+    input logic              rst_n,
     input logic              en,
     input logic              we,
     input logic [ADDR_W-1:0] addr,
@@ -13,23 +14,17 @@ module bn_ram_1p_chk #(
     input logic [ WIDTH-1:0] rd_data
 );
 
-  // The wrapper has no reset, so skip the first edge, where the logic driving it may still hold
-  // its power-up values.
-  logic armed;
-  initial begin
-    armed = 1'b0;
-    @(posedge clk);
-    armed = 1'b1;
-  end
+  // Check only while the driving logic is out of reset, because the storage has none. An
+  // instance that leaves rst_n open is checked from the first edge.
 
   // Enables known
   a_enables_known :
-  assert property (@(posedge clk) disable iff (!armed) !$isunknown(en) && (!en || !$isunknown(we)))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(en) && (!en || !$isunknown(we)))
   else $error("bn_ram_1p: unknown enable");
 
   // Address in range
   a_addr_range :
-  assert property (@(posedge clk) disable iff (!armed) en |-> (32'(addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> (32'(addr) < DEPTH))
   else $error("bn_ram_1p: address %0d out of range", addr);
 
   // Unused in the checks
@@ -43,6 +38,7 @@ bind bn_ram_1p bn_ram_1p_chk #(
     .DEPTH(DEPTH)
 ) u_bn_ram_1p_chk (
     .clk    (clk),
+    .rst_n  (rst_n),
     .en     (en),
     .we     (we),
     .addr   (addr),

@@ -3,7 +3,9 @@
 module bn_xbar_out_chk
   import bn_pkg::*;
   import bn_router_pkg::*;
-(
+#(
+    parameter bit VERT_CREDIT_BYPASS = 1'b1
+) (
     input logic                                             clk,
     input logic                                             rst_n,
     input logic  [NUM_PORTS-1:0]                            grant_i,
@@ -47,6 +49,7 @@ module bn_xbar_out_chk
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     localparam int unsigned DEPTH = out_depth(port_e'(o));
+    localparam bit BYPASS = VERT_CREDIT_BYPASS && ((o == PORT_UP) || (o == PORT_DOWN));
 
     // The S1 tail flag matches the flit read in S2
     a_tail_matches :
@@ -59,7 +62,8 @@ module bn_xbar_out_chk
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       // Credits stay within the downstream depth
       a_no_send_without_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) sent[o][v] |-> (count_q[o][v] != '0))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sent[o][v] |-> ((count_q[o][v] != '0) || (BYPASS && credit_i[o][v])))
       else $error("bn_xbar_out_chk %m: output %0d VC %0d sent with no credit", o, v);
 
       a_no_credit_overflow :
@@ -96,7 +100,9 @@ module bn_xbar_out_chk
 
 endmodule
 
-bind bn_xbar_out bn_xbar_out_chk u_bn_xbar_out_chk (
+bind bn_xbar_out bn_xbar_out_chk #(
+    .VERT_CREDIT_BYPASS(VERT_CREDIT_BYPASS)
+) u_bn_xbar_out_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .grant_i     (grant_i),

@@ -6,6 +6,8 @@ module bn_ram_1p #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    // Reset of the logic that drives the wrapper, seen only by its checker
+    input  logic              rst_n = 1'b1,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -164,5 +166,9 @@ module bn_ram_1p #(
       end
     end
   end
+
+  // The storage itself has no reset
+  logic unused_rst_n;
+  assign unused_rst_n = rst_n;
 
 endmodule

@@ -6,6 +6,8 @@ module bn_ram_1r1w #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    // Reset of the logic that drives the wrapper, seen only by its checker
+    input  logic              rst_n = 1'b1,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
@@ -174,5 +176,9 @@ module bn_ram_1r1w #(
       end
     end
   end
+
+  // The storage itself has no reset
+  logic unused_rst_n;
+  assign unused_rst_n = rst_n;
 
 endmodule

@@ -5,6 +5,7 @@ module bn_inport
 #(
     parameter  int unsigned DEPTH       = DEPTH_HORIZ,
     parameter  bit          SPLIT       = 1'b0,
+    parameter  bit          CREDIT_REG  = 1'b1,
     localparam int unsigned HALVES      = SPLIT ? 2 : 1,
     localparam int unsigned HALF_VCS    = NUM_VCS / HALVES,
     localparam int unsigned ARRAY_DEPTH = HALF_VCS * DEPTH,
@@ -264,14 +265,32 @@ module bn_inport
     // Return one credit a cycle, starting with the full depth after reset
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        owed_q[v]   <= CREDIT_W'(DEPTH);
-        credit_q[v] <= 1'b0;
-      end else if ((owed_total != '0) || credit_q[v]) begin
-        owed_q[v]   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
-        credit_q[v] <= owed_total != '0;
+    if (CREDIT_REG) begin : g_credit_reg
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          owed_q[v]   <= CREDIT_W'(DEPTH);
+          credit_q[v] <= 1'b0;
+        end else if ((owed_total != '0) || credit_q[v]) begin
+          owed_q[v]   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
+          credit_q[v] <= owed_total != '0;
+        end
       end
+
+      assign credit_o[v] = credit_q[v];
+    end else begin : g_credit_comb
+      // Pass the credit out in the S1 cycle that frees the slot. The vertical link's gray
+      // credit counter is the only register on this return, which keeps its loop within the
+      // eight-flit buffer.
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          owed_q[v] <= CREDIT_W'(DEPTH);
+        end else if (owed_total != '0) begin
+          owed_q[v] <= owed_total - 1'b1;
+        end
+      end
+
+      assign credit_q[v] = 1'b0;
+      assign credit_o[v] = rst_n && (owed_total != '0);
     end
 
     // Keep the front flit's fields in flops
@@ -307,8 +326,6 @@ module bn_inport
     assign req_out_o[v]   = front_out_q[v];
   end
 
-  assign credit_o = credit_q;
-
   // Storage arrays
   logic  [HALVES-1:0] rd_en;
   addr_t              rd_addr;
@@ -324,6 +341,7 @@ module bn_inport
         .DEPTH(ARRAY_DEPTH)
     ) u_ram (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (link_write[h]),
         .wr_addr(lt_addr[h]),
         .wr_data(link_flit_i[h]),

@@ -3,7 +3,8 @@
 module bn_router
   import bn_pkg::*;
 #(
-    parameter bit VERT_OUT_UNREG = 1'b1
+    parameter bit VERT_OUT_UNREG = 1'b1,
+    parameter bit VERT_CREDIT_UNREG = 1'b1
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -270,9 +271,12 @@ module bn_router
     end else begin : g_link
       node_t unused_rank_dst;
 
+      localparam bit VERTICAL = (p == PORT_UP) || (p == PORT_DOWN);
+
       bn_inport #(
-          .DEPTH(((p == PORT_UP) || (p == PORT_DOWN)) ? DEPTH_VERT : DEPTH_HORIZ),
-          .SPLIT(1'b0)
+          .DEPTH     (VERTICAL ? DEPTH_VERT : DEPTH_HORIZ),
+          .SPLIT     (1'b0),
+          .CREDIT_REG(!(VERTICAL && VERT_CREDIT_UNREG))
       ) u_inport (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -329,7 +333,8 @@ module bn_router
 
   // Crossbar and outputs
   bn_xbar_out #(
-      .VERT_OUT_UNREG(VERT_OUT_UNREG)
+      .VERT_OUT_UNREG    (VERT_OUT_UNREG),
+      .VERT_CREDIT_BYPASS(VERT_CREDIT_UNREG)
   ) u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),

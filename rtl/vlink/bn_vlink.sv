@@ -47,9 +47,12 @@ module bn_vlink
   );
 
   // Sender toward the far tier
+  // Toward the router each side is up whenever this tier is out of link reset, so the router
+  // never sees a bond session end. Credits stay consistent across it here.
   bn_vlink_tx u_tx (
       .clk          (clk),
       .rst_n        (rst_n),
+      .tier_up_i    (rst_link_n),
       .up_i         (link_up),
       .clear_i      (clear),
       .edge_i       (far_edge),
@@ -65,6 +68,7 @@ module bn_vlink
   bn_vlink_rx u_rx (
       .clk          (clk),
       .rst_n        (rst_n),
+      .tier_up_i    (rst_link_n),
       .up_i         (link_up),
       .clear_i      (clear),
       .to_router    (to_router),
@@ -78,15 +82,10 @@ module bn_vlink
 
   // Drive the bond flags; sleep and wake are not used yet
   assign fwd_o.alive = alive;
-  assign fwd_o.wake = 1'b0;
+  assign fwd_o.wake  = 1'b0;
   assign fwd_o.sleep = 1'b0;
   assign bwd_o.alive = alive;
   assign bwd_o.awake = 1'b0;
-
-  // Face the router as a receiver and sender that are up whenever this tier is out of reset
-  // The router never sees a bond reset. Credits stay consistent across it here.
-  assign from_router.ready = rst_link_n;
-  assign to_router.alive = rst_link_n;
 
   // The router's alive and wake and the router input's ready carry nothing the link needs
   logic unused_flags;

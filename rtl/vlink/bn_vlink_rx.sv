@@ -5,6 +5,7 @@ module bn_vlink_rx
 (
     input  logic                                         clk,
     input  logic                                         rst_n,
+    input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
            bn_link_if.tx                                 to_router,
@@ -138,7 +139,8 @@ module bn_vlink_rx
     end
   end
 
-  assign to_router.wake = 1'b0;
+  assign to_router.wake  = 1'b0;
+  assign to_router.alive = tier_up_i;
 
   // Count credits and lend them across the bond
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc

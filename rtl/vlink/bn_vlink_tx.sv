@@ -5,6 +5,7 @@ module bn_vlink_tx
 (
     input  logic                                         clk,
     input  logic                                         rst_n,
+    input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
     input  logic                                         edge_i,
@@ -55,6 +56,9 @@ module bn_vlink_tx
   count_t held[NUM_VCS];
   count_t held_next[NUM_VCS];
   owe_t owe[NUM_VCS];
+  owe_t owe_next[NUM_VCS];
+  logic [NUM_VCS-1:0] owe_positive;
+  logic [NUM_VCS-1:0] owe_zero;
 
   // Split the router flit into kept and dropped
   // A flit is dropped while the link is down and for the rest of any packet cut by a link
@@ -138,9 +142,11 @@ module bn_vlink_tx
 
     // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
+    // The sign of the owe count is kept in flops because this path runs on into the router's
+    // allocator in the same cycle.
     always_comb begin
       if (up_i) begin
-        pulse[v] = (owe[v] > 0) || ((owe[v] == 0) && arrival[v]);
+        pulse[v] = owe_positive[v] || (owe_zero[v] && arrival[v]);
       end else begin
         pulse[v] = edge_i && ((held[v] != count_t'(DEPTH_VERT)) || flit_here);
       end
@@ -148,11 +154,24 @@ module bn_vlink_tx
 
     assign held_next[v] = held[v] + count_t'(pulse[v]) - count_t'(flit_here);
 
+    // Hold the owe count at minus the router's credits while the link is down
+    // The router keeps its credits across a link reset, so the first credits of a new session
+    // back those before any more are passed on.
+    always_comb begin
+      if (!up_i) begin
+        owe_next[v] = -owe_t'(held_next[v]);
+      end else begin
+        owe_next[v] = owe[v] + owe_t'(arrival[v]) + owe_t'(drop[v]) - owe_t'(pulse[v]);
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         delivered_gray[v] <= '0;
         held[v]           <= '0;
         owe[v]            <= '0;
+        owe_positive[v]   <= 1'b0;
+        owe_zero[v]       <= 1'b1;
         open_packet[v]    <= 1'b0;
         discard[v]        <= 1'b0;
       end else begin
@@ -165,14 +184,9 @@ module bn_vlink_tx
           delivered_gray[v] <= count_gray_inc(delivered_gray[v]);
         end
 
-        // Hold the owe count at minus the router's credits while the link is down
-        // The router keeps its credits across a link reset, so the first credits of a new
-        // session back those before any more are passed on.
-        if (!up_i) begin
-          owe[v] <= -owe_t'(held_next[v]);
-        end else begin
-          owe[v] <= owe[v] + owe_t'(arrival[v]) + owe_t'(drop[v]) - owe_t'(pulse[v]);
-        end
+        owe[v]          <= owe_next[v];
+        owe_positive[v] <= owe_next[v] > 0;
+        owe_zero[v]     <= owe_next[v] == 0;
 
         // Follow packet boundaries
         if (!up_i) begin
@@ -188,6 +202,7 @@ module bn_vlink_tx
   end
 
   assign from_router.credit = pulse;
+  assign from_router.ready  = tier_up_i;
 
   // Report idle
   logic credits_home;

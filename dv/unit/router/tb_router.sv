@@ -80,7 +80,8 @@ module tb_router;
   bn_link_if out_if[NUM_LINKS] ();
 
   bn_router #(
-      .VERT_OUT_UNREG(1'b1)
+      .VERT_OUT_UNREG   (1'b1),
+      .VERT_CREDIT_UNREG(1'b1)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -169,10 +170,15 @@ module tb_router;
     assign in_occupancy[1][v] = link_vcs(1) [v] ? held : '0;
   end
 
+  // An Up or Down input returns its credit in the cycle that frees the slot, so that slot is
+  // already counted as returning on the link
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_port_occupancy
+    localparam bit CREDIT_REG = !((p == PORT_UP) || (p == PORT_DOWN));
+
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       assign in_occupancy[p+1][v] = dut.g_in[p].g_link.u_inport.count_q[v]
-          + dut.g_in[p].g_link.u_inport.owed_q[v];
+          + dut.g_in[p].g_link.u_inport.owed_q[v]
+          - (CREDIT_REG ? '0 : CREDIT_W'(in_credit[p+1][v]));
     end
   end
 

@@ -45,6 +45,7 @@ module tb_vlink;
   int unsigned reset_together;
   int unsigned loop_mode;
   int unsigned credit_early;
+  int unsigned credit_bypass;
   int unsigned advert_delay;
   int unsigned slow_vc0;
   int unsigned max_cycles;
@@ -68,7 +69,8 @@ module tb_vlink;
     reset_count[1] = plusarg_uint("resets1", 0);
     reset_together = plusarg_uint("together", 0);
     loop_mode = plusarg_uint("loop", 0);
-    credit_early = plusarg_uint("credit_early", 0);
+    credit_early = plusarg_uint("credit_early", 1);
+    credit_bypass = plusarg_uint("credit_bypass", 1);
     advert_delay = plusarg_uint("advert_delay", 0);
     slow_vc0 = plusarg_uint("slow_vc0", 0);
     max_cycles = plusarg_uint("max_cycles", 200000);
@@ -307,6 +309,7 @@ module tb_vlink;
   int unsigned max_loop;
   int unsigned loop_cycles;
   int unsigned loop_flits;
+  longint far_window[2];
   int unsigned flits_checked;
   int unsigned costs_checked;
   int unsigned poisoned;
@@ -397,6 +400,25 @@ module tb_vlink;
       return flit;
     endfunction
 
+    // Count the credits on the link and measure how long each took to come back
+    function automatic void take_credits(int unsigned reuse_delay);
+      foreach (tx_credit[s][v]) begin
+        if (from_router[s].credit[v]) begin
+          tx_credit[s][v]++;
+          if (tx_credit[s][v] > DEPTH_VERT) fail($sformatf("side %0d holds too many credits", s));
+          if (loop_mode != 0) begin
+            if (credits_skipped[v] < DEPTH_VERT) begin
+              credits_skipped[v]++;
+            end else if (loop_sent[v].size() != 0) begin
+              int unsigned loop;
+              loop = int'(cycle_count[s] - loop_sent[v].pop_front()) + reuse_delay;
+              if (measure_on && loop > max_loop) max_loop = loop;
+            end
+          end
+        end
+      end
+    endfunction
+
     // Sender: log what was presented, then allocate with the credits of the last cycle
     always @(posedge clk[s]) begin
       if (!rst_n[s]) begin
@@ -417,6 +439,9 @@ module tb_vlink;
 
         candidates.delete();
         link_ok = link_up[0] && link_up[1];
+
+        // An output that bypasses its credit counter spends a credit in the cycle it arrives
+        if (credit_bypass != 0) take_credits(1);
 
         // Count the streaming rate over the second half of a loop run
         if (loop_mode != 0 && s == 0 && traffic_on && measure_on) begin
@@ -491,21 +516,7 @@ module tb_vlink;
         end
 
         // Add the credits returned in the last cycle
-        foreach (tx_credit[s][v]) begin
-          if (from_router[s].credit[v]) begin
-            tx_credit[s][v]++;
-            if (tx_credit[s][v] > DEPTH_VERT) fail($sformatf("side %0d holds too many credits", s));
-            if (loop_mode != 0) begin
-              if (credits_skipped[v] < DEPTH_VERT) begin
-                credits_skipped[v]++;
-              end else if (loop_sent[v].size() != 0) begin
-                int unsigned loop;
-                loop = int'(cycle_count[s] - loop_sent[v].pop_front()) + 2;
-                if (measure_on && loop > max_loop) max_loop = loop;
-              end
-            end
-          end
-        end
+        if (credit_bypass == 0) take_credits(2);
 
         tx_open[s] = 0;
         foreach (packet_left[v]) if (packet_left[v] != 0) tx_open[s]++;
@@ -734,6 +745,8 @@ module tb_vlink;
     for (int unsigned cycle = 0; cycle < traffic_cycles; cycle++) begin
       @(posedge clk[0]);
       measure_on = (cycle >= traffic_cycles / 2);
+      if (cycle == traffic_cycles / 2) far_window[0] = cycle_count[1];
+      if (cycle == traffic_cycles - 1) far_window[1] = cycle_count[1];
       for (int side = 0; side < 2; side++) begin
         if (resets_done[side] < reset_count[side] && cycle >= next_reset[side] &&
             !reset_busy[0] && !reset_busy[1] && !reset_request[0] && !reset_request[1]) begin
@@ -811,6 +824,23 @@ module tb_vlink;
                max_loop, LOOP_LIMIT, loop_flits, loop_cycles);
       if (max_loop > LOOP_LIMIT)
         fail($sformatf("credit loop %0d cycles exceeds %0d", max_loop, LOOP_LIMIT));
+
+      // The stream must also keep up with the slower clock over the window, one flit of slack
+      // for where the window starts
+      begin
+        longint far_cycles;
+        longint expected;
+        far_cycles = far_window[1] - far_window[0];
+        expected   = (far_cycles < loop_cycles) ? far_cycles : loop_cycles;
+        $display("far side ran %0d cycles in the window", far_cycles);
+        if (loop_flits + 1 < expected)
+          fail($sformatf(
+               "one VC streamed %0d flits where %0d cycles allow %0d",
+               loop_flits,
+               loop_cycles,
+               expected
+               ));
+      end
     end
     if (flits_checked == 0) fail("no traffic checked");
     $display("TEST PASSED %s", test_name);

@@ -5,6 +5,8 @@ module bn_ni_init_chk
 (
     input logic clk,
     input logic rst_n,
+    input node_t node_i,
+    input route_mode_e mode_i,
     input logic recover_i,
     input logic inject_hold,
     input logic held_o,
@@ -328,6 +330,24 @@ module bn_ni_init_chk
       tx_valid && tx_flit.head |-> tx_hdr.adm[tx_hdr.pick])
   else $error("bn_ni_init: fixed pick outside the admissible set");
 
+  // Compare the stored first hop with the route in the current mode
+  port_mask_t first_adm;
+  port_e first_pick;
+
+  bn_route u_first_route (
+      .node   (node_i),
+      .dst    (tx_hdr.dst),
+      .in_port(PORT_LOCAL),
+      .mode   (mode_i),
+      .adm    (first_adm),
+      .pick   (first_pick)
+  );
+
+  a_first_hop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_flit.head |-> tx_hdr.adm == first_adm && tx_hdr.pick == first_pick)
+  else $error("bn_ni_init: first hop differs from the route in the current mode");
+
   // No new packet starts while held
   a_hold_heads :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_flit.head |-> !$past(
@@ -398,6 +418,8 @@ endmodule
 bind bn_ni_init bn_ni_init_chk u_bn_ni_init_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .node_i            (node_i),
+    .mode_i            (cfg_i.route_mode),
     .recover_i         (recover_i),
     .inject_hold       (cfg_i.inject_hold),
     .held_o            (held_o),

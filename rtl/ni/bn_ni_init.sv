@@ -92,6 +92,8 @@ module bn_ni_init
   ) u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
+      .node_i        (node_i),
+      .mode_i        (cfg_i.route_mode),
       .recovering_i  (recover_q),
       .abort_i       (abort),
       .arvalid       (axi.arvalid),
@@ -153,6 +155,8 @@ module bn_ni_init
   ) u_wr (
       .clk            (clk),
       .rst_n          (rst_n),
+      .node_i         (node_i),
+      .mode_i         (cfg_i.route_mode),
       .recovering_i   (recover_q),
       .abort_i        (abort),
       .awvalid        (axi.awvalid),
@@ -203,7 +207,6 @@ module bn_ni_init
       .clk            (clk),
       .rst_n          (rst_n),
       .node_i         (node_i),
-      .mode_i         (cfg_i.route_mode),
       .epoch_i        (epoch_q),
       .hold_i         (inject_hold),
       .rq_valid_i     (rq_valid),

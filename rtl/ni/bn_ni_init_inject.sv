@@ -3,12 +3,11 @@
 module bn_ni_init_inject
   import bn_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input node_t                     node_i,
-    input route_mode_e               mode_i,
-    input logic        [EPOCH_W-1:0] epoch_i,
-    input logic                      hold_i,
+    input logic                clk,
+    input logic                rst_n,
+    input node_t               node_i,
+    input logic  [EPOCH_W-1:0] epoch_i,
+    input logic                hold_i,
 
     // Read requests
     input  logic rq_valid_i,
@@ -36,30 +35,6 @@ module bn_ni_init_inject
 );
 
   localparam int unsigned BEAT_W = $clog2(MAX_BEATS);
-
-  // First hop of both candidates
-  port_mask_t read_adm;
-  port_e read_pick;
-  port_mask_t write_adm;
-  port_e write_pick;
-
-  bn_route u_route_read (
-      .node   (node_i),
-      .dst    (rq_hdr_i.dst),
-      .in_port(PORT_LOCAL),
-      .mode   (mode_i),
-      .adm    (read_adm),
-      .pick   (read_pick)
-  );
-
-  bn_route u_route_write (
-      .node   (node_i),
-      .dst    (wq_hdr_i.dst),
-      .in_port(PORT_LOCAL),
-      .mode   (mode_i),
-      .adm    (write_adm),
-      .pick   (write_pick)
-  );
 
   // Local input credits
   logic [CREDIT_W-1:0] read_credits_q;
@@ -107,14 +82,10 @@ module bn_ni_init_inject
   always_comb begin
     read_hdr        = rq_hdr_i;
     read_hdr.src    = node_i;
-    read_hdr.adm    = read_adm;
-    read_hdr.pick   = read_pick;
     read_hdr.epoch  = epoch_i;
 
     write_hdr       = wq_hdr_i;
     write_hdr.src   = node_i;
-    write_hdr.adm   = write_adm;
-    write_hdr.pick  = write_pick;
     write_hdr.epoch = epoch_i;
   end
 

@@ -8,10 +8,12 @@ module bn_ni_init_rd
     parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
     parameter int unsigned MESH_Z = MESH_Z_DEFAULT
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic recovering_i,
-    input logic abort_i,
+    input logic        clk,
+    input logic        rst_n,
+    input node_t       node_i,
+    input route_mode_e mode_i,
+    input logic        recovering_i,
+    input logic        abort_i,
 
     // Read address channel
     input  logic                  arvalid,
@@ -89,6 +91,20 @@ module bn_ni_init_rd
       .resp(ar_resp)
   );
 
+  // Route the first hop on acceptance and keep it with the request. This keeps the route off the
+  // path from the queue head to the header register.
+  port_mask_t ar_adm;
+  port_e ar_pick;
+
+  bn_route u_route (
+      .node   (node_i),
+      .dst    (ar_node),
+      .in_port(PORT_LOCAL),
+      .mode   (mode_i),
+      .adm    (ar_adm),
+      .pick   (ar_pick)
+  );
+
   // Keep the lowest set bit, using a log-depth prefix OR so no ripple chain forms
   function automatic logic [READ_SLOTS-1:0] lowest_set(input logic [READ_SLOTS-1:0] bits);
     logic [READ_SLOTS-1:0] at_or_above;
@@ -130,6 +146,8 @@ module bn_ni_init_rd
   logic [QUEUE_PTR_W-1:0] queue_rd_q;
   logic [READ_SLOTS-1:0][TAG_W-1:0] queue_slot_q;
   node_t [READ_SLOTS-1:0] queue_dst_q;
+  port_mask_t [READ_SLOTS-1:0] queue_adm_q;
+  port_e [READ_SLOTS-1:0] queue_pick_q;
   logic [READ_SLOTS-1:0][AXI_ID_W-1:0] queue_id_q;
   logic [READ_SLOTS-1:0][AXI_ADDR_W-1:0] queue_addr_q;
   logic [READ_SLOTS-1:0][BEAT_W-1:0] queue_len_q;
@@ -165,6 +183,8 @@ module bn_ni_init_rd
     if (queue_push) begin
       queue_slot_q[queue_wr_q[TAG_W-1:0]]  <= alloc_slot;
       queue_dst_q[queue_wr_q[TAG_W-1:0]]   <= ar_node;
+      queue_adm_q[queue_wr_q[TAG_W-1:0]]   <= ar_adm;
+      queue_pick_q[queue_wr_q[TAG_W-1:0]]  <= ar_pick;
       queue_id_q[queue_wr_q[TAG_W-1:0]]    <= arid;
       queue_addr_q[queue_wr_q[TAG_W-1:0]]  <= araddr;
       queue_len_q[queue_wr_q[TAG_W-1:0]]   <= arlen[BEAT_W-1:0];
@@ -184,6 +204,8 @@ module bn_ni_init_rd
     rq_hdr_o       = '0;
     rq_hdr_o.ptype = PKT_RD_REQ;
     rq_hdr_o.dst   = queue_dst_q[queue_head];
+    rq_hdr_o.adm   = queue_adm_q[queue_head];
+    rq_hdr_o.pick  = queue_pick_q[queue_head];
     rq_hdr_o.tag   = rq_slot;
     rq_hdr_o.id    = queue_id_q[queue_head];
     rq_hdr_o.addr  = queue_addr_q[queue_head];

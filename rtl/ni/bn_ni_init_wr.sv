@@ -8,10 +8,12 @@ module bn_ni_init_wr
     parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
     parameter int unsigned MESH_Z = MESH_Z_DEFAULT
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic recovering_i,
-    input logic abort_i,
+    input logic        clk,
+    input logic        rst_n,
+    input node_t       node_i,
+    input route_mode_e mode_i,
+    input logic        recovering_i,
+    input logic        abort_i,
 
     // Write address channel
     input  logic                  awvalid,
@@ -92,6 +94,20 @@ module bn_ni_init_wr
       .resp(aw_resp)
   );
 
+  // Route the first hop on acceptance and keep it with the request. This keeps the route off the
+  // path from the queue head to the header register.
+  port_mask_t aw_adm;
+  port_e aw_pick;
+
+  bn_route u_route (
+      .node   (node_i),
+      .dst    (aw_node),
+      .in_port(PORT_LOCAL),
+      .mode   (mode_i),
+      .adm    (aw_adm),
+      .pick   (aw_pick)
+  );
+
   // Keep the lowest set bit, using a log-depth prefix OR so no ripple chain forms
   function automatic logic [WRITE_SLOTS-1:0] lowest_set(input logic [WRITE_SLOTS-1:0] bits);
     logic [WRITE_SLOTS-1:0] at_or_above;
@@ -135,6 +151,8 @@ module bn_ni_init_wr
   logic [QUEUE_PTR_W-1:0] queue_inject_q;
   logic [WRITE_SLOTS-1:0][TAG_W-1:0] queue_slot_q;
   node_t [WRITE_SLOTS-1:0] queue_dst_q;
+  port_mask_t [WRITE_SLOTS-1:0] queue_adm_q;
+  port_e [WRITE_SLOTS-1:0] queue_pick_q;
   logic [WRITE_SLOTS-1:0][1:0] queue_resp_q;
   logic [WRITE_SLOTS-1:0][AXI_ID_W-1:0] queue_id_q;
   logic [WRITE_SLOTS-1:0][AXI_ADDR_W-1:0] queue_addr_q;
@@ -153,6 +171,8 @@ module bn_ni_init_wr
     if (aw_fire) begin
       queue_slot_q[queue_wr_q[TAG_W-1:0]]  <= alloc_slot;
       queue_dst_q[queue_wr_q[TAG_W-1:0]]   <= aw_node;
+      queue_adm_q[queue_wr_q[TAG_W-1:0]]   <= aw_adm;
+      queue_pick_q[queue_wr_q[TAG_W-1:0]]  <= aw_pick;
       queue_resp_q[queue_wr_q[TAG_W-1:0]]  <= aw_resp;
       queue_id_q[queue_wr_q[TAG_W-1:0]]    <= awid;
       queue_addr_q[queue_wr_q[TAG_W-1:0]]  <= awaddr;
@@ -196,6 +216,8 @@ module bn_ni_init_wr
     wq_hdr_o         = '0;
     wq_hdr_o.ptype   = PKT_WR_REQ;
     wq_hdr_o.dst     = queue_dst_q[inject_entry];
+    wq_hdr_o.adm     = queue_adm_q[inject_entry];
+    wq_hdr_o.pick    = queue_pick_q[inject_entry];
     wq_hdr_o.ordered = 1'b1;
     wq_hdr_o.tag     = inject_slot;
     wq_hdr_o.id      = queue_id_q[inject_entry];

@@ -268,6 +268,8 @@ module bn_tier
         .cfg_i(CFG_FIXED),
         .recover_i(recover),
         .port_open_i(port_open),
+        .up_absent_i(tier_id == COORD_W'(MESH_Z - 1)),
+        .down_absent_i(tier_id == '0),
         .s_awvalid(s_awvalid[t]),
         .s_awready(s_awready[t]),
         .s_awid(s_awid[t]),

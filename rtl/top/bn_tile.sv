@@ -17,6 +17,8 @@ module bn_tile
     input cfg_t  cfg_i,
     input logic  recover_i,
     input logic  port_open_i,
+    input logic  up_absent_i,
+    input logic  down_absent_i,
 
     // Initiator and slice ports
     input logic s_awvalid,
@@ -150,6 +152,8 @@ module bn_tile
   bn_link_if up_in ();
   bn_link_if down_out ();
   bn_link_if down_in ();
+  bn_link_if router_up_out ();
+  bn_link_if router_down_out ();
 
   logic router_idle;
   logic init_idle;
@@ -326,9 +330,9 @@ module bn_tile
       .in_south    (in_link[DIR_SOUTH]),
       .out_south   (out_link[DIR_SOUTH]),
       .in_up       (up_in),
-      .out_up      (up_out),
+      .out_up      (router_up_out),
       .in_down     (down_in),
-      .out_down    (down_out),
+      .out_down    (router_down_out),
       .idle_o      (router_idle)
   );
 
@@ -367,6 +371,27 @@ module bn_tile
       .idle_o     (tgt_idle)
   );
 
+  // Close the router's vertical outputs toward a side with no tier. A receiver that is not
+  // ready marks an edge port, so the router does not wait for credits that only arrive once the
+  // vlink has timed out the all-zero bond.
+  assign up_out.valid = router_up_out.valid;
+  assign up_out.vc = router_up_out.vc;
+  assign up_out.flit = router_up_out.flit;
+  assign up_out.cost = router_up_out.cost;
+  assign up_out.wake = router_up_out.wake;
+  assign up_out.alive = router_up_out.alive;
+  assign router_up_out.credit = up_absent_i ? '0 : up_out.credit;
+  assign router_up_out.ready = !up_absent_i && up_out.ready;
+
+  assign down_out.valid = router_down_out.valid;
+  assign down_out.vc = router_down_out.vc;
+  assign down_out.flit = router_down_out.flit;
+  assign down_out.cost = router_down_out.cost;
+  assign down_out.wake = router_down_out.wake;
+  assign down_out.alive = router_down_out.alive;
+  assign router_down_out.credit = down_absent_i ? '0 : down_out.credit;
+  assign router_down_out.ready = !down_absent_i && down_out.ready;
+
   // Vertical links
   bn_vlink u_vlink_up (
       .clk        (clk),
@@ -402,6 +427,14 @@ module bn_tile
   assign pctl_off_req_o = 1'b0;
   assign unused_pctl = pctl_off_ack_i;
 
-  assign idle_o = router_idle & init_idle & tgt_idle & up_idle & down_idle;
+  // Count a vertical link as idle only once it is up, unless the stack has no tier on that side.
+  // The vlink's own edge flag also rises for a far tier held long in reset, so it is not used.
+  logic up_quiet;
+  logic down_quiet;
+
+  assign up_quiet = up_absent_i || (up_link_up_o && up_idle);
+  assign down_quiet = down_absent_i || (down_link_up_o && down_idle);
+
+  assign idle_o = router_idle & init_idle & tgt_idle & up_quiet & down_quiet;
 
 endmodule

@@ -154,17 +154,28 @@ module noc_elab_harness
       .pctl_off_ack(pctl_off_ack)
   );
 
-  // Clocks at one frequency, a different phase per tier; stopped while idle
+  // Clocks at one frequency, a different phase per tier (+phase_step in ns, 0 for none)
+  int unsigned phase_step;
+  string scenario;
+
+  initial begin
+    if (!$value$plusargs("phase_step=%d", phase_step)) phase_step = 2;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "smoke";
+  end
+
   for (genvar z = 0; z < 4; z++) begin : g_clk
     initial begin
       clk[z] = 1'b0;
       wait (run);
-      #(1 + 2 * z);
+      #(1 + phase_step * z);
       forever #(HALF_PERIOD) clk[z] = !clk[z];
     end
   end
 
   always @(posedge clk[0]) cycle <= cycle + 1;
+
+  int unsigned slice_writes[N];
+  int unsigned slice_reads [N];
 
   // Slice models: one burst of each direction at a time, unwritten words read as zero
   for (genvar n = 0; n < N; n++) begin : g_slice
@@ -187,6 +198,8 @@ module noc_elab_harness
     assign m_rlast[n] = rd_busy && rd_left == '0;
 
     always @(posedge clk[Z]) begin
+      if (m_awvalid[n] && m_awready[n]) slice_writes[n]++;
+      if (m_arvalid[n] && m_arready[n]) slice_reads[n]++;
       if (!rst_n[Z]) begin
         wr_busy <= 1'b0;
         b_pend  <= 1'b0;
@@ -279,9 +292,10 @@ module noc_elab_harness
   // Write a burst from one initiator and return BRESP
   task automatic axi_write(input int unsigned n, input logic [AXI_ADDR_W-1:0] addr,
                            input int unsigned beats, input logic [AXI_ID_W-1:0] id,
-                           input data_t data[], input strb_t strb, output logic [1:0] resp);
+                           input data_t data[], input strb_t strb, output logic [1:0] resp,
+                           input bit early = 0);
     logic hs;
-    tick(n);
+    if (!early) tick(n);
     s_awvalid[n] = 1'b1;
     s_awid[n] = id;
     s_awaddr[n] = addr;
@@ -323,12 +337,12 @@ module noc_elab_harness
   // Read a burst into one initiator and return data and RRESP per beat
   task automatic axi_read(input int unsigned n, input logic [AXI_ADDR_W-1:0] addr,
                           input int unsigned beats, input logic [AXI_ID_W-1:0] id,
-                          output data_t data[], output logic [1:0] resp[]);
+                          output data_t data[], output logic [1:0] resp[], input bit early = 0);
     logic hs;
     int unsigned got;
     data = new[beats];
     resp = new[beats];
-    tick(n);
+    if (!early) tick(n);
     s_arvalid[n] = 1'b1;
     s_arid[n] = id;
     s_araddr[n] = addr;
@@ -384,6 +398,105 @@ module noc_elab_harness
     end
   endtask
 
+  // Write then read back from the first cycle a port opens, and count the accesses expected at
+  // the target slice
+  int unsigned expect_writes[N];
+  int unsigned expect_reads [N];
+
+  task automatic early_write_read(input int unsigned src, input int unsigned dst,
+                                  input int unsigned offset, input int unsigned beats,
+                                  input logic [AXI_ID_W-1:0] id);
+    data_t wr[];
+    data_t rd[];
+    logic [1:0] bresp;
+    logic [1:0] rresp[];
+    wr = new[beats];
+    for (int b = 0; b < beats; b++) wr[b] = pattern(src, dst, b + 'h40);
+    if (src % 2 == 0) begin
+      axi_write(src, node_addr(dst, offset), beats, id, wr, '1, bresp, 1'b1);
+      expect_writes[dst]++;
+      if (bresp != RESP_OKAY) begin
+        $display("ERROR first-cycle write %0d->%0d: BRESP %0d", src, dst, bresp);
+        errors++;
+      end
+      axi_read(src, node_addr(dst, offset), beats, id, rd, rresp);
+    end else begin
+      axi_read(src, node_addr(dst, offset), beats, id, rd, rresp, 1'b1);
+      expect_reads[dst]++;
+      foreach (rresp[b]) begin
+        if (rresp[b] != RESP_OKAY) begin
+          $display("ERROR first-cycle read %0d->%0d beat %0d: RRESP %0d", src, dst, b, rresp[b]);
+          errors++;
+        end
+      end
+      axi_write(src, node_addr(dst, offset), beats, id, wr, '1, bresp);
+      if (bresp != RESP_OKAY) begin
+        $display("ERROR write %0d->%0d: BRESP %0d", src, dst, bresp);
+        errors++;
+      end
+      axi_read(src, node_addr(dst, offset), beats, id, rd, rresp);
+      expect_writes[dst]++;
+    end
+    expect_reads[dst]++;
+    foreach (rd[b]) begin
+      if (rresp[b] != RESP_OKAY || rd[b] !== wr[b]) begin
+        $display("ERROR read back %0d->%0d beat %0d: RRESP %0d data %h, expected %h", src, dst, b,
+                 rresp[b], rd[b], wr[b]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Compare the accesses every slice saw with those issued
+  task automatic check_slices(input string phase);
+    for (int n = 0; n < N; n++) begin
+      if (slice_writes[n] != expect_writes[n] || slice_reads[n] != expect_reads[n]) begin
+        $display("ERROR %s: slice %0d saw %0d writes and %0d reads, expected %0d and %0d", phase,
+                 n, slice_writes[n], slice_reads[n], expect_writes[n], expect_reads[n]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Hold the tiers in reset, start a request on every node, then release them together
+  task automatic poweron_first();
+    $display("mesh %0dx%0dx%0d: first-cycle requests after power-on, phase step %0d ns", MESH_X,
+             MESH_Y, MESH_Z, phase_step);
+    repeat (10) @(posedge clk[0]);
+    for (int n = 0; n < N; n++) begin
+      fork
+        automatic int unsigned src = n;
+        early_write_read(src, src % 4 < 2 ? src : (src + T + 1) % N, 'h2000 + 'h100 * src,
+                         1 + src % 3, 4'(src));
+      join_none
+    end
+    @(posedge clk[0]);
+    por_n = '1;
+    rst_n = '1;
+    wait fork;
+    check_slices("power-on");
+  endtask
+
+  // Reset one tier alone and start a request on each of its nodes in its first open cycle
+  task automatic tier_first(input int unsigned tier);
+    $display("mesh %0dx%0dx%0d: first-cycle requests after rst_n of tier %0d", MESH_X, MESH_Y,
+             MESH_Z, tier);
+    rst_n[tier] = 1'b0;
+
+    // Start only once the port has closed, as the initiators are reset with the tier
+    repeat (4) tick(tier * T);
+    for (int t = 0; t < T; t++) begin
+      fork
+        automatic int unsigned src = tier * T + t;
+        early_write_read(src, t % 2 == 0 ? src : (src + T) % N, 'h3000 + 'h100 * src, 2, 4'(t + 3));
+      join_none
+    end
+    repeat (10) @(posedge clk[0]);
+    rst_n[tier] = 1'b1;
+    wait fork;
+    check_slices($sformatf("rst_n of tier %0d", tier));
+  endtask
+
   // Stimulus
   initial begin
     data_t one[];
@@ -395,11 +508,18 @@ module noc_elab_harness
     errors = 0;
     wait (run);
     $display("mesh %0dx%0dx%0d: reset", MESH_X, MESH_Y, MESH_Z);
-    repeat (20) @(posedge clk[0]);
-    por_n = '1;
-    repeat (10) @(posedge clk[0]);
-    rst_n = '1;
-    repeat (40) @(posedge clk[0]);
+    if (scenario == "first_cycle") begin
+      poweron_first();
+      for (int z = 0; z < MESH_Z; z++) begin
+        tier_first(z);
+      end
+    end else begin
+      repeat (20) @(posedge clk[0]);
+      por_n = '1;
+      repeat (10) @(posedge clk[0]);
+      rst_n = '1;
+      repeat (40) @(posedge clk[0]);
+    end
 
     // Far corner and back
     $display("mesh %0dx%0dx%0d: corner to corner", MESH_X, MESH_Y, MESH_Z);
@@ -413,6 +533,10 @@ module noc_elab_harness
     axi_write(1, node_addr(1, 'h40), 1, 4'd3, one, '1, bresp);
     one[0] = {(AXI_DATA_W / 32) {32'hffff_ffff}};
     axi_write(1, node_addr(1, 'h40), 1, 4'd3, one, {(AXI_STRB_W / 4) {4'b0101}}, bresp);
+    if (bresp != RESP_OKAY) begin
+      $display("ERROR partial strobe: BRESP %0d", bresp);
+      errors++;
+    end
     expected = {(AXI_DATA_W / 32) {32'h11ff_11ff}};
     axi_read(1, node_addr(1, 'h40), 1, 4'd3, rd, rresp);
     if (rresp[0] != RESP_OKAY || rd[0] !== expected) begin

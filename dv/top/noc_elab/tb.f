@@ -1,3 +1,4 @@
+-fno-inline
 -f rtl/bn_noc.f
 -f rtl/bn_chk.f
 dv/top/noc_elab/noc_elab_harness.sv

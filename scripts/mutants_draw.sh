@@ -90,7 +90,7 @@ mutate() {
 
 mkdir -p "$(dirname "$table")"
 if [ ! -f "$table" ]; then
-  printf 'id\tfile\tline\told\tnew\ttest\tstatus\n' >"$table"
+  printf 'id\tfile\tline\told\tnew\ttest\tstatus\tci\treason\n' >"$table"
 fi
 next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 1 }' "$table")
 index=0
@@ -127,7 +127,7 @@ for entry in "${units[@]}"; do
     while IFS=$'\t' read -r file line text; do
       [ "$want" -eq 0 ] && break
       new=$(mutate "$text") || continue
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\tdrawn\n' "$next_id" "$file" "$line" "$text" "$new" "$test" >>"$table"
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\tdrawn\tno\t\n' "$next_id" "$file" "$line" "$text" "$new" "$test" >>"$table"
       echo "draw   M$(printf %02d "$next_id") $unit $kind $file:$line"
       next_id=$((next_id + 1))
       want=$((want - 1))

@@ -4,9 +4,9 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab synth pnr model mutants mutants-draw clean
+.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw clean
 
-ci: lint elab test
+ci: lint elab test mutants-ci
 
 lint:
 	scripts/lint.sh
@@ -31,6 +31,9 @@ model:
 
 mutants:
 	scripts/mutants_run.sh
+
+mutants-ci:
+	JOBS=3 scripts/mutants_run.sh --ci
 
 mutants-draw:
 	scripts/mutants_draw.sh

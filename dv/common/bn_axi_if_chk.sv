@@ -11,52 +11,59 @@ module bn_axi_if_chk #(
     parameter int unsigned DATA_W = 256,
     parameter bit CHECK_BURST_RULES = 1'b1,
     parameter bit CHECK_STROBE_LANES = 1'b1,
-    parameter int unsigned RESET_IDLE_LAG = 0
+    parameter int unsigned RESET_IDLE_LAG = 0,
+    parameter bit ID_FROM_PORT = 1'b0
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                awvalid,
-    input logic                awready,
-    input logic [    ID_W-1:0] awid,
-    input logic [  ADDR_W-1:0] awaddr,
-    input logic [         7:0] awlen,
-    input logic [         2:0] awsize,
-    input logic [         1:0] awburst,
-    input logic                awlock,
-    input logic [         3:0] awcache,
-    input logic [         2:0] awprot,
-    input logic [         3:0] awqos,
-    input logic                wvalid,
-    input logic                wready,
-    input logic [  DATA_W-1:0] wdata,
-    input logic [DATA_W/8-1:0] wstrb,
-    input logic                wlast,
-    input logic                bvalid,
-    input logic                bready,
-    input logic [    ID_W-1:0] bid,
-    input logic [         1:0] bresp,
-    input logic                arvalid,
-    input logic                arready,
-    input logic [    ID_W-1:0] arid,
-    input logic [  ADDR_W-1:0] araddr,
-    input logic [         7:0] arlen,
-    input logic [         2:0] arsize,
-    input logic [         1:0] arburst,
-    input logic                arlock,
-    input logic [         3:0] arcache,
-    input logic [         2:0] arprot,
-    input logic [         3:0] arqos,
-    input logic                rvalid,
-    input logic                rready,
-    input logic [    ID_W-1:0] rid,
-    input logic [  DATA_W-1:0] rdata,
-    input logic [         1:0] rresp,
-    input logic                rlast
+    input int unsigned                index_i,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       awvalid,
+    input logic                       awready,
+    input logic        [    ID_W-1:0] awid,
+    input logic        [  ADDR_W-1:0] awaddr,
+    input logic        [         7:0] awlen,
+    input logic        [         2:0] awsize,
+    input logic        [         1:0] awburst,
+    input logic                       awlock,
+    input logic        [         3:0] awcache,
+    input logic        [         2:0] awprot,
+    input logic        [         3:0] awqos,
+    input logic                       wvalid,
+    input logic                       wready,
+    input logic        [  DATA_W-1:0] wdata,
+    input logic        [DATA_W/8-1:0] wstrb,
+    input logic                       wlast,
+    input logic                       bvalid,
+    input logic                       bready,
+    input logic        [    ID_W-1:0] bid,
+    input logic        [         1:0] bresp,
+    input logic                       arvalid,
+    input logic                       arready,
+    input logic        [    ID_W-1:0] arid,
+    input logic        [  ADDR_W-1:0] araddr,
+    input logic        [         7:0] arlen,
+    input logic        [         2:0] arsize,
+    input logic        [         1:0] arburst,
+    input logic                       arlock,
+    input logic        [         3:0] arcache,
+    input logic        [         2:0] arprot,
+    input logic        [         3:0] arqos,
+    input logic                       rvalid,
+    input logic                       rready,
+    input logic        [    ID_W-1:0] rid,
+    input logic        [  DATA_W-1:0] rdata,
+    input logic        [         1:0] rresp,
+    input logic                       rlast
 );
 
   localparam int unsigned NUM_IDS = 1 << ID_W;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned BUS_SIZE = $clog2(STRB_W);
+
+  // Take the index from a port when asked, so that every node shares one module copy
+  int unsigned index;
+
+  assign index = ID_FROM_PORT ? index_i : INDEX;
 
   typedef struct {
     logic [ID_W-1:0]   id;
@@ -75,6 +82,9 @@ module bn_axi_if_chk #(
   logic        [       7:0] r_count         [NUM_IDS] = '{default: 8'd0};
   int unsigned              b_count         [NUM_IDS] = '{default: 0};
   int unsigned              reset_count = 0;
+
+  // Failures seen, read by the checker's own self-test
+  int unsigned              flag_count = 0;
 
   // Registered copies for the properties, so they see the state before the edge
   logic                     w_len_known;
@@ -184,6 +194,7 @@ module bn_axi_if_chk #(
 
   // Name the test in the failure line before stopping
   function automatic void flag(string msg);
+    flag_count++;
     if (bn_dv_pkg::test_name != "") $display("TEST FAILED %s: %s", bn_dv_pkg::test_name, msg);
     $error("%s", msg);
   endfunction
@@ -191,56 +202,56 @@ module bn_axi_if_chk #(
   // Valid held until ready
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid)
-  else flag($sformatf("%s %0d: AWVALID dropped before AWREADY", NAME, INDEX));
+  else flag($sformatf("%s %0d: AWVALID dropped before AWREADY", NAME, index));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid)
-  else flag($sformatf("%s %0d: WVALID dropped before WREADY", NAME, INDEX));
+  else flag($sformatf("%s %0d: WVALID dropped before WREADY", NAME, index));
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid)
-  else flag($sformatf("%s %0d: BVALID dropped before BREADY", NAME, INDEX));
+  else flag($sformatf("%s %0d: BVALID dropped before BREADY", NAME, index));
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid)
-  else flag($sformatf("%s %0d: ARVALID dropped before ARREADY", NAME, INDEX));
+  else flag($sformatf("%s %0d: ARVALID dropped before ARREADY", NAME, index));
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid)
-  else flag($sformatf("%s %0d: RVALID dropped before RREADY", NAME, INDEX));
+  else flag($sformatf("%s %0d: RVALID dropped before RREADY", NAME, index));
 
   // Payload stable while waiting
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> $stable(
       {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
   ))
-  else flag($sformatf("%s %0d: AW payload changed while waiting", NAME, INDEX));
+  else flag($sformatf("%s %0d: AW payload changed while waiting", NAME, index));
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> $stable(
       {wdata, wstrb, wlast}
   ))
-  else flag($sformatf("%s %0d: W payload changed while waiting", NAME, INDEX));
+  else flag($sformatf("%s %0d: W payload changed while waiting", NAME, index));
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> $stable({bid, bresp}))
-  else flag($sformatf("%s %0d: B payload changed while waiting", NAME, INDEX));
+  else flag($sformatf("%s %0d: B payload changed while waiting", NAME, index));
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> $stable(
       {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
   ))
-  else flag($sformatf("%s %0d: AR payload changed while waiting", NAME, INDEX));
+  else flag($sformatf("%s %0d: AR payload changed while waiting", NAME, index));
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> $stable(
       {rid, rdata, rresp, rlast}
   ))
-  else flag($sformatf("%s %0d: R payload changed while waiting", NAME, INDEX));
+  else flag($sformatf("%s %0d: R payload changed while waiting", NAME, index));
 
   // Known control while out of reset
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {awvalid, wvalid, bvalid, arvalid, rvalid}
   ))
-  else flag($sformatf("%s %0d: unknown VALID", NAME, INDEX));
+  else flag($sformatf("%s %0d: unknown VALID", NAME, index));
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {awready, wready, bready, arready, rready}
   ))
-  else flag($sformatf("%s %0d: unknown READY", NAME, INDEX));
+  else flag($sformatf("%s %0d: unknown READY", NAME, index));
 
   // Burst length against the address
   a_wlast :
@@ -248,17 +259,17 @@ module bn_axi_if_chk #(
       wlast == (w_beat == w_len_head))
   else
     flag($sformatf(
-         "%s %0d: WLAST on beat %0d of a burst with AWLEN %0d", NAME, INDEX, w_beat, w_len_head));
+         "%s %0d: WLAST on beat %0d of a burst with AWLEN %0d", NAME, index, w_beat, w_len_head));
   a_w_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !w_len_known |->
       w_beat != 8'hff || wlast)
-  else flag($sformatf("%s %0d: W burst runs past 256 beats", NAME, INDEX));
+  else flag($sformatf("%s %0d: W burst runs past 256 beats", NAME, index));
   a_awlen_after_w :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && aw_len_known |->
       awlen == aw_len_expected)
   else
     flag($sformatf(
-         "%s %0d: AWLEN %0d after a W burst of %0d beats", NAME, INDEX, awlen, aw_len_expected + 1
+         "%s %0d: AWLEN %0d after a W burst of %0d beats", NAME, index, awlen, aw_len_expected + 1
          ));
   a_rlast :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && ar_pending[rid] != 0 |->
@@ -267,7 +278,7 @@ module bn_axi_if_chk #(
     flag($sformatf(
          "%s %0d: RLAST wrong on beat %0d of ID %0d, ARLEN %0d",
          NAME,
-         INDEX,
+         index,
          r_beat[rid],
          rid,
          r_len_head[rid]
@@ -276,11 +287,11 @@ module bn_axi_if_chk #(
   // Responses only for requests of the same ID
   a_b_request :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> b_allowed[bid] != 0)
-  else flag($sformatf("%s %0d: B for ID %0d with no completed write of that ID", NAME, INDEX, bid));
+  else flag($sformatf("%s %0d: B for ID %0d with no completed write of that ID", NAME, index, bid));
   a_r_request :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> ar_pending[rid] != 0)
   else
-    flag($sformatf("%s %0d: R for ID %0d with no outstanding read of that ID", NAME, INDEX, rid));
+    flag($sformatf("%s %0d: R for ID %0d with no outstanding read of that ID", NAME, index, rid));
 
   // Strobes inside the beat's lanes
   if (CHECK_STROBE_LANES) begin : g_strobe
@@ -289,7 +300,7 @@ module bn_axi_if_chk #(
         (wstrb & ~w_lanes) == '0)
     else
       flag($sformatf(
-           "%s %0d: WSTRB %h outside the lanes %h of beat %0d", NAME, INDEX, wstrb, w_lanes, w_beat
+           "%s %0d: WSTRB %h outside the lanes %h of beat %0d", NAME, index, wstrb, w_lanes, w_beat
            ));
   end
 
@@ -298,59 +309,61 @@ module bn_axi_if_chk #(
     a_aw_burst :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
         awburst != 2'b11 && awsize <= 3'(BUS_SIZE))
-    else flag($sformatf("%s %0d: AW burst %0d size %0d", NAME, INDEX, awburst, awsize));
+    else flag($sformatf("%s %0d: AW burst %0d size %0d", NAME, index, awburst, awsize));
     a_ar_burst :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid |->
         arburst != 2'b11 && arsize <= 3'(BUS_SIZE))
-    else flag($sformatf("%s %0d: AR burst %0d size %0d", NAME, INDEX, arburst, arsize));
+    else flag($sformatf("%s %0d: AR burst %0d size %0d", NAME, index, arburst, arsize));
     a_aw_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid && awburst == 2'b10 |->
         (awlen == 1 || awlen == 3 || awlen == 7 || awlen == 15) &&
         (awaddr & ((ADDR_W'(1) << awsize) - 1)) == '0)
-    else flag($sformatf("%s %0d: WRAP write with AWLEN %0d at %h", NAME, INDEX, awlen, awaddr));
+    else flag($sformatf("%s %0d: WRAP write with AWLEN %0d at %h", NAME, index, awlen, awaddr));
     a_ar_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid && arburst == 2'b10 |->
         (arlen == 1 || arlen == 3 || arlen == 7 || arlen == 15) &&
         (araddr & ((ADDR_W'(1) << arsize) - 1)) == '0)
-    else flag($sformatf("%s %0d: WRAP read with ARLEN %0d at %h", NAME, INDEX, arlen, araddr));
+    else flag($sformatf("%s %0d: WRAP read with ARLEN %0d at %h", NAME, index, arlen, araddr));
     a_aw_fixed :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid && awburst == 2'b00 |->
         awlen <= 15)
-    else flag($sformatf("%s %0d: FIXED write with AWLEN %0d", NAME, INDEX, awlen));
+    else flag($sformatf("%s %0d: FIXED write with AWLEN %0d", NAME, index, awlen));
     a_ar_fixed :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid && arburst == 2'b00 |->
         arlen <= 15)
-    else flag($sformatf("%s %0d: FIXED read with ARLEN %0d", NAME, INDEX, arlen));
+    else flag($sformatf("%s %0d: FIXED read with ARLEN %0d", NAME, index, arlen));
     a_aw_4k :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid && awburst == 2'b01 |->
         ((awaddr & ~((ADDR_W'(1) << awsize) - 1)) % 4096) +
         ((ADDR_W'(awlen) + 1) << awsize) <= 4096)
-    else flag($sformatf("%s %0d: INCR write at %h crosses 4 KiB", NAME, INDEX, awaddr));
+    else flag($sformatf("%s %0d: INCR write at %h crosses 4 KiB", NAME, index, awaddr));
     a_ar_4k :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid && arburst == 2'b01 |->
         ((araddr & ~((ADDR_W'(1) << arsize) - 1)) % 4096) +
         ((ADDR_W'(arlen) + 1) << arsize) <= 4096)
-    else flag($sformatf("%s %0d: INCR read at %h crosses 4 KiB", NAME, INDEX, araddr));
+    else flag($sformatf("%s %0d: INCR read at %h crosses 4 KiB", NAME, index, araddr));
   end
 
   // Manager that uses one ID and no exclusives
   if (CHECK_ZERO_ID_LOCK) begin : g_zero
     a_aw_zero :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid == '0 && !awlock)
-    else flag($sformatf("%s %0d: AWID %0d AWLOCK %0d, both must be 0", NAME, INDEX, awid, awlock));
+    else flag($sformatf("%s %0d: AWID %0d AWLOCK %0d, both must be 0", NAME, index, awid, awlock));
     a_ar_zero :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid == '0 && !arlock)
-    else flag($sformatf("%s %0d: ARID %0d ARLOCK %0d, both must be 0", NAME, INDEX, arid, arlock));
+    else flag($sformatf("%s %0d: ARID %0d ARLOCK %0d, both must be 0", NAME, index, arid, arlock));
   end
 
   // Nothing moves once the reset has settled
+  // Gate the check with rst_n itself because reset_cycles is a registered copy and still shows
+  // the old count at the first edge after release, when a port may already be ready.
   if (RESET_IDLE_LAG != 0) begin : g_reset_idle
     a_reset_idle :
-    assert property (@(posedge clk) reset_cycles >= RESET_IDLE_LAG |->
+    assert property (@(posedge clk) !rst_n && reset_cycles >= RESET_IDLE_LAG |->
         {awvalid, wvalid, bvalid, arvalid, rvalid, awready, wready, arready, bready, rready} == '0)
     else
       flag($sformatf(
-           "%s %0d: handshake signal high %0d cycles into reset", NAME, INDEX, reset_cycles));
+           "%s %0d: handshake signal high %0d cycles into reset", NAME, index, reset_cycles));
   end
 
 endmodule

@@ -7,7 +7,8 @@ module bn_axi_init
   import bn_dv_pkg::*;
 #(
     parameter int unsigned NODE = 0,
-    parameter int unsigned SEED = 1
+    parameter int unsigned SEED = 1,
+    parameter bit ID_FROM_PORT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,8 @@ module bn_axi_init
     input logic [NUM_NODES-1:0] target_mask,
     output int unsigned issued,
     output int unsigned open_count,
+    input int unsigned node_i,
+    input int unsigned seed_i,
     bn_axi_if.manager axi
 );
 
@@ -25,6 +28,13 @@ module bn_axi_init
     logic        last;
     int unsigned burst_number;
   } w_beat_t;
+
+  // Take the identity from ports when asked, so that every node shares one module copy
+  int unsigned node;
+  int unsigned seed;
+
+  assign node = ID_FROM_PORT ? node_i : NODE;
+  assign seed = ID_FROM_PORT ? seed_i : SEED;
 
   // Knobs; the testbench may change them at run time
   int unsigned read_pct;
@@ -74,8 +84,11 @@ module bn_axi_init
     hot_pct = plusarg_uint("hot_pct", 30);
     w_early = plusarg_uint("w_early", 1) != 0;
     map_base = MAP_BASE_DEFAULT;
+
+    // Let the identity ports settle before seeding
+    if (ID_FROM_PORT) #1;
     rng = new(
-        longint'(SEED) * 64'd2_654_435_761 + longint'(NODE) * 64'd40_503 + longint'(plusarg_uint(
+        longint'(seed) * 64'd2_654_435_761 + longint'(node) * 64'd40_503 + longint'(plusarg_uint(
             "seed", 1
         ))
     );
@@ -83,7 +96,7 @@ module bn_axi_init
 
   function automatic int unsigned pick_target();
     int unsigned n;
-    if (target_mask == '0) return NODE;
+    if (target_mask == '0) return node;
     do n = rng.range(0, NUM_NODES - 1); while (!target_mask[n]);
     return n;
   endfunction
@@ -96,7 +109,7 @@ module bn_axi_init
     int unsigned kind;
     t = new();
     t.write = write;
-    t.node  = NODE;
+    t.node  = node;
     t.id    = id_t'(rng.range(0, num_ids - 1));
     t.lock  = rng.permille(lock_permille);
     t.cache = 4'(rng.next());
@@ -208,21 +221,21 @@ module bn_axi_init
       if (axi.bvalid && axi.bready) begin
         if (writes_open != 0) writes_open--;
         writes_done++;
-        if (observer != null) observer.init_b(NODE, axi.bid, axi.bresp);
+        if (observer != null) observer.init_b(node, axi.bid, axi.bresp);
       end
       if (axi.rvalid && axi.rready) begin
         if (axi.rlast && reads_open != 0) reads_open--;
         if (axi.rlast) reads_done++;
-        if (observer != null) observer.init_r(NODE, axi.rid, axi.rdata, axi.rresp, axi.rlast);
+        if (observer != null) observer.init_r(node, axi.rid, axi.rdata, axi.rresp, axi.rlast);
       end
 
       // Take directed requests first
-      if (directed_q[NODE].size() != 0) begin
+      if (directed_q[node].size() != 0) begin
         bn_axi_txn t;
-        t = directed_q[NODE][0];
-        t.node = NODE;
+        t = directed_q[node][0];
+        t.node = node;
         if (t.write && writes_open < max_writes) begin
-          void'(directed_q[NODE].pop_front());
+          void'(directed_q[node].pop_front());
           aw_q.push_back(t);
           for (int b = 0; b < t.beats(); b++) begin
             w_q.push_back('{data: t.data[b], strb: t.strb[b], last: (b == t.beats() - 1),
@@ -231,7 +244,7 @@ module bn_axi_init
           bursts_made++;
           writes_open++;
         end else if (!t.write && reads_open < max_reads) begin
-          void'(directed_q[NODE].pop_front());
+          void'(directed_q[node].pop_front());
           ar_q.push_back(t);
           reads_open++;
         end

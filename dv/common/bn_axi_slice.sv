@@ -15,10 +15,13 @@ module bn_axi_slice
     parameter int unsigned STALL_PCT = 20,
     parameter bit AW_AFTER_W = 1'b0,
     parameter int unsigned SLVERR_PERMILLE = 0,
-    parameter int unsigned DECERR_PERMILLE = 0
+    parameter int unsigned DECERR_PERMILLE = 0,
+    parameter bit ID_FROM_PORT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
+    input int unsigned slice_id_i,
+    input int unsigned seed_i,
     bn_axi_if.subordinate axi
 );
 
@@ -26,6 +29,13 @@ module bn_axi_slice
     bn_axi_txn txn;
     longint unsigned due;
   } pending_t;
+
+  // Take the identity from ports when asked, so that every node shares one module copy
+  int unsigned slice_id;
+  int unsigned seed;
+
+  assign slice_id = ID_FROM_PORT ? slice_id_i : SLICE_ID;
+  assign seed = ID_FROM_PORT ? seed_i : SEED;
 
   typedef struct {
     id_t id;
@@ -86,8 +96,11 @@ module bn_axi_slice
     cfg.w_depth = 16;
     cfg.log_keep = 64;
     cfg = slice_cfg_plusargs(cfg);
+
+    // Let the identity ports settle before seeding
+    if (ID_FROM_PORT) #1;
     rng = new(
-        longint'(SEED) * 64'd1_000_003 + longint'(SLICE_ID) * 64'd7919 + longint'(plusarg_uint(
+        longint'(seed) * 64'd1_000_003 + longint'(slice_id) * 64'd7919 + longint'(plusarg_uint(
             "seed", 1
         ))
     );
@@ -113,7 +126,7 @@ module bn_axi_slice
     access_seq++;
     t.t_start = $time;
     t.t_end   = $time;
-    t.node    = SLICE_ID;
+    t.node    = slice_id;
     log_q.push_back(t);
     while (cfg.log_keep != 0 && log_q.size() > cfg.log_keep) void'(log_q.pop_front());
     if (observer != null) observer.slice_access(t);
@@ -160,11 +173,11 @@ module bn_axi_slice
 
   // Holds set by a directed test through the package
   function automatic bit hold_req();
-    return SLICE_ID < NUM_NODES && slice_hold_req[SLICE_ID];
+    return slice_id < NUM_NODES && slice_hold_req[slice_id];
   endfunction
 
   function automatic bit hold_rsp();
-    return SLICE_ID < NUM_NODES && slice_hold_rsp[SLICE_ID];
+    return slice_id < NUM_NODES && slice_hold_rsp[slice_id];
   endfunction
 
   // Main cycle: take handshakes, perform due work, drive the next outputs

@@ -1,13 +1,15 @@
 // Mesh testbench
 
-module tb_mesh;
+module tb_mesh
   import bn_pkg::*;
   import bn_dv_pkg::*;
   import bn_ref_pkg::*;
+#(
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 4,
+    parameter int unsigned MESH_Z = 4
+);
 
-  localparam int unsigned MESH_X = 4;
-  localparam int unsigned MESH_Y = 4;
-  localparam int unsigned MESH_Z = 4;
   localparam int unsigned T = MESH_X * MESH_Y;
   localparam int unsigned N = T * MESH_Z;
   localparam int unsigned PERIOD = 2500;
@@ -15,6 +17,14 @@ module tb_mesh;
   localparam int unsigned FWD_W = $bits(bond_fwd_t);
   localparam int unsigned BWD_W = $bits(bond_bwd_t);
   localparam int unsigned TIER_W = $bits(bond_tier_t);
+
+  // Models, slices and the scoreboard name a node by its address field {z, y, x}, which
+  // differs from the port index when the mesh is smaller than 4x4 in a tier.
+  localparam int unsigned TIER_IDS = 1 << (2 * COORD_W);
+
+  function automatic int unsigned node_id(int unsigned n);
+    return (n / T) * TIER_IDS + ((n % T) / MESH_X) * (1 << COORD_W) + (n % MESH_X);
+  endfunction
 
   // Clocks and resets
   logic [MESH_Z-1:0] clk;
@@ -267,7 +277,7 @@ module tb_mesh;
   // Generator controls and status
   logic [N-1:0] gen_enable;
   int unsigned gen_quota[N];
-  logic [N-1:0] gen_target[N];
+  logic [NUM_NODES-1:0] gen_target[N];
   int unsigned gen_issued[N];
   int unsigned gen_open[N];
 
@@ -366,9 +376,10 @@ module tb_mesh;
     assign m_rlast[n] = m_axi.rlast;
 
     bn_axi_init #(
-        .NODE(n),
-        .SEED(n + 1)
+        .ID_FROM_PORT(1'b1)
     ) u_init (
+        .node_i(node_id(n)),
+        .seed_i(n + 1),
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
         .enable(gen_enable[n]),
@@ -380,19 +391,21 @@ module tb_mesh;
     );
 
     bn_axi_slice #(
-        .SLICE_ID(n),
-        .SEED(n + 101)
+        .ID_FROM_PORT(1'b1)
     ) u_slice (
-        .clk  (clk[Z]),
+        .slice_id_i(node_id(n)),
+        .seed_i(n + 101),
+        .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
-        .axi  (m_axi.subordinate)
+        .axi(m_axi.subordinate)
     );
 
     bn_axi_if_chk #(
         .NAME("initiator port"),
-        .INDEX(n),
+        .ID_FROM_PORT(1'b1),
         .RESET_IDLE_LAG(2)
     ) u_s_chk (
+        .index_i(n),
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
         .awvalid(s_awvalid[n]),
@@ -436,10 +449,11 @@ module tb_mesh;
 
     bn_axi_if_chk #(
         .NAME("slice port"),
-        .INDEX(n),
+        .ID_FROM_PORT(1'b1),
         .CHECK_ZERO_ID_LOCK(1'b1),
         .RESET_IDLE_LAG(2)
     ) u_m_chk (
+        .index_i(n),
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
         .awvalid(m_awvalid[n]),
@@ -562,7 +576,7 @@ module tb_mesh;
   function automatic bit all_done();
     for (int n = 0; n < N; n++) begin
       if (gen_enable[n] && gen_issued[n] < gen_quota[n]) return 1'b0;
-      if (gen_open[n] != 0 || directed_q[n].size() != 0) return 1'b0;
+      if (gen_open[n] != 0 || directed_q[node_id(n)].size() != 0) return 1'b0;
     end
     return sb.open_count() == 0;
   endfunction
@@ -607,7 +621,7 @@ module tb_mesh;
     #(test_rng.range(1, PERIOD - 1));
     $display("%0t cycle %0d: %s asserted on tiers %b with %0d transactions open", $time, cycle,
              use_por ? "por_n" : "rst_n", mask, sb.open_count());
-    for (int k = 0; k < MESH_Z; k++) if (mask[k]) sb.reset_begin(k * T, T);
+    for (int k = 0; k < MESH_Z; k++) if (mask[k]) sb.reset_begin(k * TIER_IDS, TIER_IDS);
     if (use_por) por_n = por_n & ~mask;
     else rst_n = rst_n & ~mask;
     wait_cycles(length);
@@ -622,6 +636,13 @@ module tb_mesh;
     logic [N-1:0] mask;
     mask = '0;
     for (int n = 0; n < N; n++) mask[n] = (n / T) == z;
+    return mask;
+  endfunction
+
+  function automatic logic [NUM_NODES-1:0] tier_ids(int unsigned z);
+    logic [NUM_NODES-1:0] mask;
+    mask = '0;
+    for (int n = 0; n < N; n++) if ((n / T) == z) mask[node_id(n)] = 1'b1;
     return mask;
   endfunction
 
@@ -701,9 +722,9 @@ module tb_mesh;
     bn_axi_txn second;
     bn_axi_txn read;
     wait_cycles(plusarg_uint("start_delay", 200));
-    src = 0;
-    dst = 32;
-    other = 48;
+    src = node_id(0);
+    dst = node_id(2 * T);
+    other = node_id(3 * T);
     addr = node_addr(dst, 32'h0000_1000);
     slice_hold_req[dst] = 1'b1;
     first = make_write(addr, 1, 1);
@@ -720,7 +741,7 @@ module tb_mesh;
     check(second.resp[0] == RESP_OKAY, "second write to the same address answered OKAY");
     wait_cycles(500);
     read = make_read(addr, 3, 1);
-    run_txn(16, read);
+    run_txn(node_id(T), read);
     check(same_data(read, second), "read after both writes returns the second write's data");
   endtask
 
@@ -735,8 +756,8 @@ module tb_mesh;
     bn_axi_txn new_write;
     bn_axi_txn new_read;
     wait_cycles(plusarg_uint("start_delay", 200));
-    src = 0;
-    dst = 34;
+    src = node_id(0);
+    dst = node_id(2 * T + 2);
     tier = plusarg_uint("stale_reset_tier", 0);
     addr = node_addr(dst, 32'h0000_2000);
     old_write = make_write(addr, 3, 0);
@@ -765,57 +786,75 @@ module tb_mesh;
   task automatic run_reset_heavy_reads();
     logic [N-1:0] nodes;
     nodes = tier_nodes(0) | tier_nodes(2);
-    for (int n = 0; n < N; n++) gen_target[n] = (n / T == 0) ? tier_nodes(2) : tier_nodes(0);
+    for (int n = 0; n < N; n++) gen_target[n] = (n / T == 0) ? tier_ids(2) : tier_ids(0);
     run_reset(4'b0010, 1'b0, nodes);
   endtask
 
   // Zero-load latency from the ports at several distances
   task automatic run_latency();
-    int unsigned dests[8];
-    int lat[4][8];
+    int unsigned dests[$];
+    int unsigned kind[$];
+    int lat[4][$];
     int hop[4];
     int vert[4];
     int ni[4];
     string path[4];
-    int hops;
-    dests = '{0, 1, 2, 3, 15, 16, 32, 48};
+
+    // Walk x, then y, then z from node 0, one hop at a time
+    dests.push_back(0);
+    kind.push_back(0);
+    for (int x = 1; x < int'(MESH_X); x++) begin
+      dests.push_back(x);
+      kind.push_back(1);
+    end
+    for (int y = 1; y < int'(MESH_Y); y++) begin
+      dests.push_back(y * MESH_X + MESH_X - 1);
+      kind.push_back(1);
+    end
+    for (int z = 1; z < int'(MESH_Z); z++) begin
+      dests.push_back(z * T);
+      kind.push_back(2);
+    end
+
     wait_cycles(plusarg_uint("start_delay", 200));
     path = '{"read request", "read response", "write request", "write response"};
     $display("latency method: one packet in flight, phase 0 on every tier, source node 0.");
     $display("latency method: one-way cycles from the completing handshake at one port to the");
-    $display("latency method: first valid cycle at the other; per hop is the rise per added hop,");
-    $display("latency method: per NI is half of the distance-0 figure less one hop.");
+    $display("latency method: first valid cycle at the other; per hop is the largest rise for");
+    $display(
+        "latency method: one added hop, per NI is half of the distance-0 figure less one hop.");
     foreach (dests[i]) begin
       bn_axi_txn   rd;
       bn_axi_txn   wr;
       int unsigned d;
       d  = dests[i];
-      rd = make_read(node_addr(d, 32'h0000_0400), 0, 0);
-      run_txn(0, rd);
+      rd = make_read(node_addr(node_id(d), 32'h0000_0400), 0, 0);
+      run_txn(node_id(0), rd);
       wait_cycles(20);
-      lat[0][i] = int'((m_ar_first[d] - s_ar_hs[0]) / time'(PERIOD));
-      lat[1][i] = int'((s_r_first[0] - m_rlast_hs[d]) / time'(PERIOD));
-      wr = make_write(node_addr(d, 32'h0000_0800), 0, 0);
-      run_txn(0, wr);
+      lat[0].push_back(int'((m_ar_first[d] - s_ar_hs[0]) / time'(PERIOD)));
+      lat[1].push_back(int'((s_r_first[0] - m_rlast_hs[d]) / time'(PERIOD)));
+      wr = make_write(node_addr(node_id(d), 32'h0000_0800), 0, 0);
+      run_txn(node_id(0), wr);
       wait_cycles(20);
-      lat[2][i] = int'((m_aw_first[d] - s_wlast_hs[0]) / time'(PERIOD));
-      lat[3][i] = int'((s_b_first[0] - m_b_hs[d]) / time'(PERIOD));
+      lat[2].push_back(int'((m_aw_first[d] - s_wlast_hs[0]) / time'(PERIOD)));
+      lat[3].push_back(int'((s_b_first[0] - m_b_hs[d]) / time'(PERIOD)));
       $display("latency to node %0d (%0d horizontal, %0d vertical hops): %0d %0d %0d %0d cycles",
-               d, (d % 4) + ((d / 4) % 4), d / 16, lat[0][i], lat[1][i], lat[2][i], lat[3][i]);
+               d, (d % MESH_X) + ((d / MESH_X) % MESH_Y), d / T, lat[0][i], lat[1][i], lat[2][i],
+               lat[3][i]);
     end
 
-    // Rise per hop along x, then y, then z
+    // Take the largest rise per added hop
     for (int p = 0; p < 4; p++) begin
       hop[p]  = 0;
       vert[p] = 0;
-      for (int i = 1; i < 4; i++)
-      if (lat[p][i] - lat[p][i-1] > hop[p]) hop[p] = lat[p][i] - lat[p][i-1];
-      hops = 3;
-      if ((lat[p][4] - lat[p][3] + hops - 1) / hops > hop[p])
-        hop[p] = (lat[p][4] - lat[p][3] + hops - 1) / hops;
-      if (lat[p][5] - lat[p][0] > vert[p]) vert[p] = lat[p][5] - lat[p][0];
-      for (int i = 6; i < 8; i++)
-      if (lat[p][i] - lat[p][i-1] > vert[p]) vert[p] = lat[p][i] - lat[p][i-1];
+      for (int i = 1; i < dests.size(); i++) begin
+        int previous;
+        int rise;
+        previous = (kind[i] == 2 && kind[i-1] != 2) ? lat[p][0] : lat[p][i-1];
+        rise = lat[p][i] - previous;
+        if (kind[i] == 1 && rise > hop[p]) hop[p] = rise;
+        if (kind[i] == 2 && rise > vert[p]) vert[p] = rise;
+      end
       ni[p] = (lat[p][0] - hop[p] + 1) / 2;
       $display("%s: %0d cycles per horizontal hop, %0d per vertical hop, %0d per NI", path[p],
                hop[p], vert[p], ni[p]);
@@ -854,7 +893,7 @@ module tb_mesh;
     gen_enable = '0;
     for (int n = 0; n < N; n++) begin
       gen_quota[n]  = 0;
-      gen_target[n] = '1;
+      gen_target[n] = tier_ids(0) | tier_ids(1) | tier_ids(2) | tier_ids(3);
     end
     por_n = '0;
     rst_n = '0;

@@ -5,13 +5,22 @@ module tb_noc;
   import bn_dv_pkg::*;
   import bn_ref_pkg::*;
 
-  localparam int unsigned MESH_X = 4;
-  localparam int unsigned MESH_Y = 4;
+  // Run the wrapper at 2x2x4 to keep the build short. The four tiers still exercise every
+  // stacking connection, and the 4x4x4 mesh runs in the mesh testbench.
+  localparam int unsigned MESH_X = 2;
+  localparam int unsigned MESH_Y = 2;
   localparam int unsigned MESH_Z = 4;
   localparam int unsigned T = MESH_X * MESH_Y;
   localparam int unsigned N = T * MESH_Z;
   localparam int unsigned PERIOD = 2500;
   localparam logic [AXI_ADDR_W-1:0] MAP_BASE = MAP_BASE_DEFAULT;
+
+  // Models and slices name a node by its address field {z, y, x}
+  localparam int unsigned TIER_IDS = 1 << (2 * COORD_W);
+
+  function automatic int unsigned node_id(int unsigned n);
+    return (n / T) * TIER_IDS + ((n % T) / MESH_X) * (1 << COORD_W) + (n % MESH_X);
+  endfunction
 
   // Clocks and resets
   logic [MESH_Z-1:0] clk;
@@ -212,7 +221,7 @@ module tb_noc;
   // Generator controls and status
   logic [N-1:0] gen_enable;
   int unsigned gen_quota[N];
-  logic [N-1:0] gen_target[N];
+  logic [NUM_NODES-1:0] gen_target[N];
   int unsigned gen_issued[N];
   int unsigned gen_open[N];
 
@@ -301,9 +310,10 @@ module tb_noc;
     assign m_rlast[n] = m_axi.rlast;
 
     bn_axi_init #(
-        .NODE(n),
-        .SEED(n + 1)
+        .ID_FROM_PORT(1'b1)
     ) u_init (
+        .node_i(node_id(n)),
+        .seed_i(n + 1),
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
         .enable(gen_enable[n]),
@@ -315,19 +325,21 @@ module tb_noc;
     );
 
     bn_axi_slice #(
-        .SLICE_ID(n),
-        .SEED(n + 101)
+        .ID_FROM_PORT(1'b1)
     ) u_slice (
-        .clk  (clk[Z]),
+        .slice_id_i(node_id(n)),
+        .seed_i(n + 101),
+        .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
-        .axi  (m_axi.subordinate)
+        .axi(m_axi.subordinate)
     );
 
     bn_axi_if_chk #(
         .NAME("initiator port"),
-        .INDEX(n),
+        .ID_FROM_PORT(1'b1),
         .RESET_IDLE_LAG(2)
     ) u_s_chk (
+        .index_i(n),
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
         .awvalid(s_awvalid[n]),
@@ -371,10 +383,11 @@ module tb_noc;
 
     bn_axi_if_chk #(
         .NAME("slice port"),
-        .INDEX(n),
+        .ID_FROM_PORT(1'b1),
         .CHECK_ZERO_ID_LOCK(1'b1),
         .RESET_IDLE_LAG(2)
     ) u_m_chk (
+        .index_i(n),
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
         .awvalid(m_awvalid[n]),
@@ -470,7 +483,8 @@ module tb_noc;
     gen_enable = '0;
     for (int n = 0; n < N; n++) begin
       gen_quota[n]  = 0;
-      gen_target[n] = '1;
+      gen_target[n] = '0;
+      for (int m = 0; m < N; m++) gen_target[n][node_id(m)] = 1'b1;
     end
     por_n = '0;
     rst_n = '0;

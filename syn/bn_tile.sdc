@@ -14,9 +14,6 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The far tier's read pointer selects the crossing FIFO entry it will read once the
-# pointer has settled on its side, so the path only has to settle within one cycle
-# of the far clock at any phase. It is given the whole period instead of a port budget.
-foreach side {up down} {
-  set_max_delay $clock_period -from [get_ports "${side}_bwd_i*"] -to [get_ports "${side}_fwd_o*"]
-}
+# The bond ports keep these budgets without an exception. The far tier's read pointer
+# (up_bwd_i, down_bwd_i) selects the crossing FIFO entry that the far tier captures one of its
+# own cycles later, so that round trip is one period at any phase.

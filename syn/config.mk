@@ -1,15 +1,21 @@
-# OpenROAD flow configuration for one network tile on ASAP7
+# OpenROAD flow configuration for the network tile on ASAP7
 
 BN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-export PLATFORM = asap7
-export DESIGN_NAME = bn_tile
-export DESIGN_NICKNAME = bn_tile
+# Top module; synth.sh also reads bn_noc here with the tile as a black box
+BN_TOP ?= bn_tile
 
-# Sources, read by slang in file-list order
+export PLATFORM = asap7
+export DESIGN_NAME = $(BN_TOP)
+export DESIGN_NICKNAME = $(BN_TOP)
+
+# Sources in file-list order, with nested -f lists expanded
+export VERILOG_FILES := $(shell cd $(BN_ROOT) && expand() { \
+  while read -r word name; do \
+    if [ "$$word" = "-f" ]; then expand <"$$name"; elif [ -n "$$word" ]; then echo "$(BN_ROOT)/$$word"; fi; \
+  done; }; expand <rtl/$(BN_TOP).f)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(addprefix $(BN_ROOT)/,$(shell cat $(BN_ROOT)/rtl/bn_tile.f))
 export VERILOG_DEFINES = -D BN_ASAP7
 export SDC_FILE = $(BN_ROOT)/syn/bn_tile.sdc
 

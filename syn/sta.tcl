@@ -1,10 +1,8 @@
 # Slow-corner timing of the synthesized tile, data pins only
 
 set nldm $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach lib {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
-             OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
-             SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  read_liberty $nldm/asap7sc7p5t_$lib
+foreach lib [lsort [glob $nldm/asap7sc7p5t_*_RVT_SS_nldm_*]] {
+  read_liberty $lib
 }
 foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
   read_liberty $nldm/$macro.lib
@@ -14,12 +12,27 @@ read_verilog $::env(NETLIST)
 link_design bn_tile
 read_sdc $::env(SDC)
 
-# Resets are not buffered before placement, so their paths are left out here
+# Leave out the reset nets, which are not buffered until placement
 set_false_path -from [get_ports {por_n rst_link_n rst_n}]
 
-# Ten worst endpoints, then the worst path in full
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
-report_checks -path_delay max -fields {slew capacitance fanout} -digits 1
-report_wns
-report_tns
+# List the ten worst paths, then the ten worst between registers and each worst in full
+puts "ten worst setup paths"
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format summary -digits 1
+puts "ten worst register to register paths"
+set reg_to_reg [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+report_checks -path_delay max {*}$reg_to_reg -group_path_count 10 -endpoint_path_count 1 \
+  -format summary -digits 1
+report_checks -path_delay max -fields {fanout} -digits 1
+report_checks -path_delay max {*}$reg_to_reg -fields {fanout} -digits 1
+
+# Write the worst endpoints for sorting by unit
+if {[info exists ::env(PATHS)]} {
+  report_checks -path_delay max -group_path_count 2000 -endpoint_path_count 1 -format summary \
+    -digits 1 > $::env(PATHS)
+  report_checks -path_delay max {*}$reg_to_reg -group_path_count 2000 -endpoint_path_count 1 \
+    -format summary -digits 1 >> $::env(PATHS)
+}
+
+report_wns -digits 1
+report_tns -digits 1
 puts BN_STA_DONE

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize the tile for ASAP7, time it, and size the whole mesh
+# Synthesize the tile and the mesh for ASAP7 and time the tile
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -7,51 +7,104 @@ work=$(realpath -m "${BUILD_DIR:-$root/build}")/synth
 flow=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 mkdir -p "$work"
-cd "$work" || exit 2
 
 if [ ! -f "$flow/Makefile" ]; then
   echo "ERROR: OpenROAD flow not found at $flow (set FLOW_HOME)"
   exit 1
 fi
 
-# Run the flow's synthesis step on the tile
-echo "synth  bn_tile with the OpenROAD flow (log $work/synth.log)"
-if ! make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" synth \
-    >"$work/synth.log" 2>&1; then
-  tail -30 "$work/synth.log"
-  echo "synth  FAILED"
+# Run the flow's synthesis step on one top, up to the given goal
+run_flow() {
+  local top=$1 goal=$2 dir=$work/$1
+  shift 2
+  mkdir -p "$dir"
+  echo "synth  $top with the OpenROAD flow (log $dir/flow.log)"
+  if ! make -C "$dir" -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$dir" \
+      BN_TOP="$top" "$@" "$goal" >"$dir/flow.log" 2>&1; then
+    tail -30 "$dir/flow.log"
+    echo "synth  FAILED $top"
+    exit 1
+  fi
+  if [ ! -f "$dir/results/asap7/$top/base/1_2_yosys.v" ] \
+      || [ ! -f "$dir/reports/asap7/$top/base/synth_stat.txt" ]; then
+    echo "synth  FAILED $top: no netlist or statistics"
+    exit 1
+  fi
+}
+
+# Count cells, flops and macros in a statistics report, from its last module section on
+count_cells() {
+  awk -v kind="$2" '
+    /^=== / { n = 0 }
+    $NF ~ /_ASAP7_|^fake/ && $1 ~ /^[0-9]+$/ {
+      if (kind == "all" || (kind == "flop" && $NF ~ /^(DFF|SDF|ASYNC_DFF)/) \
+          || (kind == "macro" && $NF ~ /^fake/)) n += $1
+    }
+    END { print n + 0 }' "$1"
+}
+
+# Synthesize and time the tile
+run_flow bn_tile synth
+tile_dir=$work/bn_tile
+echo "sta    bn_tile at the slow corner (log $tile_dir/sta.log)"
+FLOW_HOME=$flow NETLIST=$tile_dir/results/asap7/bn_tile/base/1_2_yosys.v \
+  SDC=$root/syn/bn_tile.sdc PATHS=$tile_dir/paths.txt \
+  sta -no_init -exit "$root/syn/sta.tcl" >"$tile_dir/sta.log" 2>&1
+if ! grep -q "^BN_STA_DONE" "$tile_dir/sta.log"; then
+  tail -20 "$tile_dir/sta.log"
+  echo "sta    FAILED"
   exit 1
 fi
-netlist=$work/results/asap7/bn_tile/base/1_synth.v
-[ -f "$netlist" ] || netlist=$work/results/asap7/bn_tile/base/1_2_yosys.v
-if [ ! -f "$netlist" ]; then
-  echo "synth  FAILED: no netlist"
+
+# Synthesize the tier and stack logic around a boxed tile
+# Stop at the Yosys netlist, because OpenSTA cannot read the parameters on the boxed instances.
+mesh_dir=$work/bn_noc
+run_flow bn_noc "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" SYNTH_BLACKBOXES=bn_tile
+
+# Check that every tile instance has the same parameters as the synthesized tile
+tile_parameters=$(grep -A5 "^ *bn_tile #(" "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" \
+  | grep -o "^ *\.[A-Z_]*([^)]*)" | sort -u)
+expected_parameters=".MAP_BASE(32'b10000000000000000000000000000000)
+.MESH_X(32'b00000000000000000000000000000100)
+.MESH_Y(32'b00000000000000000000000000000100)
+.MESH_Z(32'b00000000000000000000000000000100)"
+if [ "$(echo "$tile_parameters" | tr -d ' ')" != "$expected_parameters" ]; then
+  echo "$tile_parameters"
+  echo "yosys  FAILED mesh: tile instances differ from the synthesized tile"
   exit 1
 fi
 
-# Time the netlist at the slow corner on data pins only
-echo "sta    ten worst paths (log $work/sta.log)"
-FLOW_HOME=$flow NETLIST=$netlist SDC=$root/syn/bn_tile.sdc \
-  sta -no_init -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1
-grep -q "^BN_STA_DONE" "$work/sta.log" || { tail -20 "$work/sta.log"; echo "sta    FAILED"; exit 1; }
+# Put the tile netlist under the mesh and count the whole network
+echo "yosys  mesh with 64 tile instances (log $mesh_dir/mesh.log)"
+libs=$(ls "$flow"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_* \
+  "$flow"/platforms/asap7/lib/NLDM/fakeregfile_*.lib | sed 's/^/read_liberty -lib /; s/$/ ;/' | tr '\n' ' ')
+if ! yosys -q -l "$mesh_dir/mesh.log" -p "$libs \
+    read_verilog $tile_dir/results/asap7/bn_tile/base/1_2_yosys.v; \
+    read_verilog $mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v; \
+    setparam -unset MAP_BASE -unset MESH_X -unset MESH_Y -unset MESH_Z t:bn_tile; \
+    hierarchy -check -top bn_noc; tee -o $mesh_dir/mesh_stat.txt stat" \
+    >/dev/null 2>&1; then
+  tail -20 "$mesh_dir/mesh.log"
+  echo "yosys  FAILED mesh"
+  exit 1
+fi
+tile_instances=$(grep -cE "^ *bn_tile( |$)" "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v")
 
-# Size the mesh as glue logic plus one tile per node
-echo "yosys  mesh glue with the tile as a black box (log $work/mesh.log)"
-(cd "$root" && yosys -q -l "$work/mesh.log" -p "read_slang -D SYNTHESIS -f rtl/bn_noc.f --top bn_noc \
-  --ignore-assertions --blackboxed-module bn_tile; hierarchy -top bn_noc; synth -flatten -top bn_noc; \
-  tee -o $work/mesh_stat.txt stat" >/dev/null 2>&1) || { echo "yosys  FAILED"; exit 1; }
-
-# Summarize cells, flops and slack
-stat=$work/reports/asap7/bn_tile/base/synth_stat.txt
-tile_cells=$(awk '$NF == "cells" { print $1; exit }' "$stat")
-tile_flops=$(awk '/DFF/ && !seen[$NF]++ { n += $1 } END { print n + 0 }' "$stat")
-tile_macros=$(awk '/fakeregfile|fakeram/ && !seen[$NF]++ { n += $1 } END { print n + 0 }' "$stat")
-glue_cells=$(awk '$NF == "cells" { print $1; exit }' "$work/mesh_stat.txt")
+# Summarize
+tile_stat=$tile_dir/reports/asap7/bn_tile/base/synth_stat.txt
+glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
 {
-  echo "tile cells       $tile_cells"
-  echo "tile flops       $tile_flops"
-  echo "tile macros      $tile_macros"
-  echo "mesh glue cells  $glue_cells (includes the 64 tile instances)"
-  echo "mesh cells       $((glue_cells - 64 + 64 * tile_cells))"
-  grep -E "^(wns|tns)" "$work/sta.log"
+  printf '%-28s %s\n' "tile cells" "$(count_cells "$tile_stat" all)"
+  printf '%-28s %s\n' "tile flops" "$(count_cells "$tile_stat" flop)"
+  printf '%-28s %s\n' "tile macros" "$(count_cells "$tile_stat" macro)"
+  printf '%-28s %s\n' "tile area (um2)" "$(awk '/Chip area/ { print $NF; exit }' "$tile_stat")"
+  printf '%-28s %s\n' "mesh tile instances" "$tile_instances"
+  printf '%-28s %s\n' "mesh cells outside tiles" "$(count_cells "$glue_stat" all)"
+  printf '%-28s %s\n' "mesh cells" "$(count_cells "$mesh_dir/mesh_stat.txt" all)"
+  printf '%-28s %s\n' "mesh flops" "$(count_cells "$mesh_dir/mesh_stat.txt" flop)"
+  printf '%-28s %s\n' "mesh macros" "$(count_cells "$mesh_dir/mesh_stat.txt" macro)"
+  grep -E "^(wns|tns)" "$tile_dir/sta.log"
+  sed -n '/^ten worst setup paths/,/^$/p' "$tile_dir/sta.log"
+  sed -n '/^ten worst register to register paths/,/^$/p' "$tile_dir/sta.log"
 } | tee "$work/summary.txt"
+echo "synth  done, summary in $work/summary.txt"

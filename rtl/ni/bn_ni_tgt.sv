@@ -77,7 +77,29 @@ module bn_ni_tgt
       .rctx_push(rctx_push),
       .rctx_data(rctx_data),
       .rctx_full(rctx_full),
-      .axi      (axi),
+      .awvalid  (axi.awvalid),
+      .awready  (axi.awready),
+      .awaddr   (axi.awaddr),
+      .awlen    (axi.awlen),
+      .awsize   (axi.awsize),
+      .awburst  (axi.awburst),
+      .awcache  (axi.awcache),
+      .awprot   (axi.awprot),
+      .awqos    (axi.awqos),
+      .wvalid   (axi.wvalid),
+      .wready   (axi.wready),
+      .wdata    (axi.wdata),
+      .wstrb    (axi.wstrb),
+      .wlast    (axi.wlast),
+      .arvalid  (axi.arvalid),
+      .arready  (axi.arready),
+      .araddr   (axi.araddr),
+      .arlen    (axi.arlen),
+      .arsize   (axi.arsize),
+      .arburst  (axi.arburst),
+      .arcache  (axi.arcache),
+      .arprot   (axi.arprot),
+      .arqos    (axi.arqos),
       .idle_o   (req_idle)
   );
 
@@ -135,15 +157,28 @@ module bn_ni_tgt
       .rctx_head (rctx_head),
       .rctx_empty(rctx_empty),
       .rctx_pop  (rctx_pop),
-      .axi       (axi),
+      .bvalid    (axi.bvalid),
+      .bready    (axi.bready),
+      .bresp     (axi.bresp),
+      .rvalid    (axi.rvalid),
+      .rready    (axi.rready),
+      .rdata     (axi.rdata),
+      .rresp     (axi.rresp),
+      .rlast     (axi.rlast),
       .to_router (to_router),
       .idle_o    (rsp_idle)
   );
+
+  // Use one ID and issue exclusive accesses as normal ones
+  assign axi.awid = '0;
+  assign axi.awlock = 1'b0;
+  assign axi.arid = '0;
+  assign axi.arlock = 1'b0;
 
   assign idle_o = run && eject_idle && req_idle && wctx_empty && rctx_empty && rsp_idle;
 
   // Unused here
   logic unused;
-  assign unused = ^{wctx_count, rctx_count};
+  assign unused = ^{wctx_count, rctx_count, axi.bid, axi.rid};
 
 endmodule

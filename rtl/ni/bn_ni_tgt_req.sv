@@ -4,24 +4,46 @@ module bn_ni_tgt_req
   import bn_pkg::*;
   import bn_ni_tgt_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  node_t            node_i,
-    input  cfg_t             cfg_i,
-    input  flit_t            wr_flit,
-    input  logic             wr_valid,
-    output logic             wr_pop,
-    input  rd_req_t          rd_req,
-    input  logic             rd_valid,
-    output logic             rd_pop,
-    output logic             wctx_push,
-    output ctx_t             wctx_data,
-    input  logic             wctx_full,
-    output logic             rctx_push,
-    output ctx_t             rctx_data,
-    input  logic             rctx_full,
-           bn_axi_if.manager axi,
-    output logic             idle_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  node_t                    node_i,
+    input  cfg_t                     cfg_i,
+    input  flit_t                    wr_flit,
+    input  logic                     wr_valid,
+    output logic                     wr_pop,
+    input  rd_req_t                  rd_req,
+    input  logic                     rd_valid,
+    output logic                     rd_pop,
+    output logic                     wctx_push,
+    output ctx_t                     wctx_data,
+    input  logic                     wctx_full,
+    output logic                     rctx_push,
+    output ctx_t                     rctx_data,
+    input  logic                     rctx_full,
+    output logic                     awvalid,
+    input  logic                     awready,
+    output logic    [AXI_ADDR_W-1:0] awaddr,
+    output logic    [ AXI_LEN_W-1:0] awlen,
+    output logic    [           2:0] awsize,
+    output logic    [           1:0] awburst,
+    output logic    [           3:0] awcache,
+    output logic    [           2:0] awprot,
+    output logic    [           3:0] awqos,
+    output logic                     wvalid,
+    input  logic                     wready,
+    output logic    [AXI_DATA_W-1:0] wdata,
+    output logic    [AXI_STRB_W-1:0] wstrb,
+    output logic                     wlast,
+    output logic                     arvalid,
+    input  logic                     arready,
+    output logic    [AXI_ADDR_W-1:0] araddr,
+    output logic    [ AXI_LEN_W-1:0] arlen,
+    output logic    [           2:0] arsize,
+    output logic    [           1:0] arburst,
+    output logic    [           3:0] arcache,
+    output logic    [           2:0] arprot,
+    output logic    [           3:0] arqos,
+    output logic                     idle_o
 );
 
   hdr_t wr_hdr;
@@ -84,9 +106,9 @@ module bn_ni_tgt_req
   logic w_free;
   logic ar_free;
 
-  assign aw_free = !axi.awvalid || axi.awready;
-  assign w_free  = !axi.wvalid || axi.wready;
-  assign ar_free = !axi.arvalid || axi.arready;
+  assign aw_free = !awvalid || awready;
+  assign w_free  = !wvalid || wready;
+  assign ar_free = !arvalid || arready;
 
   // Write depacketizer
   wr_state_e                 wr_state;
@@ -168,46 +190,42 @@ module bn_ni_tgt_req
   // Write address channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi.awvalid <= 1'b0;
+      awvalid <= 1'b0;
     end else if (aw_free) begin
-      axi.awvalid <= aw_load;
+      awvalid <= aw_load;
     end
   end
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      axi.awaddr  <= wr_hdr.addr;
-      axi.awlen   <= wr_hdr.len;
-      axi.awsize  <= wr_hdr.size;
-      axi.awburst <= wr_hdr.burst;
-      axi.awcache <= wr_hdr.cache;
-      axi.awprot  <= wr_hdr.prot;
-      axi.awqos   <= wr_hdr.qos;
+      awaddr  <= wr_hdr.addr;
+      awlen   <= wr_hdr.len;
+      awsize  <= wr_hdr.size;
+      awburst <= wr_hdr.burst;
+      awcache <= wr_hdr.cache;
+      awprot  <= wr_hdr.prot;
+      awqos   <= wr_hdr.qos;
     end
   end
-
-  // Exclusive accesses are issued as normal ones
-  assign axi.awid   = '0;
-  assign axi.awlock = 1'b0;
 
   // Write data channel; a cut burst is finished with empty beats
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi.wvalid <= 1'b0;
+      wvalid <= 1'b0;
     end else if (w_free) begin
-      axi.wvalid <= w_load || w_fill;
+      wvalid <= w_load || w_fill;
     end
   end
 
   always_ff @(posedge clk) begin
     if (w_load) begin
-      axi.wdata <= wr_flit.payload;
-      axi.wstrb <= wr_flit.side[AXI_STRB_W-1:0];
-      axi.wlast <= w_last;
+      wdata <= wr_flit.payload;
+      wstrb <= wr_flit.side[AXI_STRB_W-1:0];
+      wlast <= w_last;
     end else if (w_fill) begin
-      axi.wdata <= '0;
-      axi.wstrb <= '0;
-      axi.wlast <= w_last;
+      wdata <= '0;
+      wstrb <= '0;
+      wlast <= w_last;
     end
   end
 
@@ -231,28 +249,25 @@ module bn_ni_tgt_req
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi.arvalid <= 1'b0;
+      arvalid <= 1'b0;
     end else if (ar_free) begin
-      axi.arvalid <= ar_load;
+      arvalid <= ar_load;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      axi.araddr  <= rd_req.addr;
-      axi.arlen   <= rd_req.len;
-      axi.arsize  <= rd_req.size;
-      axi.arburst <= rd_req.burst;
-      axi.arcache <= rd_req.cache;
-      axi.arprot  <= rd_req.prot;
-      axi.arqos   <= rd_req.qos;
+      araddr  <= rd_req.addr;
+      arlen   <= rd_req.len;
+      arsize  <= rd_req.size;
+      arburst <= rd_req.burst;
+      arcache <= rd_req.cache;
+      arprot  <= rd_req.prot;
+      arqos   <= rd_req.qos;
     end
   end
 
-  assign axi.arid = '0;
-  assign axi.arlock = 1'b0;
-
-  assign idle_o = (wr_state == WR_HEAD) && !axi.awvalid && !axi.wvalid && !axi.arvalid;
+  assign idle_o = (wr_state == WR_HEAD) && !awvalid && !wvalid && !arvalid;
 
   // Unused here
   logic unused;

@@ -4,19 +4,26 @@ module bn_ni_tgt_rsp
   import bn_pkg::*;
   import bn_ni_tgt_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             run,
-    input  node_t            node_i,
-    input  ctx_t             wctx_head,
-    input  logic             wctx_empty,
-    output logic             wctx_pop,
-    input  ctx_t             rctx_head,
-    input  logic             rctx_empty,
-    output logic             rctx_pop,
-           bn_axi_if.manager axi,
-           bn_link_if.tx     to_router,
-    output logic             idle_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          run,
+    input  node_t                         node_i,
+    input  ctx_t                          wctx_head,
+    input  logic                          wctx_empty,
+    output logic                          wctx_pop,
+    input  ctx_t                          rctx_head,
+    input  logic                          rctx_empty,
+    output logic                          rctx_pop,
+    input  logic                          bvalid,
+    output logic                          bready,
+    input  logic         [           1:0] bresp,
+    input  logic                          rvalid,
+    output logic                          rready,
+    input  logic         [AXI_DATA_W-1:0] rdata,
+    input  logic         [           1:0] rresp,
+    input  logic                          rlast,
+           bn_link_if.tx                  to_router,
+    output logic                          idle_o
 );
 
   localparam int unsigned SLOT_W = $clog2(STAGE_SLOTS);
@@ -33,11 +40,11 @@ module bn_ni_tgt_rsp
   brsp_t                    brsp_in;
   logic  [BRSP_COUNT_W-1:0] brsp_count;
 
-  assign axi.bready   = run && !brsp_full && !wctx_empty;
-  assign b_fire       = axi.bvalid && axi.bready;
+  assign bready       = run && !brsp_full && !wctx_empty;
+  assign b_fire       = bvalid && bready;
   assign wctx_pop     = b_fire;
   assign brsp_in.ctx  = wctx_head;
-  assign brsp_in.resp = axi.bresp;
+  assign brsp_in.resp = bresp;
 
   bn_ni_tgt_fifo #(
       .WIDTH($bits(brsp_t)),
@@ -61,8 +68,8 @@ module bn_ni_tgt_rsp
   logic [     SLOT_W-1:0] drain_slot;
   logic                   r_fire;
 
-  assign axi.rready = run && !slot_full[fill_slot];
-  assign r_fire     = axi.rvalid && axi.rready;
+  assign rready = run && !slot_full[fill_slot];
+  assign r_fire = rvalid && rready;
 
   // Injection engine state
   logic                    busy;
@@ -84,7 +91,7 @@ module bn_ni_tgt_rsp
       .clk    (clk),
       .wr_en  (r_fire),
       .wr_addr({fill_slot, fill_beat}),
-      .wr_data({axi.rresp, axi.rdata}),
+      .wr_data({rresp, rdata}),
       .rd_en  (drain_step),
       .rd_addr(drain_addr),
       .rd_data(stage_rd_data)
@@ -100,7 +107,7 @@ module bn_ni_tgt_rsp
     end else begin
       if (r_fire) begin
         fill_beat <= fill_beat + 1'b1;
-        if (axi.rlast) begin
+        if (rlast) begin
           fill_beat <= '0;
           fill_slot <= fill_slot + 1'b1;
         end
@@ -109,7 +116,7 @@ module bn_ni_tgt_rsp
         drain_slot <= drain_slot + 1'b1;
       end
       for (int s = 0; s < STAGE_SLOTS; s++) begin
-        if (r_fire && axi.rlast && (fill_slot == SLOT_W'(s))) begin
+        if (r_fire && rlast && (fill_slot == SLOT_W'(s))) begin
           slot_full[s] <= 1'b1;
         end else if (drain_step && drain_last && (drain_slot == SLOT_W'(s))) begin
           slot_full[s] <= 1'b0;
@@ -270,6 +277,6 @@ module bn_ni_tgt_rsp
 
   // Unused here
   logic unused;
-  assign unused = ^{brsp_count, axi.bid, axi.rid, to_router.credit[1:0], to_router.ready};
+  assign unused = ^{brsp_count, to_router.credit[1:0], to_router.ready};
 
 endmodule

@@ -466,8 +466,12 @@ as a timing exception for this reason, in place of the usual port budgets.
        reset. A rising edge puts the receiving tier into recovery.
    * - ``busy``
      - 3
-     - Some tier on this side is not quiet: it is in reset, it is running,
-       or it is in recovery while its own tiles are not all idle and held
+     - Some tier on this side is not quiet: it is in reset, or its own
+       tiles are not all idle and held. A tier is held while it is in
+       recovery or its ``HOLD.INJECT`` is set, so a tier that software has
+       held and drained counts as quiet and ``STATUS.ALL_HELD_IDLE`` can
+       rise for a mode change. Until the register block is built
+       ``HOLD.INJECT`` is 0 and held means in recovery.
    * - ``held_busy``
      - 2
      - Some tier on this side has left recovery. A rising edge makes the
@@ -690,6 +694,15 @@ arrives. A credit counter never exceeds the receiver's depth for that VC, and
 the sum of the sender's credits, the flits in flight, the flits held by the
 receiver and the credits in flight equals the depth at every clock edge once
 the link is up.
+
+At the router's Up and Down ports the vertical link stands in for the far
+receiver, and two differences follow from the session rules below. After the
+far tier resets, the router's count plus the credits that the link still has
+to restore from the new session equals the depth. At the start of a session
+the link may send as many flits as the router's kept count before the
+matching credits arrive from the far end. The Up and Down inputs also return
+their credits without the register, and the Up and Down outputs can spend a
+credit in the cycle it arrives, to keep the vertical credit loop short.
 
 Every sender's credit counters reset to zero. After a reset the receiver
 returns one credit per VC per cycle until it has advertised every free
@@ -963,10 +976,17 @@ APB port answers every transfer in reset with PSLVERR, changes nothing and
 reads 0.
 In the first cycle after reset every control flop holds its reset value. An
 AXI request presented in that cycle may be accepted, and is then held in its
-slot until recovery ends like any other. After a lone ``por_n`` the tier's
-mode must match the running tiers. Once the register block is built, the
-tier takes the mode from a neighbor's ``bond_tier_t.mode`` before any of its
-ports becomes ready.
+slot until recovery ends like any other.
+
+After a lone ``por_n`` the tier's mode must match the running tiers. Once the
+register block is built, the mode is merged along the stack like the other
+status bits, with the value 3 meaning not known. A tier whose ``MODE`` came
+from ``por_n`` sends 3 until it has adopted a known mode from a neighbor. A
+tier keeps injection held after recovery until its own mode is known and
+equal to every mode it receives, and a stack that reports 3 on both sides
+of a tier (every tier reset by ``por_n``) takes the reset value. This also
+covers a tier reset by ``rst_n`` in the middle of a mode change, because its
+``HOLD.INJECT`` clears but its mode then differs from its neighbors'.
 
 Recovery
 ~~~~~~~~

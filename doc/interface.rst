@@ -485,9 +485,12 @@ as a timing exception for this reason, in place of the usual port budgets.
 receiver. Each tier merges its own status with what it receives from the
 other side before passing it on, so the bottom and top tiers see the whole
 stack. A tier in its link reset sends ``in_reset`` and ``busy`` high and
-``held_busy`` low. After its reset it passes on a far tier's ``held_busy``
-only once its synchronizers hold real values, so that their reset state is
-never taken as a tier leaving recovery. All bond inputs are asynchronous to
+``held_busy`` low. A tier takes a rising ``held_busy`` as a neighbor
+leaving recovery, and passes that side's ``held_busy`` on, only after it has
+read that side's ``held_busy`` low since its own reset and since it last saw
+``in_reset`` from either side. It never leaves recovery while it sees
+``in_reset`` from either side, and a reset event restarts its quiet count.
+All bond inputs are asynchronous to
 the receiving tier and pass through two-flop synchronizers.
 
 Flits and packets

@@ -12,12 +12,13 @@ bind bn_rst_seq bn_rst_seq_chk #(
 bind bn_recover bn_recover_chk #(
     .QUIET_CYCLES(QUIET_CYCLES)
 ) u_bn_recover_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .recover_o    (recover_o),
-    .reset_seen   (reset_seen),
-    .neighbor_left(neighbor_left),
-    .quiet_count  (8'(quiet_count_q))
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .recover_o        (recover_o),
+    .reset_seen       (reset_seen),
+    .neighbor_left    (neighbor_left),
+    .neighbor_in_reset(up_in_reset || down_in_reset),
+    .quiet_count      (8'(quiet_count_q))
 );
 
 bind bn_tile bn_tile_chk u_bn_tile_chk (

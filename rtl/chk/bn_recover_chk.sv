@@ -8,6 +8,7 @@ module bn_recover_chk #(
     input logic       recover_o,
     input logic       reset_seen,
     input logic       neighbor_left,
+    input logic       neighbor_in_reset,
     input logic [7:0] quiet_count
 );
 
@@ -22,6 +23,14 @@ module bn_recover_chk #(
       neighbor_left || 32'(quiet_count) == QUIET_CYCLES
   ))
   else $error("bn_recover_chk %m: left recovery without a quiet network or a neighbor leaving");
+
+  a_leave_no_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      recover_o
+  ) |-> !$past(
+      neighbor_in_reset
+  ))
+  else $error("bn_recover_chk %m: left recovery while a neighbor reports in_reset");
 
   a_enter :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -36,9 +36,12 @@ module bn_recover
   logic                     down_busy;
   logic                     down_not_held;
   logic                     up_in_reset_q;
-  logic                     up_not_held_q;
   logic                     down_in_reset_q;
-  logic                     down_not_held_q;
+  logic                     up_armed_q;
+  logic                     down_armed_q;
+  logic                     any_in_reset;
+  logic                     up_left;
+  logic                     down_left;
   logic                     reset_seen;
   logic                     neighbor_left;
   logic                     quiet_q;
@@ -48,8 +51,6 @@ module bn_recover
   logic                     local_busy;
   logic                     local_not_held;
   logic                     unused_mode;
-  logic       [        1:0] settle_q;
-  logic                     settled;
 
   // Bring the neighbor status into this clock
   bn_sync2 #(
@@ -78,28 +79,42 @@ module bn_recover
   assign {up_in_reset, up_busy, up_not_held} = up_sync;
   assign {down_in_reset, down_busy, down_not_held} = down_sync;
 
-  // Detect a reset arriving and a neighbor leaving recovery
-  // The not-held history starts high, so a side counts as left only after it was seen held.
+  // Detect a reset arriving
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       up_in_reset_q   <= 1'b0;
-      up_not_held_q   <= 1'b1;
       down_in_reset_q <= 1'b0;
-      down_not_held_q <= 1'b1;
       quiet_q         <= 1'b0;
-      settle_q        <= '0;
     end else begin
       up_in_reset_q   <= up_in_reset;
-      up_not_held_q   <= up_not_held;
       down_in_reset_q <= down_in_reset;
-      down_not_held_q <= down_not_held;
       quiet_q         <= quiet_i;
-      settle_q        <= {settle_q[0], 1'b1};
     end
   end
 
-  assign reset_seen = (up_in_reset && !up_in_reset_q) || (down_in_reset && !down_in_reset_q);
-  assign neighbor_left = (up_not_held && !up_not_held_q) || (down_not_held && !down_not_held_q);
+  assign reset_seen   = (up_in_reset && !up_in_reset_q) || (down_in_reset && !down_in_reset_q);
+  assign any_in_reset = up_in_reset || down_in_reset;
+
+  // Arm each side once it reads held low after this tier's reset and the latest reset report
+  // A held_busy edge from before a reset event can arrive after the event, so a side is
+  // disarmed while any in_reset is seen. The synchronizer reset value never arms a side.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_armed_q   <= 1'b0;
+      down_armed_q <= 1'b0;
+    end else if (any_in_reset) begin
+      up_armed_q   <= 1'b0;
+      down_armed_q <= 1'b0;
+    end else begin
+      up_armed_q   <= up_armed_q || !up_not_held;
+      down_armed_q <= down_armed_q || !down_not_held;
+    end
+  end
+
+  // Take a neighbor leaving only from an armed side and with no reset reported
+  assign up_left = up_armed_q && up_not_held && !any_in_reset;
+  assign down_left = down_armed_q && down_not_held && !any_in_reset;
+  assign neighbor_left = up_left || down_left;
 
   // Whole network quiet: this tier and every tier beyond each neighbor
   assign network_quiet = quiet_q && !up_busy && !down_busy && !up_in_reset && !down_in_reset;
@@ -118,12 +133,14 @@ module bn_recover
           end
         end
         REC_RECOVER: begin
-          if (!network_quiet) begin
+          if (!network_quiet || reset_seen) begin
             quiet_count_q <= '0;
           end else if (quiet_count_q != COUNT_W'(QUIET_CYCLES)) begin
             quiet_count_q <= quiet_count_q + 1'b1;
           end
-          if (neighbor_left || quiet_count_q == COUNT_W'(QUIET_CYCLES)) begin
+          // Recheck the network on the leaving cycle, because an in_reset can arrive just as
+          // the count completes
+          if (neighbor_left || (network_quiet && quiet_count_q == COUNT_W'(QUIET_CYCLES))) begin
             state_q <= REC_RUN;
           end
         end
@@ -133,10 +150,6 @@ module bn_recover
   end
 
   assign recover_o = state_q == REC_RECOVER;
-
-  // Pass on a far tier leaving only once the synchronizers hold real values. Their reset
-  // value reads as not held, which must not reach the next tier as a tier leaving.
-  assign settled = settle_q[1];
 
   // Report toward each neighbor this tier merged with the tiers on the far side
   assign local_busy = !quiet_q || state_q != REC_RECOVER;
@@ -149,11 +162,11 @@ module bn_recover
     end else begin
       up_tier_o.in_reset    <= down_in_reset;
       up_tier_o.busy        <= local_busy || down_busy;
-      up_tier_o.held_busy   <= local_not_held || (settled && down_not_held);
+      up_tier_o.held_busy   <= local_not_held || down_left;
       up_tier_o.mode        <= mode_i;
       down_tier_o.in_reset  <= up_in_reset;
       down_tier_o.busy      <= local_busy || up_busy;
-      down_tier_o.held_busy <= local_not_held || (settled && up_not_held);
+      down_tier_o.held_busy <= local_not_held || up_left;
       down_tier_o.mode      <= mode_i;
     end
   end

@@ -27,6 +27,7 @@ module bn_vlink_chk
     input logic                                 tx_valid,
     input logic [       VC_W-1:0]               tx_vc,
     input logic                                 rx_valid,
+    input logic                                 rx_bond,
     input logic [       VC_W-1:0]               rx_vc,
     input logic                                 rx_head,
     input logic                                 rx_tail,
@@ -137,9 +138,11 @@ module bn_vlink_chk
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_poison |-> rx_tail && !rx_head)
   else $error("bn_vlink: poisoned flit that is not a tail");
 
-  // A poisoned tail closes only a packet cut by a session end, and a cut VC lends nothing
+  // A poisoned tail made here closes only a packet cut by a session end, and a cut VC lends
+  // nothing. Poisoned tails from the bond were made by an earlier hop and pass as plain tails.
   a_poison_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_poison |-> rx_cut[rx_vc])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid && !rx_bond && rx_poison |-> rx_cut[rx_vc])
   else $error("bn_vlink: poisoned tail on VC %0d that was not cut", rx_vc);
 
   a_lend_cut :
@@ -152,6 +155,9 @@ module bn_vlink_chk
 
   c_poison_down :
   cover property (@(posedge clk) disable iff (!rst_n) !link_up && rx_valid && rx_poison);
+
+  c_poison_bond :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_bond && rx_poison);
 
   c_hold_lend :
   cover property (@(posedge clk) disable iff (!rst_n) hold_lend);
@@ -195,6 +201,7 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .tx_valid   (from_router.valid),
     .tx_vc      (from_router.vc),
     .rx_valid   (to_router.valid),
+    .rx_bond    (u_rx.bond_flit),
     .rx_vc      (to_router.vc),
     .rx_head    (to_router.flit.head),
     .rx_tail    (to_router.flit.tail),

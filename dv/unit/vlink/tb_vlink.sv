@@ -52,6 +52,12 @@ module tb_vlink;
   int unsigned skew_alive;
   int unsigned skew_ptr;
   int unsigned skew_data;
+  int unsigned forward_poison;
+  int unsigned reset_hold;
+  int unsigned reset_again;
+  int unsigned long_vc0;
+  int unsigned send_every;
+  int unsigned need_down_heads;
   bit settings_ready;
 
   initial begin
@@ -77,6 +83,12 @@ module tb_vlink;
     skew_alive = plusarg_uint("skew_alive", 0);
     skew_ptr = plusarg_uint("skew_ptr", 0);
     skew_data = plusarg_uint("skew_data", 0);
+    forward_poison = plusarg_uint("forward_poison", 0);
+    reset_hold = plusarg_uint("reset_hold", 0);
+    reset_again = plusarg_uint("reset_again", 0);
+    long_vc0 = plusarg_uint("long_vc0", 0);
+    send_every = plusarg_uint("send_every", 1);
+    need_down_heads = plusarg_uint("need_down_heads", 0);
     settings_ready = 1'b1;
   end
 
@@ -169,6 +181,7 @@ module tb_vlink;
       forever begin
         @(posedge clk[s]);
         if (reset_request[s]) begin
+          int unsigned hold;
           reset_busy[s] = 1'b1;
           reset_gen <= reset_gen + 1;
           resets_done[s]++;
@@ -176,9 +189,24 @@ module tb_vlink;
           rst_link_n[s] <= 1'b0;
           repeat (RST_LEAD) @(posedge clk[s]);
           rst_n[s] <= 1'b0;
-          repeat (RST_LEAD + rng.range(0, 12)) @(posedge clk[s]);
+          hold = RST_LEAD + rng.range(0, 12);
+          if (reset_hold != 0) hold = reset_hold;
+          repeat (hold) @(posedge clk[s]);
           rst_link_n[s] <= 1'b1;
           rst_n[s] <= 1'b1;
+
+          // Start a second reset a fixed time after the first began
+          if (reset_again > RST_LEAD + hold) begin
+            repeat (reset_again - RST_LEAD - hold) @(posedge clk[s]);
+            reset_gen <= reset_gen + 1;
+            $display("[%0t] side %0d reset %0d repeats", $time, s, resets_done[s]);
+            rst_link_n[s] <= 1'b0;
+            repeat (RST_LEAD) @(posedge clk[s]);
+            rst_n[s] <= 1'b0;
+            repeat (hold) @(posedge clk[s]);
+            rst_link_n[s] <= 1'b1;
+            rst_n[s] <= 1'b1;
+          end
           reset_request[s] = 1'b0;
           reset_busy[s] = 1'b0;
           $display("[%0t] side %0d reset %0d ends", $time, s, resets_done[s]);
@@ -315,6 +343,8 @@ module tb_vlink;
   int unsigned poisoned;
   int unsigned flits_lost;
   int unsigned late_closures;
+  int unsigned down_heads;
+  int unsigned forwarded_poison;
   bit traffic_on;
   bit measure_on;
 
@@ -378,7 +408,7 @@ module tb_vlink;
 
     // Pick a packet length the way the network would for this VC
     function automatic int unsigned pick_length(int unsigned vc);
-      if (loop_mode != 0) return 9;
+      if (loop_mode != 0 || long_vc0 != 0) return 9;
       case (vc)
         VC_REQ0: return rng.range(2, 9);
         VC_REQ1: return 1;
@@ -397,6 +427,16 @@ module tb_vlink;
       flit.head = (packet_index[vc] == 0);
       flit.tail = (packet_left[vc] == 1);
       flit.poison = 1'b0;
+
+      // Now and then end a packet with a poisoned tail forwarded from an earlier hop
+      if (forward_poison != 0 && flit.tail && !flit.head && rng.percent(forward_poison)) begin
+        flit.payload = '0;
+        flit.side = '0;
+        flit.payload[ID_LSB+:32] = next_id;
+        flit.payload[PKT_LSB+:32] = packet_num[vc];
+        flit.payload[IDX_LSB+:32] = packet_index[vc];
+        flit.poison = 1'b1;
+      end
       return flit;
     endfunction
 
@@ -455,6 +495,11 @@ module tb_vlink;
         // the link up throughout
         if (s2_valid) begin
           sent_flit_t entry;
+          if (s2_flit.head && !link_up[s] && traffic_on) begin
+            down_heads++;
+            $display("[%0t] side %0d VC %0d head of packet %0d sent while the link is down", $time,
+                     s, s2_vc, s2_flit.payload[PKT_LSB+:32]);
+          end
           if (s2_flit.head) begin
             packet_gen[s2_vc] = reset_gen;
             packet_ok[s2_vc]  = 1'b1;
@@ -480,7 +525,8 @@ module tb_vlink;
 
         // Start packets and collect VCs that can send
         foreach (packet_left[v]) begin
-          if (packet_left[v] == 0 && traffic_on && (loop_mode == 0 || v == 0)) begin
+          if (packet_left[v] == 0 && traffic_on && ((loop_mode == 0 && long_vc0 == 0) || v == 0))
+          begin
             if (loop_mode != 0 || rng.percent(load_pct)) begin
               packet_len[v]   = pick_length(v);
               packet_left[v]  = packet_len[v];
@@ -491,8 +537,8 @@ module tb_vlink;
           if (packet_left[v] != 0 && tx_credit[s][v] != 0) candidates.push_back(v);
         end
 
-        // Send one flit
-        if (candidates.size() != 0) begin
+        // Send one flit, optionally only every few cycles
+        if (candidates.size() != 0 && cycle_count[s] % send_every == 0) begin
           chosen = candidates[rng.range(0, candidates.size()-1)];
           next_id++;
           s2_valid <= 1'b1;
@@ -621,8 +667,10 @@ module tb_vlink;
       rx_arrival[vc].push_back(cycle_count[s]);
 
       // Close a packet cut by a link reset
-      if (flit.poison) begin
-        if (!flit.tail || flit.head) fail("poisoned flit is not a plain tail");
+      // A poisoned tail from the far router carries its identity and is checked like any flit.
+      if (flit.poison && (!flit.tail || flit.head)) fail("poisoned flit is not a plain tail");
+      if (flit.poison && flit.payload[ID_LSB+:32] != 0) forwarded_poison++;
+      if (flit.poison && flit.payload[ID_LSB+:32] == 0) begin
         if (!rx_open[s][vc])
           fail($sformatf("side %0d poisoned tail on VC %0d with no packet", s, vc));
         while (expect_flit[FAR][vc].size() != 0 &&
@@ -819,6 +867,10 @@ module tb_vlink;
         "flits %0d, cost messages %0d, poisoned tails %0d (%0d after bring-up), %0d flits lost",
         flits_checked, costs_checked, poisoned, late_closures, flits_lost);
     $display("max hop %0d cycles (limit %0d)", max_hop, HOP_LIMIT);
+    $display("%0d heads sent while the link was down, %0d forwarded poisoned tails", down_heads,
+             forwarded_poison);
+    if (forward_poison != 0 && forwarded_poison == 0) fail("no forwarded poisoned tail arrived");
+    if (need_down_heads != 0 && down_heads == 0) fail("no head was sent while the link was down");
     if (loop_mode != 0) begin
       $display("max credit loop %0d cycles (limit %0d), one VC streams %0d flits in %0d cycles",
                max_loop, LOOP_LIMIT, loop_flits, loop_cycles);

@@ -240,3 +240,80 @@ Second review
      - A waking router brings up only links to powered neighbors. The others
        stay down with traffic held and hop-count costs until they wake.
      - No test yet (power not built).
+
+Review of the reset and link-session changes
+--------------------------------------------
+
+The reset sequencing, the network-wide recovery and the vertical link
+session rules changed while the units were built, so they were reviewed
+again in the same way, from the requirements and the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-01
+     - Tier 3 leaves recovery first, and tier 0 is reset two cycles later.
+       Tier 1 sees tier 2's exit report before tier 0's reset, leaves
+       recovery while tier 0 is in reset and injects requests that are
+       dropped and never answered. Tier 2 re-enters and leaves again
+       without a quiet network, so a write can land after its SLVERR.
+     - Serious
+     - A tier counts a neighbor's exit report only after reading it low
+       since its own reset and since it last saw ``in_reset``, never leaves
+       while it sees ``in_reset``, and restarts its quiet count on a reset
+       event. Failed on the earlier controller, passes now.
+     - recover ``recover_exit_race``, ``recover_exit_race_held_late``,
+       ``recover_exit_race_reset_late``, ``recover_lone_reset``,
+       ``recover_lone_reset_held_late``; assertion ``a_leave_no_reset``.
+   * - RR-02
+     - A tier held in reset for 100 cycles. The far link end lowers and
+       raises ``alive`` again long before the reset tier leaves reset, so
+       the reset end never sees the far ``alive`` low and the link never
+       comes up.
+     - Serious
+     - An end leaving reset counts the far ``alive`` as already seen low.
+       The RTL did so before this review, and the specification now says
+       it.
+     - vlink ``reset_long_hold``, ``reset_twice``.
+   * - RR-03
+     - A head flit is dropped while the vertical link is down, the link
+       comes up, and the rest of the packet reaches the far tier with no
+       head.
+     - Serious
+     - Once the sender drops a head, it drops every flit of that packet up
+       to its tail, whatever the link does in between. The RTL did so
+       before this review, and the specification now says it.
+     - vlink ``reset_down_head``.
+   * - RR-04
+     - Two adjacent tiers get ``por_n`` and one adopts the other's reset
+       mode, or a tier is reset in the middle of a mode change. Tiers then
+       route in different modes, and no turn model covers the mixed
+       network.
+     - Serious once the register block exists
+     - The mode is merged along the stack with a not-known value, and a
+       tier holds injection until its mode is known and equal to its
+       neighbors'. Specified, not built.
+     - No test yet (register block not built).
+   * - RR-05
+     - Every tier sets ``HOLD.INJECT`` and drains, but a tier outside
+       recovery reports ``busy``, so ``ALL_HELD_IDLE`` never rises and no
+       ``MODE`` write is accepted.
+     - Minor
+     - ``busy`` counts a tier held by ``HOLD.INJECT`` and idle as quiet.
+       Specified. ``bn_recover`` must take the hold in when the register
+       block is built.
+     - No test yet (register block not built).
+   * - RR-06
+     - After a far tier resets, the credit sum at the router's Up port stays
+       below the depth until the new session, and at bring-up flits cross
+       before the far end has lent a credit. A checker written from the
+       general link rule fails on a correct design.
+     - Minor
+     - The specification states the vertical form of both invariants.
+     - vlink testbench credit model; ``bn_vlink_chk``.

@@ -748,7 +748,9 @@ later, every wake:
    the far end has stopped reading them.
 2. It raises ``alive`` once its link reset is released, it has seen the far
    ``alive`` low, and its router input has advertised its full depth to the
-   link since the last core reset.
+   link since the last core reset. An end leaving reset counts the far
+   ``alive`` as already seen low, because the far end saw this end's
+   ``alive`` fall and cleared long before this end's reset ends.
 3. The link is up when each end has seen the other's ``alive`` through its
    synchronizer.
 4. The receiver lends the far sender one credit per VC per cycle for the
@@ -773,7 +775,8 @@ When an end sees its partner's ``alive`` fall:
   has a free input slot, so every VC downstream is released.
 * The sender drops every flit that the router sends while the link is down,
   and the rest of any packet cut by the session end, and returns their
-  credits to the router. The router keeps its output credit count across
+  credits to the router. Once it has dropped a head, it drops every flit of
+  that packet up to its tail, even if the link comes up in between. The router keeps its output credit count across
   the session end. The first credits of the new session, as many as the
   router still holds, back that count and are not passed on to the router.
 

@@ -42,6 +42,65 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of ten minutes
-     - Missed. The full-mesh testbench alone takes many minutes to build.
+     - Missed. The 2x2x4 and 2x2x2 top-level testbenches take over ten
+       minutes each to build, and the mutant run adds about as much.
+   * - All 64 initiators under random traffic (4x4x4)
+     - Not run. The 4x4x4 testbench build needs over 20 minutes and was
+       stopped by memory exhaustion while other builds shared the machine.
+       Its runs are in ``dv/top/mesh/tests_full.txt`` (``make test-full``).
+       Per-landing top-level runs use a 2x2x4 mesh.
+   * - Three-hop latency figures
+     - Measured only as single-hop rises on the 2x2x4 mesh. Longer
+       distances need the 4x4x4 run.
+   * - Vertical credit loop under fast drift
+     - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
+       alignment (target 8). One VC still streams at the slower clock's full
+       rate. ``vlink/loop_drift`` is listed as known failing.
+   * - Tile size
+     - 198,598 cells, 30,613 flops and 63 register-file macros after
+       ``make synth``, against about 60,000 cells and 40 to 60 macros in the
+       plan. The 256-bit request queues in ``bn_ni_init`` and the per-slot
+       route fields in ``bn_inport`` are the largest flop groups.
+   * - Timing margin on the vertical credit path
+     - ``make synth`` meets 400 MHz before placement, but the worst path
+       (+122 ps) runs from the vlink credit compare through allocation and
+       back into the vlink credit count in one cycle. It will likely fail
+       after placement. Breaking it costs a cycle of the vertical credit loop.
    * - ``make pnr``
-     - Not run. No layout, routing or sign-off timing result is claimed.
+     - Not run. A whole tile of about 199,000 cells does not fit the
+       machine's memory, and a unit-by-unit run was not set up. No layout,
+       routing or sign-off timing result is claimed.
+   * - Gate-level run from X of the synthesized tile
+     - Not run for the tile. Only ``bn_vlink`` and ``bn_ni_tgt`` netlists
+       were run from X in Icarus during development, outside ``make``.
+
+Weaknesses found and not yet fixed
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and effect
+   * - Mode merge after ``por_n`` and during mode changes
+     - Specified (Resets in the specification) but not built, because the
+       register block is not built. Today every tier is fixed at XYZ.
+   * - Held-and-idle status for mode changes
+     - ``bn_recover`` counts only recovery as held. It must also count
+       ``HOLD.INJECT`` when the register block lands, or ``MODE`` can never
+       be written.
+   * - First hop computed at request acceptance
+     - A request queued before a mode change would carry the old mode's
+       first hop. A mode change must find every NI queue empty, or the
+       queued routes must be recomputed. An assertion (``a_first_hop``)
+       catches a mismatch in simulation.
+   * - Power-on abort at 4x4x4
+     - A first top-level run at 4x4x4 answered requests issued in the first
+       cycle after power-on with SLVERR and left some unanswered. The same
+       stimulus passes at 2x2x2 and 2x2x4 (``noc_elab`` first-cycle tests,
+       ``mesh_small/poweron_first_access``). It has not been re-run at
+       4x4x4.
+   * - Mutant waivers
+     - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
+       ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.

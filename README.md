@@ -1,0 +1,109 @@
+# Bastnasite-NoC
+
+Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid-bonded dies. Each die is a tier of 4x4 tiles, and the four tiers form a 4x4x4 mesh. Every tile has a seven-port wormhole router with 256-bit flits, an AXI4 subordinate port for the tile's initiator and an AXI4 manager port toward its SRAM slice. The RTL is hand-written SystemVerilog.
+
+```
+            bn_noc
+  +---------------------------+
+  | tier 3  bn_tier (z = 3)   |
+  +------------+--------------+
+               | bond: 16 vertical links each way + tier status
+  +------------+--------------+
+  | tier 2  bn_tier (z = 2)   |
+  +------------+--------------+
+               |
+  +------------+--------------+
+  | tier 1  bn_tier (z = 1)   |
+  +------------+--------------+
+               |
+  +------------+--------------+
+  | tier 0  bn_tier (z = 0)   |
+  +---------------------------+
+
+  bn_tier: 4x4 bn_tile, reset sequencer, recovery controller, APB port
+
+  bn_tile:            bond up
+                         |
+                    bn_vlink (Up)
+                         |
+        W -------- bn_router -------- E       N and S likewise
+                   |  Local  |
+             bn_ni_init   bn_ni_tgt
+                |             |
+         AXI4 initiator    AXI4 SRAM slice
+                         |
+                    bn_vlink (Down)
+                         |
+                     bond down
+```
+
+## Features
+
+- 64 nodes in a 4x4x4 mesh, one tier per die, with mesh dimensions as parameters (2x2x2 and 2x2x4 are built and tested).
+- Seven-port wormhole routers with 256-bit flits, a three-stage pipeline (link traversal, allocation, crossbar) and lookahead routing.
+- Two message classes with two VCs each. Write requests use REQ0 and a fixed path, read requests REQ1, and responses RSP0 or RSP1. Input buffers hold 5 flits per VC on horizontal and Local ports and 8 on vertical ports.
+- Route function for plane-balanced odd-even, conventional odd-even and XYZ routing, with maximal admissible sets and a fixed pick, checked exhaustively against an independent search model.
+- Separable input-first VC and switch allocation with one cycle of speculation and round robin at both levels.
+- Mesochronous vertical links with a sender-side crossing FIFO, gray-coded pointers and credit counts, staged link reset and link bring-up at any clock phase.
+- AXI4 initiator NI with 32 read and 32 write slots reserved before issue, per-ID response order, DECERR for unmapped addresses and SLVERR for bursts over 8 beats.
+- AXI4 target NI toward the SRAM slice with independent AW and W channels, in-order context queues and slice errors passed through per beat.
+- Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response.
+- Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
+
+Not built yet: the cost-to-go network and cost selection, power management, and the register block. Until they exist the tier runs XYZ routing with buffer-level selection, the routers are always clocked, and the APB port answers PSLVERR to every access. The full list is in doc/known_issues.rst.
+
+## Measured results
+
+Figures are in cycles of the tier clock unless stated. Each names the make target and test that measured it.
+
+| Measure | Requirement | Measured | Measured by |
+| --- | --- | --- | --- |
+| Horizontal hop, zero load | 3 or fewer | 3 | `make test`, router/router_latency and mesh_small/latency |
+| Vertical hop, zero load | 6 or fewer | 5 end to end per hop (3 in the link at fixed phase, 4 under drift) | `make test`, mesh_small/latency and vlink tests |
+| NI latency, each way | 4 or fewer | 2 to 3 | `make test`, ni_init/ni_init_latency, mesh_small/latency |
+| Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
+| Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
+| Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | WNS 0 ps before placement (worst slack +122 ps) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 198,598 cells, 30,613 flops, 63 register-file macros | `make synth` |
+| Mesh size | | 12.7 million cells, 1.96 million flops, 4,032 macros | `make synth` |
+| Mutants | 30 over ten units | 21 drawn over the seven built units: 17 killed, 2 waived, 1 row left the table (line gone) | `make mutants-ci` |
+| Ordering protocol model | no error | 345,437 states, no error | `make model` |
+
+Saturation throughput, flop-cycles under enable, idle gating, wake penalty and cost convergence are not measured, because the units they need are not built.
+
+## Using it
+
+You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH, as on the project's rtl-flow machines. The test command is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. CI calls it through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+
+Other targets, outside CI:
+
+| Target | What it does |
+| --- | --- |
+| `make test-full` | Adds the 4x4x4 runs (dv/**/tests_full.txt), whose builds take much longer |
+| `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, then counts the mesh as 64 tiles |
+| `make pnr` | Stock OpenROAD flow on the tile from syn/config.mk and syn/bn_tile.sdc (not run yet) |
+| `make model` | Murphi models of the ordering protocol (installs rumur) |
+| `make mutants` | Runs every row of the mutant table |
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| rtl/ | The RTL, with file lists rtl/bn_tile.f, rtl/bn_tier.f and rtl/bn_noc.f, and rtl/bn_chk.f for the bound checkers |
+| rtl/chk/ | Bound checker modules with concurrent assertions (simulation only) |
+| dv/ | Testbenches: dv/unit per unit, dv/top for the mesh, dv/model for the reference models, dv/mutants for the mutant table |
+| doc/ | interface.rst (the specification), design.rst, design_review.rst, verification.rst, known_issues.rst, protocol_models.rst |
+| include/ | bn_noc_regs.h, the register map for software |
+| syn/ | Synthesis and layout configuration and constraints |
+| scripts/ | Test runner, lint, elab, mutant and model scripts |
+
+## Known issues
+
+doc/known_issues.rst lists every feature not yet built, every missed target and every known failing test, with a reason each.

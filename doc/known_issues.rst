@@ -49,9 +49,10 @@ Missed targets
        stopped by memory exhaustion while other builds shared the machine.
        Its runs are in ``dv/top/mesh/tests_full.txt`` (``make test-full``).
        Per-landing top-level runs use a 2x2x4 mesh.
-   * - Three-hop latency figures
-     - Measured only as single-hop rises on the 2x2x4 mesh. Longer
-       distances need the 4x4x4 run.
+   * - Multi-hop horizontal latency
+     - The 2x2x4 mesh gives one horizontal hop and up to three vertical
+       hops, so horizontal latency is measured over one hop only. Longer
+       horizontal distances need the 4x4x4 run.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
@@ -104,3 +105,12 @@ Weaknesses found and not yet fixed
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
+   * - Directed mesh test for the ``LOCAL_RECOVERY`` model counterexample
+     - Not written. A write from a reset tier landing after newer traffic is
+       checked only in the Murphi model and, less directly, by the
+       ``mesh_small`` reset runs.
+   * - Power-controller model and APB driver in the testbench
+     - Not written. They wait for the power and register blocks.
+   * - Repeated testbench code
+     - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
+       three macro views in ``dv/unit/lib`` differ only in size.

@@ -438,12 +438,17 @@ Each fault that a protocol model finds in an earlier rule has a test.
      - mesh_small ``reset_stale_read_dst``; ni_tgt ``ni_tgt_reset``
      - Exists
    * - ``NO_BYPASS``: tail released while the same ID allocates
-     - ni_init: one ID, a read whose response completes in the cycle the next
-       same-ID AR is accepted (cover point CP-NI-02)
-     - Not written yet as a directed test
+     - ni_init ``ni_init_same_id_alloc_release``: one ID, the last R beat or
+       the B of the only outstanding slot is stalled and then handshaked in
+       the cycle the next same-ID AR or AW is accepted (cover point CP-NI-02,
+       the test fails if it is never hit)
+     - Exists
    * - ``NO_PICK_STALL``: one slot released twice
-     - ni_init: back-to-back completions of one ID (cover point CP-NI-03)
-     - Not written yet as a directed test
+     - ni_init ``ni_init_release_pick``: one ID, single-beat bursts and RREADY
+       and BREADY low half the time, so releases of one ID fall in
+       consecutive cycles and two cycles apart across a ready stall (cover
+       point CP-NI-03, the test fails if either is never hit)
+     - Exists
 
 Cover points
 ------------
@@ -479,10 +484,10 @@ testbench counter that the named test prints and requires to be non-zero.
      - ni_tgt ``ni_tgt_aw_after_w_1``
    * - CP-NI-02
      - Release of an ID's only slot in the cycle the same ID allocates
-     - ni_init ``ni_init_basic``
+     - ni_init ``ni_init_same_id_alloc_release``
    * - CP-NI-03
      - An ID released in two consecutive cycles
-     - ni_init ``ni_init_full``
+     - ni_init ``ni_init_release_pick``
    * - CP-LK-01
      - A VC's credit count reaches zero and recovers
      - router ``router_saturated``

@@ -173,6 +173,10 @@ module tb_ni_init;
   int                         reset_events;
   bit                         full_mode;
   bit                         latency_mode;
+  int                         burst_beats;
+  bit                         collide_mode;
+  bit                         need_alloc_release;
+  bit                         need_release_pick;
   int                         watchdog_cycles;
 
   // Scoreboard state
@@ -210,6 +214,15 @@ module tb_ni_init;
   int                         recover_accepted;
   longint                     hold_cycle;
   longint                     release_cycle;
+
+  // Release collision cover
+  int                         alloc_release_hits;
+  int                         release_pick_hits;
+  int                         release_stall_hits;
+  longint                     rd_release_cycle     [1<<AXI_ID_W];
+  longint                     wr_release_cycle     [1<<AXI_ID_W];
+  bit                         b_ready_last;
+  bit                         r_ready_last;
 
   txn_c                       ar_queue             [          $];
   txn_c                       aw_queue             [          $];
@@ -345,7 +358,7 @@ module tb_ni_init;
     t.cache    = 4'(rand32());
     t.prot     = 3'(rand32());
     t.qos      = 4'(rand32());
-    t.len      = AXI_LEN_W'(rand_below(MAX_BEATS));
+    t.len      = AXI_LEN_W'(rand_below(burst_beats));
     target     = node_t'(rand_below(num_targets));
     offset     = int'(rand32() & 32'h000f_f000) | int'(rand_below(128 - MAX_BEATS) * BEAT_BYTES);
     t.addr     = MAP_BASE | (AXI_ADDR_W'(target) << SLICE_OFFSET_W) | AXI_ADDR_W'(offset);
@@ -803,6 +816,46 @@ module tb_ni_init;
     end
   endfunction
 
+  // Count a release that meets an allocation or the previous release of its ID
+  function automatic void note_one_release(input bit is_write, input logic [AXI_ID_W-1:0] id,
+                                           input int outstanding, input bit alloc_same_id);
+    longint last;
+    string  kind;
+
+    // Count the only slot of an ID freed while the same ID allocates
+    if (outstanding == 1 && alloc_same_id) begin
+      alloc_release_hits++;
+      if (alloc_release_hits <= 3) begin
+        kind = is_write ? "write" : "read";
+        $display("cycle %0d: %s id %0d releases its only slot while the same id allocates", cycle,
+                 kind, id);
+      end
+    end
+
+    // Count releases of one ID one or two cycles apart
+    last = is_write ? wr_release_cycle[id] : rd_release_cycle[id];
+    if (last == cycle - 1) release_pick_hits++;
+    if (last == cycle - 2 && !(is_write ? b_ready_last : r_ready_last)) release_stall_hits++;
+    if (is_write) wr_release_cycle[id] = cycle;
+    else rd_release_cycle[id] = cycle;
+  endfunction
+
+  // Sample release collisions before the scoreboard moves
+  function automatic void note_release_collisions();
+    if (axi.bvalid && axi.bready) begin
+      note_one_release(1'b1, axi.bid, wr_order[axi.bid].size(),
+                       axi.awvalid && axi.awready && axi.awid == axi.bid);
+    end
+    if (axi.rvalid && axi.rready && rd_order[axi.rid].size() > 0) begin
+      if (axi.rlast || rd_order[axi.rid][0].beats_seen + 1 >= rd_order[axi.rid][0].beats()) begin
+        note_one_release(1'b0, axi.rid, rd_order[axi.rid].size(),
+                         axi.arvalid && axi.arready && axi.arid == axi.rid);
+      end
+    end
+    b_ready_last = axi.bready;
+    r_ready_last = axi.rready;
+  endfunction
+
   // Sample the AXI port at this edge
   task automatic sample_axi();
     // Check output stability under backpressure
@@ -831,6 +884,8 @@ module tb_ni_init;
     // Note first valid cycles for latency
     if (axi.bvalid && wr_order[axi.bid].size() > 0) note_first_response(wr_order[axi.bid][0]);
     if (axi.rvalid && rd_order[axi.rid].size() > 0) note_first_response(rd_order[axi.rid][0]);
+
+    note_release_collisions();
 
     // Responses first, so a freed slot counts before a new request
     if (axi.bvalid && axi.bready) begin
@@ -975,6 +1030,10 @@ module tb_ni_init;
   // Drive the AXI port for the next cycle
   task automatic drive_axi();
     bit issue_ok;
+    bit ar_open;
+    bit aw_open;
+    bit ar_meet;
+    bit aw_meet;
 
     // Generate transactions ahead of the driver
     issue_ok = generated < num_txns && (ar_queue.size() < 3 || aw_queue.size() < 3);
@@ -998,9 +1057,25 @@ module tb_ni_init;
       end
     end
 
+    // Offer a same-id request with the stalled last response of its only slot
+    ar_open = 1'b1;
+    aw_open = 1'b1;
+    ar_meet = 1'b0;
+    aw_meet = 1'b0;
+    if (collide_mode && ar_queue.size() > 0) begin
+      ar_meet = axi.rvalid && !axi.rready && axi.rlast && axi.rid == ar_queue[0].id &&
+          rd_order[axi.rid].size() == 1;
+      ar_open = ar_meet || rd_order[ar_queue[0].id].size() == 0;
+    end
+    if (collide_mode && aw_queue.size() > 0) begin
+      aw_meet = axi.bvalid && !axi.bready && axi.bid == aw_queue[0].id &&
+          wr_order[axi.bid].size() == 1;
+      aw_open = aw_meet || wr_order[aw_queue[0].id].size() == 0;
+    end
+
     // Address channels hold their request until accepted
     if (!(axi.arvalid && !axi.arready)) begin
-      if (ar_queue.size() > 0 && !chance(valid_gap_pct)) begin
+      if (ar_queue.size() > 0 && ar_open && (ar_meet || !chance(valid_gap_pct))) begin
         axi.arvalid <= 1'b1;
         axi.arid    <= ar_queue[0].id;
         axi.araddr  <= ar_queue[0].addr;
@@ -1016,7 +1091,7 @@ module tb_ni_init;
       end
     end
     if (!(axi.awvalid && !axi.awready)) begin
-      if (aw_queue.size() > 0 && !chance(valid_gap_pct)) begin
+      if (aw_queue.size() > 0 && aw_open && (aw_meet || !chance(valid_gap_pct))) begin
         axi.awvalid <= 1'b1;
         axi.awid    <= aw_queue[0].id;
         axi.awaddr  <= aw_queue[0].addr;
@@ -1045,8 +1120,8 @@ module tb_ni_init;
     end
 
     // Response channel backpressure
-    axi.bready <= latency_mode || !chance(ready_gap_pct);
-    axi.rready <= latency_mode || !chance(ready_gap_pct);
+    axi.bready <= latency_mode || aw_meet || !chance(ready_gap_pct);
+    axi.rready <= latency_mode || ar_meet || !chance(ready_gap_pct);
   endtask
 
   // Drive the response link and the request credits for the next cycle
@@ -1639,6 +1714,10 @@ module tb_ni_init;
     if (!$value$plusargs("por=%d", por_events)) por_events = 0;
     if (!$value$plusargs("node=%d", node_arg)) node_arg = 21;
     if (!$value$plusargs("mode=%d", mode_arg)) mode_arg = 0;
+    if (!$value$plusargs("beats=%d", burst_beats)) burst_beats = MAX_BEATS;
+    need_alloc_release = $test$plusargs("cover_alloc_release");
+    collide_mode = $test$plusargs("collide");
+    need_release_pick = $test$plusargs("cover_release_pick");
     full_mode    = $test$plusargs("full");
     small_mode   = $test$plusargs("small_mesh");
     hold_mode    = $test$plusargs("hold");
@@ -1669,6 +1748,10 @@ module tb_ni_init;
     rise_cycle = -100;
     recover_q = 1'b0;
     withhold = full_mode;
+    foreach (rd_release_cycle[i]) begin
+      rd_release_cycle[i] = -10;
+      wr_release_cycle[i] = -10;
+    end
     for (int v = 0; v < 2; v++) begin
       send_open[v] = 1'b0;
       send_credit[v] = 0;
@@ -1750,6 +1833,17 @@ module tb_ni_init;
       if (latency_samples == 0) fail("no latency samples");
     end
     if (recover_events > 0 && aborted_count == 0) fail("no transaction was aborted by recovery");
+
+    // Report release collisions
+    $display("Release cover: only slot freed while the same id allocates %0d, same id freed in",
+             alloc_release_hits);
+    $display("  consecutive cycles %0d, two cycles apart across a ready stall %0d",
+             release_pick_hits, release_stall_hits);
+    if (need_alloc_release && alloc_release_hits == 0)
+      fail("same-id allocate and release never met");
+    if (need_release_pick && (release_pick_hits == 0 || release_stall_hits == 0)) begin
+      fail("same-id releases never met back to back and across a stall");
+    end
 
     foreach (error_kinds[kind]) $display("  %0d x %s", error_kinds[kind], kind);
     if (errors == 0) begin

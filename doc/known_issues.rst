@@ -42,8 +42,9 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of ten minutes
-     - Missed. The 2x2x4 and 2x2x2 top-level testbenches take over ten
-       minutes each to build, and the mutant run adds about as much.
+     - Missed. ``.ci/run`` took 17.6 minutes on 8 cores (lint, elab, 127
+       test runs and 20 mutants). The 2x2x4 and 2x2x2 top-level testbench
+       builds and the mutant run take most of it.
    * - All 64 initiators under random traffic (4x4x4)
      - Not run. The 4x4x4 testbench build needs over 20 minutes and was
        stopped by memory exhaustion while other builds shared the machine.

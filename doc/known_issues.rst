@@ -42,7 +42,7 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of ten minutes
-     - Missed. ``.ci/run`` took 17.6 minutes on 8 cores (lint, elab, 127
+     - Missed. ``.ci/run`` took 17.6 minutes on 8 cores (lint, elab, 129
        test runs and 20 mutants). The 2x2x4 and 2x2x2 top-level testbench
        builds and the mutant run take most of it.
    * - All 64 initiators under random traffic (4x4x4)

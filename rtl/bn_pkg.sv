@@ -158,7 +158,17 @@ package bn_pkg;
   localparam int unsigned COST_W = 8;
   localparam logic [COST_W-1:0] COST_MAX = 8'd254;
   localparam logic [COST_W-1:0] COST_NONE = 8'd255;
-  localparam int unsigned RANK_W = 3;
+  localparam int unsigned ROUTED_W = 3;
+
+  // Selection rank of the three minimal axes toward one destination. Each field compares two
+  // axes: 2'b01 the first is strictly cheaper, 2'b10 the second is, 2'b00 they are equal.
+  typedef struct packed {
+    logic [1:0] yz;
+    logic [1:0] xz;
+    logic [1:0] xy;
+  } rank_t;
+
+  localparam int unsigned RANK_W = $bits(rank_t);
 
   typedef struct packed {
     logic              valid;

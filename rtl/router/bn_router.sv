@@ -26,6 +26,7 @@ module bn_router
            bn_link_if.tx out_south,
            bn_link_if.tx out_up,
            bn_link_if.tx out_down,
+    output logic [ROUTED_W-1:0] routed_o,
     output logic         idle_o
 );
 
@@ -354,6 +355,14 @@ module bn_router
       .count_o     (out_count),
       .idle_o      (xbar_idle)
   );
+
+  // Count the flits routed this cycle
+  always_comb begin
+    routed_o = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      routed_o = routed_o + ROUTED_W'(out_grant[p]);
+    end
+  end
 
   // Router idle
   logic unused_s2_valid;

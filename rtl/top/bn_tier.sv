@@ -208,6 +208,8 @@ module bn_tier
     logic down_link_up;
     logic up_edge;
     logic down_edge;
+    logic [ROUTED_W-1:0] routed;
+    pwr_state_e pwr_state;
     logic stale;
     logic decerr;
     logic poison;
@@ -370,6 +372,8 @@ module bn_tier
         .down_bwd_o(bond_down_bwd_o[t]),
         .pctl_off_req_o(pctl_off_req[t]),
         .pctl_off_ack_i(pctl_off_ack[t]),
+        .routed_o(routed),
+        .pwr_state_o(pwr_state),
         .idle_o(tile_idle[t]),
         .held_o(tile_held[t]),
         .up_link_up_o(up_link_up),
@@ -382,7 +386,9 @@ module bn_tier
     );
 
     // Event counters belong to the register block, which is not built yet
-    assign unused_status[t] = ^{up_link_up, down_link_up, up_edge, down_edge, stale, decerr, poison};
+    assign unused_status[t] = ^{
+        up_link_up, down_link_up, up_edge, down_edge, stale, decerr, poison, routed, pwr_state
+    };
   end
 
 endmodule

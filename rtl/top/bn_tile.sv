@@ -129,6 +129,8 @@ module bn_tile
     input  logic pctl_off_ack_i,
 
     // Status
+    output logic [ROUTED_W-1:0] routed_o,
+    output pwr_state_e pwr_state_o,
     output logic idle_o,
     output logic held_o,
     output logic up_link_up_o,
@@ -333,6 +335,7 @@ module bn_tile
       .out_up      (router_up_out),
       .in_down     (down_in),
       .out_down    (router_down_out),
+      .routed_o    (routed_o),
       .idle_o      (router_idle)
   );
 
@@ -425,6 +428,7 @@ module bn_tile
 
   // Keep the power controller request low until power gating is built
   assign pctl_off_req_o = 1'b0;
+  assign pwr_state_o = PWR_ACTIVE;
   assign unused_pctl = pctl_off_ack_i;
 
   // Count a vertical link as idle only once it is up, unless the stack has no tier on that side.

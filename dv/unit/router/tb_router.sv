@@ -75,6 +75,7 @@ module tb_router;
   logic        rst_n;
   cfg_t        cfg;
   logic        idle;
+  logic [ROUTED_W-1:0] routed;
 
   bn_link_if in_if[NUM_LINKS] ();
   bn_link_if out_if[NUM_LINKS] ();
@@ -103,6 +104,7 @@ module tb_router;
       .out_south   (out_if[5]),
       .out_up      (out_if[6]),
       .out_down    (out_if[7]),
+      .routed_o    (routed),
       .idle_o      (idle)
   );
 

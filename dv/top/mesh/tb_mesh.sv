@@ -134,10 +134,18 @@ module tb_mesh
   logic [MESH_Z-1:0][TIER_W-1:0] down_tier_i;
 
   // Registers and power controller
+  logic [MESH_Z-1:0] psel;
+  logic [MESH_Z-1:0] penable;
+  logic [MESH_Z-1:0] pwrite;
+  logic [MESH_Z-1:0][11:0] paddr;
+  logic [MESH_Z-1:0][31:0] pwdata;
+  logic [MESH_Z-1:0][3:0] pstrb;
+  logic [MESH_Z-1:0][2:0] pprot;
   logic [MESH_Z-1:0][31:0] prdata;
   logic [MESH_Z-1:0] pready;
   logic [MESH_Z-1:0] pslverr;
   logic [MESH_Z-1:0][T-1:0] pctl_off_req;
+  logic [MESH_Z-1:0][T-1:0] pctl_off_ack;
 
   for (genvar z = 0; z < MESH_Z; z++) begin : g_tier
     bn_tier #(
@@ -224,18 +232,18 @@ module tb_mesh
         .m_rdata(m_rdata[z*T+:T]),
         .m_rresp(m_rresp[z*T+:T]),
         .m_rlast(m_rlast[z*T+:T]),
-        .psel(1'b0),
-        .penable(1'b0),
-        .pwrite(1'b0),
-        .paddr(12'h0),
-        .pwdata(32'h0),
-        .pstrb(4'h0),
-        .pprot(3'h0),
+        .psel(psel[z]),
+        .penable(penable[z]),
+        .pwrite(pwrite[z]),
+        .paddr(paddr[z]),
+        .pwdata(pwdata[z]),
+        .pstrb(pstrb[z]),
+        .pprot(pprot[z]),
         .prdata(prdata[z]),
         .pready(pready[z]),
         .pslverr(pslverr[z]),
         .pctl_off_req(pctl_off_req[z]),
-        .pctl_off_ack('0),
+        .pctl_off_ack(pctl_off_ack[z]),
         .bond_up_fwd_o(up_fwd_o[z]),
         .bond_up_bwd_i(up_bwd_i[z]),
         .bond_up_fwd_i(up_fwd_i[z]),
@@ -249,12 +257,11 @@ module tb_mesh
         .bond_down_tier_o(down_tier_o[z]),
         .bond_down_tier_i(down_tier_i[z])
     );
-
-    // Power is not built, so the tier never asks to remove it
-    a_no_power_off :
-    assert property (@(posedge clk[z]) disable iff (!dev_rst_n[z]) pctl_off_req[z] == '0)
-    else fail($sformatf("tier %0d: pctl_off_req %h", z, pctl_off_req[z]));
   end
+
+  // Register port drivers and power controller models
+`include "tb_mesh_apb.svh"
+`include "tb_mesh_pctl.svh"
 
   bn_bond_model #(
       .NUM_TIERS(MESH_Z),
@@ -878,6 +885,11 @@ module tb_mesh
     $finish;
   endtask
 
+  // Scenarios of the cost network, power management and registers
+`include "tb_mesh_scn_cost.svh"
+`include "tb_mesh_scn_pwr.svh"
+`include "tb_mesh_scn_csr.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
@@ -915,7 +927,14 @@ module tb_mesh
       "reset_stale_read": run_reset_stale_read();
       "reset_heavy_reads": run_reset_heavy_reads();
       "latency": run_latency();
-      default: fail($sformatf("unknown scenario %s", scenario));
+      default: begin
+        bit found;
+        found = 1'b0;
+        if (!found) run_cost_scenario(scenario, found);
+        if (!found) run_pwr_scenario(scenario, found);
+        if (!found) run_csr_scenario(scenario, found);
+        if (!found) fail($sformatf("unknown scenario %s", scenario));
+      end
     endcase
     finish_test();
   end

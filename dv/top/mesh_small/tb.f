@@ -1,3 +1,4 @@
++incdir+dv/top/mesh
 -fno-inline
 -MAKEFLAGS OPT_FAST=-O1
 -MAKEFLAGS OPT_SLOW=-O0

@@ -1,0 +1,9 @@
+// Mesh scenarios: csr
+
+  // Run a scenario of this group, if the name is one of them
+  task automatic run_csr_scenario(string name, output bit found);
+    found = 1'b0;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask

@@ -352,16 +352,95 @@ A tier's ``rst_n`` must also reset the initiators and slices attached to it.
 An SRAM slice that kept an answer pending across the reset would otherwise
 hand an old response to the NI, which would pair it with a new request.
 
-Cost network (not yet built)
-----------------------------
+Cost network
+------------
 
-``bn_cost`` will hold the router's 64-entry cost-to-go table, one copy of each
-neighbor's table and a rank table. A 64-bit dirty mask drives recomputation
-of one entry a cycle over two pipeline stages, and a changed entry is sent on
-the sideband beside each link (``cost`` in ``bn_link_if`` and in the vertical
-FIFO entry). The rank table stores, per destination, the order of the minimal
-axes by neighbor cost (three bits) and is read at LT. The update and
-settling rules are in the Interface Specification, section Cost network.
+``bn_cost`` holds the router's cost-to-go table V (64 entries of 8 bits), a
+copy of each of the six neighbors' tables, the value last sent for every
+entry and a rank table of 64 entries of 6 bits. All of them are flops,
+because the rank table is read by eight lookups at once and the copies are
+written by six links at once. The rules it implements are in the Interface
+Specification, section Cost network.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Direction
+     - Use
+   * - ``MESH_X``, ``MESH_Y``, ``MESH_Z``
+     - parameter
+     - Mesh size, used for the edge and the hop-count reset values
+   * - ``LOOKUPS``
+     - parameter
+     - Rank lookups, 8 in the router: index 0 and 1 for the two halves of
+       the Local input, index ``p`` + 1 for link input ``p``
+   * - ``clk``, ``rst_n``
+     - input
+     - Router clock and synchronous reset
+   * - ``node_i`` (``node_t``)
+     - input
+     - Own coordinates, stable while out of reset
+   * - ``mode_i`` (``route_mode_e``)
+     - input
+     - Routing mode, which sets the legal next hops of V
+   * - ``decay_shift_i`` [3:0]
+     - input
+     - ``COST_DECAY_SHIFT``
+   * - ``clamp_i`` [7:0]
+     - input
+     - ``COST_CLAMP``
+   * - ``hyst_i`` [7:0]
+     - input
+     - ``COST_HYST``
+   * - ``routed_i`` [``ROUTED_W``-1:0]
+     - input
+     - Flits routed by the crossbar in this cycle (``routed_o`` of
+       ``bn_router``)
+   * - ``link_up_i`` (``port_mask_t``)
+     - input
+     - Bit ``p`` is 1 while the link toward neighbor ``p`` is up in both
+       directions. A rising edge is a bring-up. Bit 0 is unused.
+   * - ``asleep_i`` (``port_mask_t``)
+     - input
+     - Bit ``p`` is 1 while neighbor ``p`` is asleep and not being woken.
+       The router drives it with the inverse of ``link_up_i`` until power
+       management is built. Bit 0 is unused.
+   * - ``cost_i`` (``cost_msg_t`` [``NUM_PORTS``-1:0])
+     - input
+     - Entry arriving from neighbor ``p`` in this cycle. Bit 0 is unused.
+   * - ``lookup_dst_i`` (``node_t`` [``LOOKUPS``-1:0])
+     - input
+     - Destinations to rank
+   * - ``cost_o`` (``cost_msg_t``)
+     - output
+     - Entry sent to all six neighbors in this cycle, from a register
+   * - ``rank_o`` (``rank_t`` [``LOOKUPS``-1:0])
+     - output
+     - Rank of each lookup, combinational from ``lookup_dst_i``,
+       ``asleep_i`` and the rank table
+   * - ``idle_o``
+     - output
+     - Nothing dirty, nothing held back, nothing to resend, the pipeline
+       empty and the routed-flit count at zero
+
+Timing
+~~~~~~
+
+An entry on ``cost_i`` is registered and written into the copy in the next
+cycle, which also marks its destination dirty. An entry is recomputed over
+four stages after it is taken from the dirty mask: read the six copies and
+the legal set, take the minimum and the rank compares, add the count and
+saturate, then judge it against the value last sent. The send stage takes
+one entry a cycle from the send, resend and flush masks and reads V in the
+next cycle into the ``cost_o`` register. ``routed_i`` is added to the count
+at the end of its cycle. A rising edge of ``link_up_i`` sets the resend mask
+in the next cycle. ``rank_o`` has no register between ``lookup_dst_i`` and
+the output.
 
 Power (not yet built)
 ---------------------

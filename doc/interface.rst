@@ -738,9 +738,10 @@ Link bring-up and link down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Only a vertical link can go down while its tier runs. Each end runs the link
-in sessions, and the router never sees a session end: toward the router,
-``bn_vlink`` is a receiver and sender that are up whenever its tier is out
-of link reset. A session starts in the same way after every reset and,
+in sessions, and the router's flits never see a session end: toward the
+router, ``bn_vlink`` is a receiver and sender that are up whenever its tier
+is out of link reset. Only the ``alive`` flag it gives the router follows
+the session, so the router can resend its cost table. A session starts in the same way after every reset and,
 later, every wake:
 
 1. The end holds ``alive`` low for at least 12 cycles. After 8 of them it
@@ -759,8 +760,8 @@ later, every wake:
    buffered drain into a running network on their own, and it does not wait
    for every poisoned tail. A VC with a cut packet lends no credit until the
    packet's poisoned tail has been placed.
-5. Cost tables are resent in full in both directions (cost network, not yet
-   built), and flits flow as credits arrive.
+5. Cost tables are resent in full in both directions, and flits flow as
+   credits arrive.
 
 A session ends when either end enters reset. The tier drives its link reset
 (``rst_link_n``) first, which drops ``alive`` and stops FIFO writes at once.
@@ -1066,9 +1067,8 @@ Modes
      - 2
      - Dimension order, x then y then z
 
-XYZ with buffer-level selection is the reset value of the ``MODE``
-register, and until the register block is built ``bn_tier`` runs every
-router in that mode. The rules follow the odd-even turn
+Until the register block is built, ``bn_tier`` runs every router in
+balanced odd-even mode with cost selection. The rules follow the odd-even turn
 model and its plane-balanced 3D extension (Dahir et al., "Plane-Balanced and
 Deadlock-Free Adaptive Routing for 3D Networks-on-Chip", sections 2.2, 3.1
 and 3.2).
@@ -1145,11 +1145,21 @@ Selection happens when a head flit is written into its input VC.
   takes the admissible port whose downstream VCs usable by the packet hold
   the most free credits in total (REQ1 for read requests, RSP0 and RSP1 for
   responses).
-* In cost selection (``SEL_COST``) it takes the admissible port with the
-  least cost-to-go toward ``dst``. A neighbor that is asleep and not being
-  woken counts as the worst choice. Until the cost network is built, cost
-  selection uses the fixed pick.
+* In cost selection (``SEL_COST``) it takes the admissible port whose
+  neighbor reports the least cost-to-go toward ``dst``, by the rank rule
+  below.
 * Ties go to the fixed pick.
+
+Cost selection compares the three axes (x, y and z). Toward ``dst`` each
+axis has at most one minimal direction, and the axis costs the copy
+``N_p[dst]`` of the neighbor ``p`` in that direction, as held by the router
+that selects. An axis with no minimal direction, or whose neighbor is asleep
+and not being woken, is worse than any real cost, and two such axes are
+equal. An admissible port is beaten when another admissible port lies on a
+strictly cheaper axis. Among the admissible ports that are not beaten, the
+packet takes the fixed pick when it is one of them and otherwise the
+lowest-numbered of them. The rank used is the one held at the start of the
+LT cycle.
 
 The route is computed one hop ahead. A head flit carries in ``adm`` and
 ``pick`` the route for the router it is about to enter. The NIs compute the
@@ -1164,34 +1174,74 @@ free of dead ends.
 Cost network
 ------------
 
-The cost network is not yet built. It is specified here so that its tests
-can be written.
-
 Each router keeps a cost-to-go table V of 64 entries of 8 bits, one per
-destination, a copy of each neighbor's table, and a rank table for selection.
+destination, a copy ``N_p`` of the table of each of its six neighbors, and a
+rank table for selection. Entries for nodes outside the mesh are never
+recomputed or sent.
 
-* V[self] = 0. For any other destination d,
-  V[d] = c + 1 + min over legal next hops u of N_u[d], where N_u is the copy
-  of neighbor u's table and the legal next hops are the admissible set for a
-  packet entering from Local in the current mode.
-* c is the router's own routed-flit count, decayed by ``COST_DECAY_SHIFT``
-  and clamped to ``COST_CLAMP``. Each cycle the count gains the flits routed
-  in that cycle and loses ``count >> shift``, or 1 when that is 0 and the
-  count is not, so the decay reaches zero.
-* Computed values saturate at 254. The value 255 is reserved for a neighbor
-  beyond the mesh edge.
-* A recomputed entry is sent to all six neighbors on the sideband beside
-  each link when it differs from the value last sent by at least
-  ``COST_HYST``. When nothing is dirty, entries held back by the threshold
-  are sent once, so the tables settle on exact values and an idle network
-  carries no cost traffic.
-* A neighbor's copy keeps its last advertised values while that neighbor
-  sleeps. Sleep never enters V and only affects selection.
-* Every link bring-up, after reset or wake, resends the whole table in both
-  directions. After reset or wake a router's own tables start at the
-  hop-count values.
-* With every c at zero, each table reaches the legal hop count within
-  64 x diameter cycles (576 in the default mesh) from any contents.
+Update rule
+~~~~~~~~~~~
+
+* V[self] = 0. For any other destination d in the mesh,
+  V[d] = min(254, c + 1 + min over legal next hops u of N_u[d]), where the
+  legal next hops are the admissible set for a packet entering from Local in
+  the current mode.
+* c is the router's own routed-flit count (8 bits), the number of crossbar
+  grants. Each cycle it becomes
+  min(``COST_CLAMP``, c + routed - drop), where drop is
+  c >> ``COST_DECAY_SHIFT``, or 1 when that is 0 and c is not. The decay
+  therefore reaches zero.
+* The value 255 is never computed. It is the copy of a neighbor beyond the
+  mesh edge.
+* A change of c, or of the mode, makes every entry due for recomputation. An
+  entry from neighbor u for destination d makes d due when u lies in a
+  minimal direction toward d. A router recomputes one due entry per cycle,
+  taking them in round-robin order of destination number.
+
+Sideband
+~~~~~~~~
+
+A router sends at most one entry (``cost_msg_t``: ``valid``, ``dst``,
+``value``) per cycle, the same entry to all six neighbors. A horizontal link
+carries it in its ``cost`` field, and a vertical link in the ``cost`` field
+of a FIFO entry, so it reaches the far router after the crossing. The NI
+links carry none. A received entry replaces ``N_u[dst]``.
+
+A recomputed entry is due for sending when it differs from S[d], the value
+last sent for d, by at least ``COST_HYST`` (a hysteresis of 0 acts as 1). An
+entry that differs by less is held back. Held entries are sent once no entry
+is due for recomputation and none is in the recompute pipeline, so the
+tables settle on exact values and an idle network carries no cost traffic.
+Due, held and resent entries share one round-robin pick. A sent entry
+carries the current V[d], and S[d] takes that value.
+
+Bring-up and reset
+~~~~~~~~~~~~~~~~~~
+
+After reset V[d] and S[d] hold the hop count from the router to d, and
+``N_p[d]`` holds the hop count from neighbor p to d (255 beyond the mesh
+edge). The rank table holds equal ranks. A neighbor's copy keeps its last
+values while that neighbor is asleep or its link is down. Sleep never enters
+V and only affects selection.
+
+A link is up when the far router is alive and its input is ready. On a
+vertical link this follows the link session. On every rising edge of any of
+its links' status the router resends its whole table (every entry in the
+mesh) to all neighbors, so each bring-up, after any reset and later after
+wake, resends the tables in both directions. Until power management is
+built, a neighbor whose link is not up counts as asleep in selection.
+
+Timing
+~~~~~~
+
+In an otherwise idle router, an entry that arrives in cycle t changes the
+rank from cycle t + 5 and, when it changes V, leaves on the sideband in
+cycle t + 9. A router that has nothing due, held or to resend, whose
+pipelines are empty and whose count is zero is idle, and a router counts as
+idle only when its cost unit is.
+
+With every c at zero, each table reaches the legal hop count within
+64 x diameter cycles (576 in the default mesh) from any contents.
 
 Power states
 ------------

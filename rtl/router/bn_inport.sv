@@ -152,21 +152,47 @@ module bn_inport
       end
     end
 
+    // Cost selection: keep the admissible axes that no other admissible axis beats
+    rank_t       rank;
+    logic  [2:0] beaten;
+    logic  [2:0] unbeaten;
+    logic        pick_unbeaten;
+    port_e       cost_choice;
+
+    assign rank = rank_t'(rank_i[h]);
+    assign beaten[0] = (cand_valid[1] && (rank.xy == 2'b10)) || (cand_valid[2] && (rank.xz == 2'b10));
+    assign beaten[1] = (cand_valid[0] && (rank.xy == 2'b01)) || (cand_valid[2] && (rank.yz == 2'b10));
+    assign beaten[2] = (cand_valid[0] && (rank.xz == 2'b01)) || (cand_valid[1] && (rank.yz == 2'b01));
+    assign unbeaten = cand_valid & ~beaten;
+
+    // Take the fixed pick when it survives, else the lowest-numbered survivor
+    always_comb begin
+      pick_unbeaten = 1'b0;
+      for (int d = 0; d < 3; d++) begin
+        if (unbeaten[d] && (cand_port[d] == lt_hdr[h].pick)) pick_unbeaten = 1'b1;
+      end
+      cost_choice = lt_hdr[h].pick;
+      if (!pick_unbeaten) begin
+        for (int d = 2; d >= 0; d--) begin
+          if (unbeaten[d]) cost_choice = cand_port[d];
+        end
+      end
+    end
+
     // Ordered packets and XYZ take the fixed pick
-    // Cost selection also takes the fixed pick until the rank table is connected.
     always_comb begin
       lt_choice[h] = lt_hdr[h].pick;
-      if (!lt_hdr[h].ordered && (mode_i != MODE_XYZ) && (sel_i == SEL_BUFFER)) begin
-        for (int d = 0; d < 3; d++) begin
-          if (best[d]) lt_choice[h] = cand_port[d];
+      if (!lt_hdr[h].ordered && (mode_i != MODE_XYZ)) begin
+        if (sel_i == SEL_COST) begin
+          lt_choice[h] = cost_choice;
+        end else begin
+          for (int d = 0; d < 3; d++) begin
+            if (best[d]) lt_choice[h] = cand_port[d];
+          end
         end
       end
     end
   end
-
-  // Rank input waits for the cost table
-  logic unused_rank;
-  assign unused_rank = ^rank_i;
 
   // LT: slot fields
   always_ff @(posedge clk) begin

@@ -3,6 +3,9 @@
 module bn_router
   import bn_pkg::*;
 #(
+    parameter int unsigned MESH_X = MESH_X_DEFAULT,
+    parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
+    parameter int unsigned MESH_Z = MESH_Z_DEFAULT,
     parameter bit VERT_OUT_UNREG = 1'b1,
     parameter bit VERT_CREDIT_UNREG = 1'b1
 ) (
@@ -141,16 +144,39 @@ module bn_router
   assign tx_ready[PORT_UP]     = out_up.ready;
   assign tx_ready[PORT_DOWN]   = out_down.ready;
 
-  // Sideband toward the neighbors
-  // The cost sideband stays silent until the cost network is connected.
+  // Cost sideband toward the neighbors; the NIs get none
+  cost_msg_t cost_out;
+
   assign to_ni_tgt.cost        = '0;
   assign to_ni_init.cost       = '0;
-  assign out_east.cost         = '0;
-  assign out_west.cost         = '0;
-  assign out_north.cost        = '0;
-  assign out_south.cost        = '0;
-  assign out_up.cost           = '0;
-  assign out_down.cost         = '0;
+  assign out_east.cost         = cost_out;
+  assign out_west.cost         = cost_out;
+  assign out_north.cost        = cost_out;
+  assign out_south.cost        = cost_out;
+  assign out_up.cost           = cost_out;
+  assign out_down.cost         = cost_out;
+
+  // Cost sideband and link status from the neighbors
+  // A link is up once the far router is alive and its input is ready. The vertical link reports
+  // its session state as alive, so a bond bring-up also counts.
+  cost_msg_t  [NUM_PORTS-1:0] cost_in;
+  port_mask_t                 link_up;
+
+  assign cost_in[PORT_LOCAL]   = '0;
+  assign cost_in[PORT_EAST]    = in_east.cost;
+  assign cost_in[PORT_WEST]    = in_west.cost;
+  assign cost_in[PORT_NORTH]   = in_north.cost;
+  assign cost_in[PORT_SOUTH]   = in_south.cost;
+  assign cost_in[PORT_UP]      = in_up.cost;
+  assign cost_in[PORT_DOWN]    = in_down.cost;
+
+  assign link_up[PORT_LOCAL]   = 1'b0;
+  assign link_up[PORT_EAST]    = in_east.alive && out_east.ready;
+  assign link_up[PORT_WEST]    = in_west.alive && out_west.ready;
+  assign link_up[PORT_NORTH]   = in_north.alive && out_north.ready;
+  assign link_up[PORT_SOUTH]   = in_south.alive && out_south.ready;
+  assign link_up[PORT_UP]      = in_up.alive && out_up.ready;
+  assign link_up[PORT_DOWN]    = in_down.alive && out_down.ready;
 
   assign to_ni_tgt.wake        = tx_wake[PORT_LOCAL];
   assign to_ni_init.wake       = tx_wake[PORT_LOCAL];
@@ -179,37 +205,18 @@ module bn_router
       from_ni_tgt.cost,
       from_ni_tgt.wake,
       from_ni_tgt.alive,
-      in_east.cost,
       in_east.wake,
-      in_east.alive,
-      in_west.cost,
       in_west.wake,
-      in_west.alive,
-      in_north.cost,
       in_north.wake,
-      in_north.alive,
-      in_south.cost,
       in_south.wake,
-      in_south.alive,
-      in_up.cost,
       in_up.wake,
-      in_up.alive,
-      in_down.cost,
       in_down.wake,
-      in_down.alive,
       to_ni_tgt.credit & RSP_VCS,
       to_ni_init.credit & REQ_VCS
   };
 
   logic unused_cfg;
-  assign unused_cfg = ^{
-      cfg_i.inject_hold,
-      cfg_i.cost_decay_shift,
-      cfg_i.cost_clamp,
-      cfg_i.cost_hyst,
-      cfg_i.gate_threshold,
-      cfg_i.off_threshold
-  };
+  assign unused_cfg = ^{cfg_i.inject_hold, cfg_i.gate_threshold, cfg_i.off_threshold};
 
   // Allocator and output stage wiring
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               req_valid;
@@ -232,14 +239,15 @@ module bn_router
   logic       [NUM_PORTS-1:0]                            port_idle;
   logic                                                  xbar_idle;
 
+  // Rank lookups: the two Local halves first, then link input p at p + 1
+  localparam int unsigned LOOKUPS = NUM_PORTS + 1;
+
+  node_t [LOOKUPS-1:0] lookup_dst;
+  rank_t [LOOKUPS-1:0] lookup_rank;
+
   // Input ports
-  // The rank inputs are tied off until the cost network is built, so cost selection takes the
-  // fixed pick.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
     if (p == PORT_LOCAL) begin : g_local
-      node_t [1:0] rank_dst;
-      logic unused_rank_dst;
-
       bn_inport #(
           .DEPTH(DEPTH_LOCAL),
           .SPLIT(1'b1)
@@ -254,8 +262,8 @@ module bn_router
           .link_flit_i ({from_ni_tgt.flit, rx_flit[p]}),
           .credit_o    (rx_credit[p]),
           .out_count_i (out_count),
-          .rank_dst_o  (rank_dst),
-          .rank_i      ('0),
+          .rank_dst_o  (lookup_dst[1:0]),
+          .rank_i      ({lookup_rank[1], lookup_rank[0]}),
           .req_valid_o (req_valid[p]),
           .req_head_o  (req_head[p]),
           .req_tail_o  (req_tail[p]),
@@ -267,11 +275,7 @@ module bn_router
           .wake_o      (port_wake[p]),
           .idle_o      (port_idle[p])
       );
-
-      assign unused_rank_dst = ^rank_dst;
     end else begin : g_link
-      node_t unused_rank_dst;
-
       localparam bit VERTICAL = (p == PORT_UP) || (p == PORT_DOWN);
 
       bn_inport #(
@@ -289,8 +293,8 @@ module bn_router
           .link_flit_i (rx_flit[p]),
           .credit_o    (rx_credit[p]),
           .out_count_i (out_count),
-          .rank_dst_o  (unused_rank_dst),
-          .rank_i      ('0),
+          .rank_dst_o  (lookup_dst[p+1]),
+          .rank_i      (lookup_rank[p+1]),
           .req_valid_o (req_valid[p]),
           .req_head_o  (req_head[p]),
           .req_tail_o  (req_tail[p]),
@@ -364,9 +368,35 @@ module bn_router
     end
   end
 
+  // Cost network
+  logic cost_idle;
+
+  bn_cost #(
+      .MESH_X (MESH_X),
+      .MESH_Y (MESH_Y),
+      .MESH_Z (MESH_Z),
+      .LOOKUPS(LOOKUPS)
+  ) u_cost (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .node_i       (node_i),
+      .mode_i       (cfg_i.route_mode),
+      .decay_shift_i(cfg_i.cost_decay_shift),
+      .clamp_i      (cfg_i.cost_clamp),
+      .hyst_i       (cfg_i.cost_hyst),
+      .routed_i     (routed_o),
+      .link_up_i    (link_up),
+      .asleep_i     (~link_up),
+      .cost_i       (cost_in),
+      .lookup_dst_i (lookup_dst),
+      .cost_o       (cost_out),
+      .rank_o       (lookup_rank),
+      .idle_o       (cost_idle)
+  );
+
   // Router idle
   logic unused_s2_valid;
   assign unused_s2_valid = ^s2_valid;
-  assign idle_o = (&port_idle) && xbar_idle;
+  assign idle_o = (&port_idle) && xbar_idle && cost_idle;
 
 endmodule

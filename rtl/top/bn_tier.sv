@@ -129,8 +129,8 @@ module bn_tier
 
   // Configuration until the register block is built
   localparam cfg_t CFG_FIXED = '{
-      route_mode: MODE_XYZ,
-      sel_mode: SEL_BUFFER,
+      route_mode: MODE_BALANCED,
+      sel_mode: SEL_COST,
       inject_hold: 1'b0,
       cost_decay_shift: 4'd4,
       cost_clamp: 8'd16,

@@ -313,6 +313,9 @@ module bn_tile
 
   // Router
   bn_router #(
+      .MESH_X        (MESH_X),
+      .MESH_Y        (MESH_Y),
+      .MESH_Z        (MESH_Z),
       .VERT_OUT_UNREG(1'b1)
   ) u_router (
       .clk         (clk),

@@ -140,7 +140,8 @@ module bn_vlink_rx
   end
 
   assign to_router.wake  = 1'b0;
-  assign to_router.alive = tier_up_i;
+  // Report the session as alive so the router resends its cost table on every bring-up
+  assign to_router.alive = tier_up_i && up_i;
 
   // Count credits and lend them across the bond
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc

@@ -4,6 +4,8 @@ rtl/lib/bn_ram_1r1w.sv
 rtl/chk/bn_ram_1r1w_chk.sv
 rtl/router/bn_router_pkg.sv
 rtl/router/bn_route.sv
+rtl/router/bn_cost_pick.sv
+rtl/router/bn_cost.sv
 rtl/router/bn_alloc_rr.sv
 rtl/router/bn_alloc.sv
 rtl/router/bn_inport.sv
@@ -13,6 +15,7 @@ rtl/chk/bn_link_chk.sv
 rtl/chk/bn_inport_chk.sv
 rtl/chk/bn_alloc_chk.sv
 rtl/chk/bn_xbar_out_chk.sv
+rtl/chk/bn_cost_chk.sv
 dv/common/bn_dv_pkg.sv
 dv/model/bn_route_model_pkg.sv
 dv/unit/router/tb_router.sv

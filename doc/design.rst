@@ -187,10 +187,11 @@ Routing
 next hop and by both NIs for the first hop. It returns the admissible set and
 the fixed pick for a packet entering a router. Write requests and all XYZ
 traffic take the pick. Reads and responses select at LT among the admissible
-ports by credits (buffer-level selection) or by cost (cost selection). The
-rank input that cost selection reads is left unconnected until ``bn_cost``
-exists, and until then cost selection takes the fixed pick. The rules are
-in the Interface Specification, section Routing.
+ports by credits (buffer-level selection) or by cost (cost selection).
+Cost selection reads the rank of the head's destination from ``bn_cost`` in
+the LT cycle and stores the chosen port with the flit, as buffer-level
+selection does. The rules are in the Interface Specification, section
+Routing.
 
 Vertical links
 --------------
@@ -362,6 +363,62 @@ because the rank table is read by eight lookups at once and the copies are
 written by six links at once. The rules it implements are in the Interface
 Specification, section Cost network.
 
+Work is driven by four 64-bit masks: dirty (due for recomputation), send
+(due for sending), held (changed by less than the hysteresis) and resend
+(left over from a link bring-up). Each of the two pipelines takes one entry
+a cycle from its masks with a round-robin pick (``bn_cost_pick``), a
+log-deep priority encoder over flops, so no table is ever searched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - RX
+     - Register the entry from each link. In the next cycle write the copy
+       and mark the destination dirty when the link lies toward it.
+   * - S0
+     - Pick a dirty entry and clear its bit. A mark in the same cycle wins,
+       so a change that lands during recomputation is redone.
+   * - S1
+     - Read the three minimal-axis copies at the entry and the legal set
+       for a packet entering from Local (``bn_route``).
+   * - S2
+     - Least legal copy, the three pairwise axis compares, write the rank
+       table.
+   * - S3
+     - Add the count and 1, saturate at 254 (0 for the router itself),
+       write V.
+   * - S4
+     - Compare with the value last sent and set the send or held bit.
+   * - T0
+     - Pick from send, resend, and held once recomputation is quiet. Clear
+       the picked bits.
+   * - T1
+     - Read V into the ``cost_o`` register and record it as last sent.
+
+The 6-way minimum is split over S1 and S2 (one copy per axis, then a 3-way
+minimum), and the saturating add has S3 to itself, so no stage chains the
+minimum, the add and a compare. Two hazards are handled by order rather than
+stalls. When T0 picks an entry in the cycle S4 judges it, the pick wins,
+because T1 reads V a cycle later and already finds the value S3 wrote. When
+T1 records an entry in the cycle S4 judges it, S4 compares against the value
+T1 is recording.
+
+A change of the count or of the mode marks every entry dirty, so under
+steady load every entry is recomputed every 64 cycles and sent only when it
+moves by the hysteresis. Rank lookups apply the sleep and no-direction rule
+to the stored compares without a register, because the asleep input can
+change at any time and the compares can not.
+
+The vertical link's FIFO takes a cost-only entry whenever the link is up,
+without a credit. The FIFO is written at most once a cycle and read once a
+cycle, so cost entries add no occupancy beyond what a stream of flits
+already reaches. At a bring-up the far reader can start up to about three
+cycles after the local writer, which leaves the occupancy below the eight
+entries.
+
 Ports
 ~~~~~
 
@@ -462,6 +519,6 @@ Registers (not yet built)
 and power settings, the injection hold, the tier status and the counters
 listed in the Interface Specification, section Registers. Until it is built,
 the APB port answers every transfer with PSLVERR, and ``bn_tier`` drives the
-routers with the documented reset values, which select XYZ routing and
-buffer-level selection. The C header ``include/bn_noc_regs.h`` already
+routers with fixed values, which select balanced odd-even routing and cost
+selection. The C header ``include/bn_noc_regs.h`` already
 carries the planned map.

@@ -1339,10 +1339,10 @@ Registers
 The register block ``bn_csr`` is one APB4 subordinate per tier, 4 KiB, with
 32-bit registers on the tier clock. It is not yet built. Until it is, the
 APB port completes every transfer at once with ``pready`` = 1 and
-``pslverr`` = 1 and reads 0, and the tier runs with the reset values below
-(XYZ routing, buffer-level selection, no injection hold, decay shift 4,
-clamp 16, hysteresis 1, gating after 16 idle cycles and power-off after
-65,536).
+``pslverr`` = 1 and reads 0, and the tier runs balanced odd-even routing
+with cost selection and otherwise the reset values below (no injection
+hold, decay shift 4, clamp 16, hysteresis 1, gating after 16 idle cycles and
+power-off after 65,536).
 
 Access rules
 ~~~~~~~~~~~~

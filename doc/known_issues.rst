@@ -14,23 +14,20 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - Cost network (``bn_cost``) and cost selection
-     - Second build step. Cost selection takes the fixed pick.
    * - Power management (``bn_pwr``), every power state and all gating
      - Third build step. Routers are always clocked and powered.
    * - Register block (``bn_csr``) and every register
      - Last build step. Every APB transfer answers PSLVERR.
    * - Mode changes
-     - Need the register block. The tier runs XYZ only.
-   * - Cost table ignores the arrival port (review finding DR-16)
-     - Accepted approximation. Its effect is to be measured with the cost
-       network.
+     - Need the register block. The tier runs balanced odd-even routing
+       with cost selection only.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
      - Not collected. No line, branch or cover-point figure is claimed.
    * - Saturation and throughput tests
-     - Need balanced mode and cost selection at the tier. Not measured.
+     - Not in the suite yet. Balanced mode with cost selection now runs at
+       the tier. Not measured.
 
 Missed targets
 --------------
@@ -85,9 +82,15 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
+   * - Cost table ignores the arrival port (review finding DR-16)
+     - Accepted approximation. V[d] takes the least neighbor over the set
+       for a packet entering from Local, so a router can advertise a path
+       that a packet arriving through another port may not turn into. Its
+       effect on saturation is not measured yet.
    * - Mode merge after ``por_n`` and during mode changes
      - Specified (Resets in the specification) but not built, because the
-       register block is not built. Today every tier is fixed at XYZ.
+       register block is not built. Today every tier is fixed at balanced
+       odd-even routing with cost selection.
    * - Held-and-idle status for mode changes
      - ``bn_recover`` counts only recovery as held. It must also count
        ``HOLD.INJECT`` when the register block lands, or ``MODE`` can never

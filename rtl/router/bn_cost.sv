@@ -81,21 +81,6 @@ module bn_cost
     return axis_coord(node, axis) != '0;
   endfunction
 
-  function automatic cost_t hop_count(input node_t from, input node_t to);
-    cost_t  hops;
-    coord_t step;
-    hops = '0;
-    for (int a = 0; a < AXES; a++) begin
-      if (axis_coord(from, a) > axis_coord(to, a)) begin
-        step = axis_coord(from, a) - axis_coord(to, a);
-      end else begin
-        step = axis_coord(to, a) - axis_coord(from, a);
-      end
-      hops = hops + cost_t'(step);
-    end
-    return hops;
-  endfunction
-
   // Pairwise rank field: 2'b01 first cheaper, 2'b10 second cheaper
   function automatic logic [1:0] order(input cost_t first, input cost_t second);
     if (first < second) return 2'b01;
@@ -118,6 +103,29 @@ module bn_cost
 
   for (genvar l = 0; l < LINKS; l++) begin : g_exists
     assign link_exists[l] = neighbor_exists(node_i, link_port(l));
+  end
+
+  // Hop counts and the links toward each destination, for the reset values
+  cost_t             hops [NUM_NODES];
+  logic  [LINKS-1:0] ahead[NUM_NODES];
+
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_hops
+    localparam node_t DST = node_t'(d);
+
+    logic [AXES-1:0][COORD_W:0] rise;
+    logic [AXES-1:0][COORD_W:0] fall;
+    coord_t [AXES-1:0] span;
+
+    // Signed steps to the destination; the sign bit shows the direction
+    for (genvar a = 0; a < AXES; a++) begin : g_axis
+      assign rise[a] = {1'b0, axis_coord(DST, a)} - {1'b0, axis_coord(node_i, a)};
+      assign fall[a] = {1'b0, axis_coord(node_i, a)} - {1'b0, axis_coord(DST, a)};
+      assign span[a] = rise[a][COORD_W] ? fall[a][COORD_W-1:0] : rise[a][COORD_W-1:0];
+      assign ahead[d][2*a] = fall[a][COORD_W];
+      assign ahead[d][2*a+1] = rise[a][COORD_W];
+    end
+
+    assign hops[d] = cost_t'(span[0]) + cost_t'(span[1]) + cost_t'(span[2]);
   end
 
   // Register the arriving entries
@@ -149,17 +157,24 @@ module bn_cost
   // After reset each copy holds the neighbor's hop count, one less or one more than our own
   // depending on whether the neighbor lies toward the destination.
   for (genvar l = 0; l < LINKS; l++) begin : g_copy
+    entry_mask_t write;
+
+    always_comb begin
+      write = '0;
+      write[rx_dst_q[l]] = rx_valid_q[l];
+    end
+
     for (genvar d = 0; d < NUM_NODES; d++) begin : g_entry
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           if (!link_exists[l]) begin
             copy_q[l][d] <= COST_NONE;
-          end else if (toward(node_i, node_t'(d), link_port(l))) begin
-            copy_q[l][d] <= hop_count(node_i, node_t'(d)) - 1'b1;
+          end else if (ahead[d][l]) begin
+            copy_q[l][d] <= hops[d] - 1'b1;
           end else begin
-            copy_q[l][d] <= hop_count(node_i, node_t'(d)) + 1'b1;
+            copy_q[l][d] <= hops[d] + 1'b1;
           end
-        end else if (rx_valid_q[l] && (rx_dst_q[l] == node_t'(d))) begin
+        end else if (write[d]) begin
           copy_q[l][d] <= rx_value_q[l];
         end
       end
@@ -324,11 +339,18 @@ module bn_cost
     s2_rank.yz = order(s2_axis_cost_q[1], s2_axis_cost_q[2]);
   end
 
-  always_ff @(posedge clk) begin
-    for (int d = 0; d < NUM_NODES; d++) begin
+  entry_mask_t rank_write;
+
+  always_comb begin
+    rank_write = '0;
+    rank_write[s2_dst_q] = s2_valid_q;
+  end
+
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_rank
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
         rank_q[d] <= '0;
-      end else if (s2_valid_q && (s2_dst_q == node_t'(d))) begin
+      end else if (rank_write[d]) begin
         rank_q[d] <= s2_rank;
       end
     end
@@ -371,11 +393,18 @@ module bn_cost
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int d = 0; d < NUM_NODES; d++) begin
+  entry_mask_t v_write;
+
+  always_comb begin
+    v_write = '0;
+    v_write[s3_dst_q] = s3_valid_q;
+  end
+
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_v
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
-        v_q[d] <= hop_count(node_i, node_t'(d));
-      end else if (s3_valid_q && (s3_dst_q == node_t'(d))) begin
+        v_q[d] <= hops[d];
+      end else if (v_write[d]) begin
         v_q[d] <= s3_value;
       end
     end
@@ -529,11 +558,18 @@ module bn_cost
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int d = 0; d < NUM_NODES; d++) begin
+  entry_mask_t sent_write;
+
+  always_comb begin
+    sent_write = '0;
+    sent_write[tx_dst_q] = tx_valid_q;
+  end
+
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_sent
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
-        sent_q[d] <= hop_count(node_i, node_t'(d));
-      end else if (tx_valid_q && (tx_dst_q == node_t'(d))) begin
+        sent_q[d] <= hops[d];
+      end else if (sent_write[d]) begin
         sent_q[d] <= tx_value;
       end
     end

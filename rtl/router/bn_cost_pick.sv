@@ -1,7 +1,7 @@
 // Round-robin entry pick
 
 module bn_cost_pick #(
-    parameter  int unsigned WIDTH   = 64,
+    parameter int unsigned WIDTH = 64,  // power of two
     localparam int unsigned INDEX_W = $clog2(WIDTH)
 ) (
     input  logic               clk,
@@ -11,14 +11,25 @@ module bn_cost_pick #(
     output logic [INDEX_W-1:0] index_o
 );
 
-  // Lowest set bit of a mask
+  // Lowest set bit of a mask, as a tree of pairwise choices to keep it log-deep
   function automatic logic [INDEX_W-1:0] lowest(input logic [WIDTH-1:0] mask);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int i = WIDTH - 1; i >= 0; i--) begin
-      if (mask[i]) index = INDEX_W'(i);
+    logic [  WIDTH-1:0] valid;
+    logic [INDEX_W-1:0] index [WIDTH];
+    for (int i = 0; i < WIDTH; i++) begin
+      valid[i] = mask[i];
+      index[i] = '0;
     end
-    return index;
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int n = 0; n < (WIDTH >> (level + 1)); n++) begin
+        if (valid[2*n]) begin
+          index[n] = index[2*n];
+        end else begin
+          index[n] = index[2*n+1] | (INDEX_W'(1) << level);
+        end
+        valid[n] = valid[2*n] || valid[2*n+1];
+      end
+    end
+    return index[0];
   endfunction
 
   logic [INDEX_W-1:0] last_q;

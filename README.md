@@ -43,6 +43,7 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - Seven-port wormhole routers with 256-bit flits, a three-stage pipeline (link traversal, allocation, crossbar) and lookahead routing.
 - Two message classes with two VCs each. Write requests use REQ0 and a fixed path, read requests REQ1, and responses RSP0 or RSP1. Input buffers hold 5 flits per VC on horizontal and Local ports and 8 on vertical ports.
 - Route function for plane-balanced odd-even, conventional odd-even and XYZ routing, with maximal admissible sets and a fixed pick, checked exhaustively against an independent search model.
+- Cost-to-go network: each router keeps a 64-entry table of its decayed routed-flit count plus the least legal neighbor cost, exchanges one entry per cycle with its six neighbors beside each link, and steers adaptive packets toward the cheapest minimal axis (cost selection).
 - Separable input-first VC and switch allocation with one cycle of speculation and round robin at both levels.
 - Mesochronous vertical links with a sender-side crossing FIFO, gray-coded pointers and credit counts, staged link reset and link bring-up at any clock phase.
 - AXI4 initiator NI with 32 read and 32 write slots reserved before issue, per-ID response order, DECERR for unmapped addresses and SLVERR for bursts over 8 beats.
@@ -50,7 +51,7 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
 
-Not built yet: the cost-to-go network and cost selection, power management, and the register block. Until they exist the tier runs XYZ routing with buffer-level selection, the routers are always clocked, and the APB port answers PSLVERR to every access. The full list is in doc/known_issues.rst.
+Not built yet: power management and the register block. Until they exist the tier runs balanced odd-even routing with cost selection, the routers are always clocked, and the APB port answers PSLVERR to every access. The full list is in doc/known_issues.rst.
 
 ## Measured results
 

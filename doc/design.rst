@@ -456,8 +456,8 @@ Ports
      - ``COST_HYST``
    * - ``routed_i`` [``ROUTED_W``-1:0]
      - input
-     - Flits routed by the crossbar in this cycle (``routed_o`` of
-       ``bn_router``)
+     - Flits routed by the crossbar in the previous cycle (``routed_o`` of
+       ``bn_router``, which is registered)
    * - ``link_up_i`` (``port_mask_t``)
      - input
      - Bit ``p`` is 1 while the link toward neighbor ``p`` is up in both

@@ -1186,9 +1186,9 @@ Update rule
   V[d] = min(254, c + 1 + min over legal next hops u of N_u[d]), where the
   legal next hops are the admissible set for a packet entering from Local in
   the current mode.
-* c is the router's own routed-flit count (8 bits), the number of crossbar
-  grants. Each cycle it becomes
-  min(``COST_CLAMP``, c + routed - drop), where drop is
+* c is the router's own routed-flit count (8 bits). Each cycle it becomes
+  min(``COST_CLAMP``, c + routed - drop), where routed is the number of
+  crossbar grants in the previous cycle and drop is
   c >> ``COST_DECAY_SHIFT``, or 1 when that is 0 and c is not. The decay
   therefore reaches zero.
 * The value 255 is never computed. It is the copy of a neighbor beyond the

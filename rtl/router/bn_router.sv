@@ -360,11 +360,23 @@ module bn_router
       .idle_o      (xbar_idle)
   );
 
-  // Count the flits routed this cycle
+  // Count the flits routed, one cycle late
+  // The grants settle at the end of allocation, so the count is registered before it reaches
+  // the cost unit and the tile's status output.
+  logic [ROUTED_W-1:0] routed;
+
   always_comb begin
-    routed_o = '0;
+    routed = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      routed_o = routed_o + ROUTED_W'(out_grant[p]);
+      routed = routed + ROUTED_W'(out_grant[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      routed_o <= '0;
+    end else begin
+      routed_o <= routed;
     end
   end
 

@@ -56,10 +56,20 @@ Missed targets
        alignment (target 8). One VC still streams at the slower clock's full
        rate. ``vlink/loop_drift`` is listed as known failing.
    * - Tile size
-     - 198,598 cells, 30,613 flops and 63 register-file macros after
-       ``make synth``, against about 60,000 cells and 40 to 60 macros in the
-       plan. The 256-bit request queues in ``bn_ni_init`` and the per-slot
-       route fields in ``bn_inport`` are the largest flop groups.
+     - 238,317 cells, 35,814 flops and 63 register-file macros after
+       ``make synth`` with the cost network, against about 60,000 cells and
+       40 to 60 macros in the plan. The 256-bit request queues in
+       ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
+       cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
+       groups.
+   * - Tile timing after the cost network
+     - The ``make synth`` run with the cost network gave a worst slack of
+       -342 ps, from ``up_absent_i`` through allocation to ``routed_o`` and
+       on into the cost unit's count and dirty mask. The routed-flit count
+       is now registered in the router, which removes those paths, but
+       synthesis has not been run again. The same run also showed
+       ``up_absent_i`` through allocation into the vertical link's credit
+       count at -77 ps, a path the cost network does not touch.
    * - Timing margin on the vertical credit path
      - ``make synth`` meets 400 MHz before placement, but the worst path
        (+122 ps) runs from the vlink credit compare through allocation and

@@ -1,4 +1,5 @@
 rtl/chk/bn_alloc_chk.sv
+rtl/chk/bn_csr_chk.sv
 rtl/chk/bn_inport_chk.sv
 rtl/chk/bn_link_chk.sv
 rtl/chk/bn_ni_init_chk.sv

@@ -21,6 +21,27 @@ bind bn_recover bn_recover_chk #(
     .quiet_count      (8'(quiet_count_q))
 );
 
+bind bn_csr bn_csr_chk u_bn_csr_chk (
+    .clk          (clk),
+    .por_n        (por_n),
+    .rst_n        (rst_n),
+    .psel         (apb.psel),
+    .penable      (apb.penable),
+    .pwrite       (apb.pwrite),
+    .paddr        (apb.paddr),
+    .pstrb        (apb.pstrb),
+    .prdata       (apb.prdata),
+    .pready       (apb.pready),
+    .pslverr      (apb.pslverr),
+    .all_held_idle(all_held_idle_i),
+    .mode_write   (write_ok && word == WORD_MODE),
+    .mode_adopt   (rst_n && mode_adopt_i),
+    .mode_default (rst_n && mode_default_i),
+    .mode_known   (mode_known_q),
+    .mode_match   (mode_match_i),
+    .cfg          (cfg_o)
+);
+
 bind bn_tile bn_tile_chk u_bn_tile_chk (
     .clk        (clk),
     .rst_n      (rst_n),

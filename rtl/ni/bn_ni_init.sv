@@ -83,6 +83,7 @@ module bn_ni_init
   logic [READ_SLOTS-1:0] read_open;
   logic [READ_SLOTS-1:0][AXI_ID_W-1:0] read_id;
   logic read_decerr;
+  logic read_reroute;
 
   bn_ni_init_rd #(
       .MAP_BASE(MAP_BASE),
@@ -126,7 +127,8 @@ module bn_ni_init
       .cut_slot_i    (cut_slot),
       .open_o        (read_open),
       .id_o          (read_id),
-      .decerr_o      (read_decerr)
+      .decerr_o      (read_decerr),
+      .reroute_busy_o(read_reroute)
   );
 
   // Write side
@@ -146,6 +148,7 @@ module bn_ni_init
   logic [WRITE_SLOTS-1:0][AXI_ID_W-1:0] write_id;
   logic write_pending;
   logic write_decerr;
+  logic write_reroute;
 
   bn_ni_init_wr #(
       .MAP_BASE(MAP_BASE),
@@ -194,14 +197,15 @@ module bn_ni_init
       .open_o         (write_open),
       .id_o           (write_id),
       .pending_o      (write_pending),
-      .decerr_o       (write_decerr)
+      .decerr_o       (write_decerr),
+      .reroute_busy_o (write_reroute)
   );
 
   // Injection
   logic inject_hold;
   logic inject_busy;
 
-  assign inject_hold = recover_i || cfg_i.inject_hold;
+  assign inject_hold = recover_i || cfg_i.inject_hold || read_reroute || write_reroute;
 
   bn_ni_init_inject u_inject (
       .clk            (clk),

@@ -5,22 +5,36 @@ module bn_recover
 #(
     parameter int unsigned QUIET_CYCLES = 16
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       up_absent_i,
+    input  logic       down_absent_i,
+    input  logic       quiet_i,
+    input  bond_tier_t up_tier_i,
+    input  bond_tier_t down_tier_i,
+    output bond_tier_t up_tier_o,
+    output bond_tier_t down_tier_o,
+    output logic       recover_o,
+    output logic       all_held_idle_o,
+
+    // Mode agreement along the stack
     input  route_mode_e mode_i,
-    input  logic        quiet_i,
-    input  bond_tier_t  up_tier_i,
-    input  bond_tier_t  down_tier_i,
-    output bond_tier_t  up_tier_o,
-    output bond_tier_t  down_tier_o,
-    output logic        recover_o
+    input  logic        mode_known_i,
+    output logic        mode_adopt_o,
+    output route_mode_e mode_adopt_value_o,
+    output logic        mode_default_o,
+    output logic        mode_match_o
 );
 
   localparam int unsigned COUNT_W = $clog2(QUIET_CYCLES + 1);
-  localparam int unsigned SYNC_W = 3;
+  localparam int unsigned SYNC_W = 5;
 
-  // Synchronizers start at busy and not held so that stale status never reads as quiet
-  localparam logic [SYNC_W-1:0] SYNC_RESET = 3'b011;
+  // Bond mode value of a tier whose mode is not known
+  localparam logic [1:0] MODE_UNKNOWN = 2'd3;
+
+  // Synchronizers start at busy, not held and mode unknown, so that stale status never reads as
+  // quiet or as a mode
+  localparam logic [SYNC_W-1:0] SYNC_RESET = {3'b011, MODE_UNKNOWN};
 
   typedef enum logic {
     REC_RUN,
@@ -50,7 +64,16 @@ module bn_recover
   logic       [COUNT_W-1:0] quiet_count_q;
   logic                     local_busy;
   logic                     local_not_held;
-  logic                     unused_mode;
+  logic                     quiet_exit;
+  logic       [        1:0] up_mode;
+  logic       [        1:0] down_mode;
+  logic       [        1:0] up_mode_last_q;
+  logic       [        1:0] down_mode_last_q;
+  logic       [        1:0] up_mode_q;
+  logic       [        1:0] down_mode_q;
+  logic       [        1:0] own_mode;
+  logic                     up_agrees;
+  logic                     down_agrees;
 
   // Bring the neighbor status into this clock
   bn_sync2 #(
@@ -59,7 +82,7 @@ module bn_recover
   ) u_up_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({up_tier_i.in_reset, up_tier_i.busy, up_tier_i.held_busy}),
+      .d    ({up_tier_i.in_reset, up_tier_i.busy, up_tier_i.held_busy, up_tier_i.mode}),
       .q    (up_sync)
   );
 
@@ -69,15 +92,12 @@ module bn_recover
   ) u_down_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({down_tier_i.in_reset, down_tier_i.busy, down_tier_i.held_busy}),
+      .d    ({down_tier_i.in_reset, down_tier_i.busy, down_tier_i.held_busy, down_tier_i.mode}),
       .q    (down_sync)
   );
 
-  // Neighbor modes are compared by the register block, not here
-  assign unused_mode = ^{up_tier_i.mode, down_tier_i.mode};
-
-  assign {up_in_reset, up_busy, up_not_held} = up_sync;
-  assign {down_in_reset, down_busy, down_not_held} = down_sync;
+  assign {up_in_reset, up_busy, up_not_held, up_mode} = up_sync;
+  assign {down_in_reset, down_busy, down_not_held, down_mode} = down_sync;
 
   // Detect a reset arriving
   always_ff @(posedge clk) begin
@@ -140,7 +160,7 @@ module bn_recover
           end
           // Recheck the network on the leaving cycle, because an in_reset can arrive just as
           // the count completes
-          if (neighbor_left || (network_quiet && quiet_count_q == COUNT_W'(QUIET_CYCLES))) begin
+          if (neighbor_left || quiet_exit) begin
             state_q <= REC_RUN;
           end
         end
@@ -149,25 +169,69 @@ module bn_recover
     end
   end
 
+  assign quiet_exit = state_q == REC_RECOVER && network_quiet &&
+      quiet_count_q == COUNT_W'(QUIET_CYCLES);
+
   assign recover_o = state_q == REC_RECOVER;
+  assign all_held_idle_o = network_quiet;
+
+  // Keep each neighbor mode once it has read the same for two cycles
+  // The two bits can leave the synchronizer one cycle apart while a mode changes, and the value
+  // between them must not be adopted or compared.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_mode_last_q   <= MODE_UNKNOWN;
+      down_mode_last_q <= MODE_UNKNOWN;
+      up_mode_q        <= MODE_UNKNOWN;
+      down_mode_q      <= MODE_UNKNOWN;
+    end else begin
+      up_mode_last_q   <= up_mode;
+      down_mode_last_q <= down_mode;
+      if (up_mode == up_mode_last_q) begin
+        up_mode_q <= up_absent_i ? MODE_UNKNOWN : up_mode;
+      end
+      if (down_mode == down_mode_last_q) begin
+        down_mode_q <= down_absent_i ? MODE_UNKNOWN : down_mode;
+      end
+    end
+  end
+
+  // Report a mode beyond this tier only where every tier on that side knows it and agrees
+  assign own_mode = mode_known_i ? mode_i : MODE_UNKNOWN;
+  assign up_agrees = up_absent_i || up_mode_q == own_mode;
+  assign down_agrees = down_absent_i || down_mode_q == own_mode;
+
+  // Adopt a mode that one side agrees on, or the reset value when neither side offers one
+  // The reset value is taken only on this tier's own quiet exit. By then every tier has been out
+  // of reset for QUIET_CYCLES, longer than a mode takes to cross the stack.
+
+  assign mode_adopt_o = !mode_known_i && (up_mode_q != MODE_UNKNOWN || down_mode_q != MODE_UNKNOWN);
+  assign mode_adopt_value_o = route_mode_e'(up_mode_q != MODE_UNKNOWN ? up_mode_q : down_mode_q);
+  assign mode_default_o = !mode_known_i && quiet_exit && up_mode_q == MODE_UNKNOWN &&
+      down_mode_q == MODE_UNKNOWN;
+
+  // Agree once the whole stack knows this tier's mode
+  assign mode_match_o = mode_known_i && up_agrees && down_agrees;
 
   // Report toward each neighbor this tier merged with the tiers on the far side
-  assign local_busy = !quiet_q || state_q != REC_RECOVER;
+  // The tiles count a tier held by HOLD.INJECT or by a mode disagreement as held, so a drained
+  // tier outside recovery reads as quiet.
+  assign local_busy = !quiet_q;
   assign local_not_held = state_q != REC_RECOVER;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      up_tier_o   <= '{in_reset: 1'b1, busy: 1'b1, held_busy: 1'b0, mode: mode_i};
-      down_tier_o <= '{in_reset: 1'b1, busy: 1'b1, held_busy: 1'b0, mode: mode_i};
+      up_tier_o   <= '{in_reset: 1'b1, busy: 1'b1, held_busy: 1'b0, mode: route_mode_e'(own_mode)};
+      down_tier_o <= '{in_reset: 1'b1, busy: 1'b1, held_busy: 1'b0, mode: route_mode_e'(own_mode)};
     end else begin
       up_tier_o.in_reset    <= down_in_reset;
       up_tier_o.busy        <= local_busy || down_busy;
       up_tier_o.held_busy   <= local_not_held || down_left;
-      up_tier_o.mode        <= mode_i;
+      up_tier_o.mode        <= route_mode_e'(down_agrees ? own_mode : MODE_UNKNOWN);
       down_tier_o.in_reset  <= up_in_reset;
       down_tier_o.busy      <= local_busy || up_busy;
       down_tier_o.held_busy <= local_not_held || up_left;
-      down_tier_o.mode      <= mode_i;
+      down_tier_o.mode      <= route_mode_e'(up_agrees ? own_mode : MODE_UNKNOWN);
     end
   end
 

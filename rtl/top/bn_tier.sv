@@ -127,45 +127,44 @@ module bn_tier
     input  logic [TIER_W-1:0] bond_down_tier_i
 );
 
-  // Configuration until the register block is built
-  localparam cfg_t CFG_FIXED = '{
-      route_mode: MODE_XYZ,
-      sel_mode: SEL_BUFFER,
-      inject_hold: 1'b0,
-      cost_decay_shift: 4'd4,
-      cost_clamp: 8'd16,
-      cost_hyst: 8'd1,
-      gate_threshold: 16'd16,
-      off_threshold: 24'd65536
-  };
+  logic                              tier_por_n;
+  logic                              rst_link_n;
+  logic                              core_rst_n;
+  logic                              port_open;
+  logic                              recover;
+  logic                              quiet;
+  logic                              all_held_idle;
+  cfg_t                              cfg;
+  logic                              mode_known;
+  logic                              mode_adopt;
+  route_mode_e                       mode_adopt_value;
+  logic                              mode_default;
+  logic                              mode_match;
+  logic        [T-1:0]               tile_idle;
+  logic        [T-1:0]               tile_held;
+  logic        [T-1:0][ROUTED_W-1:0] tile_routed;
+  pwr_state_e  [T-1:0]               tile_pwr_state;
+  logic        [T-1:0]               tile_decerr;
+  logic        [T-1:0]               tile_poison;
+  logic        [T-1:0]               tile_stale;
+  logic        [T-1:0]               unused_status;
 
-  logic              tier_por_n;
-  logic              rst_link_n;
-  logic              core_rst_n;
-  logic              port_open;
-  logic              recover;
-  logic              quiet;
-  logic      [T-1:0] tile_idle;
-  logic      [T-1:0] tile_held;
-  logic      [T-1:0] unused_status;
-  logic              unused_apb;
-
-  link_fwd_t         east_fwd_in   [T];
-  link_fwd_t         east_fwd_out  [T];
-  link_bwd_t         east_bwd_in   [T];
-  link_bwd_t         east_bwd_out  [T];
-  link_fwd_t         west_fwd_in   [T];
-  link_fwd_t         west_fwd_out  [T];
-  link_bwd_t         west_bwd_in   [T];
-  link_bwd_t         west_bwd_out  [T];
-  link_fwd_t         north_fwd_in  [T];
-  link_fwd_t         north_fwd_out [T];
-  link_bwd_t         north_bwd_in  [T];
-  link_bwd_t         north_bwd_out [T];
-  link_fwd_t         south_fwd_in  [T];
-  link_fwd_t         south_fwd_out [T];
-  link_bwd_t         south_bwd_in  [T];
-  link_bwd_t         south_bwd_out [T];
+  link_fwd_t                         east_fwd_in      [T];
+  link_fwd_t                         east_fwd_out     [T];
+  link_bwd_t                         east_bwd_in      [T];
+  link_bwd_t                         east_bwd_out     [T];
+  link_fwd_t                         west_fwd_in      [T];
+  link_fwd_t                         west_fwd_out     [T];
+  link_bwd_t                         west_bwd_in      [T];
+  link_bwd_t                         west_bwd_out     [T];
+  link_fwd_t                         north_fwd_in     [T];
+  link_fwd_t                         north_fwd_out    [T];
+  link_bwd_t                         north_bwd_in     [T];
+  link_bwd_t                         north_bwd_out    [T];
+  link_fwd_t                         south_fwd_in     [T];
+  link_fwd_t                         south_fwd_out    [T];
+  link_bwd_t                         south_bwd_in     [T];
+  link_bwd_t                         south_bwd_out    [T];
 
   // Sequence the tier resets
   bn_rst_seq u_rst_seq (
@@ -183,22 +182,65 @@ module bn_tier
   assign quiet = &(tile_idle & tile_held);
 
   bn_recover u_recover (
-      .clk        (clk),
-      .rst_n      (rst_link_n),
-      .mode_i     (CFG_FIXED.route_mode),
-      .quiet_i    (quiet),
-      .up_tier_i  (bond_up_tier_i),
-      .down_tier_i(bond_down_tier_i),
-      .up_tier_o  (bond_up_tier_o),
-      .down_tier_o(bond_down_tier_o),
-      .recover_o  (recover)
+      .clk               (clk),
+      .rst_n             (rst_link_n),
+      .up_absent_i       (tier_id == COORD_W'(MESH_Z - 1)),
+      .down_absent_i     (tier_id == '0),
+      .quiet_i           (quiet),
+      .up_tier_i         (bond_up_tier_i),
+      .down_tier_i       (bond_down_tier_i),
+      .up_tier_o         (bond_up_tier_o),
+      .down_tier_o       (bond_down_tier_o),
+      .recover_o         (recover),
+      .all_held_idle_o   (all_held_idle),
+      .mode_i            (cfg.route_mode),
+      .mode_known_i      (mode_known),
+      .mode_adopt_o      (mode_adopt),
+      .mode_adopt_value_o(mode_adopt_value),
+      .mode_default_o    (mode_default),
+      .mode_match_o      (mode_match)
   );
 
-  // Answer every register access with an error until the register block is built
-  assign prdata = '0;
-  assign pready = 1'b1;
-  assign pslverr = 1'b1;
-  assign unused_apb = ^{psel, penable, pwrite, paddr, pwdata, pstrb, pprot};
+  // Registers; the link reset covers the core reset, so it closes the APB port too
+  bn_apb_if apb ();
+
+  assign apb.psel = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite = pwrite;
+  assign apb.paddr = paddr;
+  assign apb.pwdata = pwdata;
+  assign apb.pstrb = pstrb;
+  assign apb.pprot = pprot;
+  assign prdata = apb.prdata;
+  assign pready = apb.pready;
+  assign pslverr = apb.pslverr;
+
+  bn_csr #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .MESH_Z(MESH_Z)
+  ) u_csr (
+      .clk               (clk),
+      .por_n             (tier_por_n),
+      .rst_n             (port_open),
+      .tier_id           (tier_id),
+      .apb               (apb),
+      .cfg_o             (cfg),
+      .mode_known_o      (mode_known),
+      .mode_adopt_i      (mode_adopt),
+      .mode_adopt_value_i(mode_adopt_value),
+      .mode_default_i    (mode_default),
+      .mode_match_i      (mode_match),
+      .held_i            (&tile_held),
+      .idle_i            (&tile_idle),
+      .all_held_idle_i   (all_held_idle),
+      .recover_i         (recover),
+      .routed_i          (tile_routed),
+      .pwr_state_i       (tile_pwr_state),
+      .decerr_i          (tile_decerr),
+      .poison_i          (tile_poison),
+      .stale_i           (tile_stale)
+  );
 
   // Tiles and the links between them
   for (genvar t = 0; t < T; t++) begin : g_tile
@@ -208,11 +250,6 @@ module bn_tier
     logic down_link_up;
     logic up_edge;
     logic down_edge;
-    logic [ROUTED_W-1:0] routed;
-    pwr_state_e pwr_state;
-    logic stale;
-    logic decerr;
-    logic poison;
     logic unused_edge;
 
     // Join each input to the facing neighbor, or tie it off at the mesh edge
@@ -267,7 +304,7 @@ module bn_tier
         .rst_link_n(rst_link_n),
         .rst_n(core_rst_n),
         .node_i('{z: tier_id, y: COORD_W'(Y), x: COORD_W'(X)}),
-        .cfg_i(CFG_FIXED),
+        .cfg_i(cfg),
         .recover_i(recover),
         .port_open_i(port_open),
         .up_absent_i(tier_id == COORD_W'(MESH_Z - 1)),
@@ -372,23 +409,21 @@ module bn_tier
         .down_bwd_o(bond_down_bwd_o[t]),
         .pctl_off_req_o(pctl_off_req[t]),
         .pctl_off_ack_i(pctl_off_ack[t]),
-        .routed_o(routed),
-        .pwr_state_o(pwr_state),
+        .routed_o(tile_routed[t]),
+        .pwr_state_o(tile_pwr_state[t]),
         .idle_o(tile_idle[t]),
         .held_o(tile_held[t]),
         .up_link_up_o(up_link_up),
         .down_link_up_o(down_link_up),
         .up_edge_o(up_edge),
         .down_edge_o(down_edge),
-        .stale_o(stale),
-        .decerr_o(decerr),
-        .poison_o(poison)
+        .stale_o(tile_stale[t]),
+        .decerr_o(tile_decerr[t]),
+        .poison_o(tile_poison[t])
     );
 
-    // Event counters belong to the register block, which is not built yet
-    assign unused_status[t] = ^{
-        up_link_up, down_link_up, up_edge, down_edge, stale, decerr, poison, routed, pwr_state
-    };
+    // Link status is for the testbench and debug only
+    assign unused_status[t] = ^{up_link_up, down_link_up, up_edge, down_edge};
   end
 
 endmodule

@@ -15,19 +15,30 @@ module tb_recover;
 
   logic            [TIERS-1:0] clk;
   logic            [TIERS-1:0] rst_n;
+  logic            [TIERS-1:0] por_n;
   logic            [TIERS-1:0] quiet;
   logic            [TIERS-1:0] recover;
-  bond_tier_t                  up_o           [TIERS];
-  bond_tier_t                  down_o         [TIERS];
-  bond_tier_t                  up_i           [TIERS];
-  bond_tier_t                  down_i         [TIERS];
+  logic            [TIERS-1:0] all_held_idle;
+  logic            [TIERS-1:0] hold;
+  logic            [TIERS-1:0] mode_known;
+  route_mode_e                 mode            [TIERS];
+  logic            [TIERS-1:0] mode_adopt;
+  route_mode_e                 mode_adopt_value[TIERS];
+  logic            [TIERS-1:0] mode_default;
+  logic            [TIERS-1:0] mode_match;
+  logic            [TIERS-1:0] write_mode;
+  route_mode_e                 write_value;
+  bond_tier_t                  up_o            [TIERS];
+  bond_tier_t                  down_o          [TIERS];
+  bond_tier_t                  up_i            [TIERS];
+  bond_tier_t                  down_i          [TIERS];
 
   string                       test_name;
   int                          errors;
   longint unsigned             cycle;
   longint unsigned             last_busy;
   longint unsigned             last_release;
-  longint unsigned             reset_start    [TIERS];
+  longint unsigned             reset_start     [TIERS];
   logic            [TIERS-1:0] released_q;
   string                       scenario;
   int unsigned                 in_reset_skew;
@@ -82,19 +93,64 @@ module tb_recover;
       assign down_i[z] = '0;
     end
 
+    // A tier counts as quiet only while it holds injection, as the tiles report it
+    logic tier_quiet;
+
+    assign tier_quiet = quiet[z] && (recover[z] || hold[z] || !mode_match[z]);
+
     bn_recover #(
         .QUIET_CYCLES(QUIET_CYCLES)
     ) u_recover (
-        .clk        (clk[z]),
-        .rst_n      (rst_n[z]),
-        .mode_i     (MODE_XYZ),
-        .quiet_i    (quiet[z]),
-        .up_tier_i  (up_i[z]),
-        .down_tier_i(down_i[z]),
-        .up_tier_o  (up_o[z]),
-        .down_tier_o(down_o[z]),
-        .recover_o  (recover[z])
+        .clk               (clk[z]),
+        .rst_n             (rst_n[z] && por_n[z]),
+        .up_absent_i       (z == TIERS - 1),
+        .down_absent_i     (z == 0),
+        .quiet_i           (tier_quiet),
+        .up_tier_i         (up_i[z]),
+        .down_tier_i       (down_i[z]),
+        .up_tier_o         (up_o[z]),
+        .down_tier_o       (down_o[z]),
+        .recover_o         (recover[z]),
+        .all_held_idle_o   (all_held_idle[z]),
+        .mode_i            (mode[z]),
+        .mode_known_i      (mode_known[z]),
+        .mode_adopt_o      (mode_adopt[z]),
+        .mode_adopt_value_o(mode_adopt_value[z]),
+        .mode_default_o    (mode_default[z]),
+        .mode_match_o      (mode_match[z])
     );
+
+    // Mode register as the register block keeps it: sticky, reset by power-on only
+    always @(posedge clk[z]) begin
+      if (!por_n[z]) begin
+        mode_known[z] <= 1'b0;
+        mode[z] <= MODE_BALANCED;
+      end else if (write_mode[z]) begin
+        mode_known[z] <= 1'b1;
+        mode[z] <= write_value;
+      end else if (rst_n[z] && !mode_known[z] && mode_adopt[z]) begin
+        mode_known[z] <= 1'b1;
+        mode[z] <= mode_adopt_value[z];
+      end else if (rst_n[z] && !mode_known[z] && mode_default[z]) begin
+        mode_known[z] <= 1'b1;
+      end
+    end
+  end
+
+  // A tier that injects (out of recovery, not held, modes agreed) must find every running tier
+  // known and in its own mode
+  always @(posedge clk[0]) begin
+    for (int z = 0; z < TIERS; z++) begin
+      if (rst_n[z] && por_n[z] && !recover[z] && !hold[z] && mode_match[z]) begin
+        for (int other = 0; other < TIERS; other++) begin
+          if (rst_n[other] && por_n[other] && (!mode_known[other] || mode[other] != mode[z])) begin
+            $display("ERROR cycle %0d: tier %0d injects in mode %0d while tier %0d has mode %0d%s",
+                     cycle, z, mode[z], other, mode[other], mode_known[other] ? "" : " (unknown)");
+            errors++;
+          end
+        end
+      end
+    end
   end
 
   // Track the last busy cycle, the last release and when each reset began
@@ -103,7 +159,7 @@ module tb_recover;
     if (!(&quiet)) last_busy <= cycle;
     if (!(&rst_n)) last_release <= cycle;
     for (int z = 0; z < TIERS; z++) begin
-      if (rst_n[z]) reset_start[z] <= cycle + 1;
+      if (rst_n[z] && por_n[z]) reset_start[z] <= cycle + 1;
     end
 
     // A tier coming out of reset finds every other tier in recovery
@@ -276,6 +332,105 @@ module tb_recover;
     expect_all_leave("full reset");
   endtask
 
+  // Every running tier must agree on one known mode within the bound
+  task automatic expect_mode(input string what, input route_mode_e want);
+    int unsigned waited;
+    waited = 0;
+    while (!(&mode_match) && waited < LEAVE_BOUND) begin
+      wait_cycles(1);
+      waited++;
+    end
+    for (int z = 0; z < TIERS; z++) begin
+      if (!mode_known[z] || mode[z] != want || !mode_match[z]) begin
+        $display("ERROR %s: tier %0d mode %0d known %0b match %0b, expected mode %0d", what, z,
+                 mode[z], mode_known[z], mode_match[z], want);
+        errors++;
+      end
+    end
+    if (&mode_match) begin
+      $display("%s: every tier in mode %0d after %0d cycles", what, want, waited);
+    end
+  endtask
+
+  // Change the mode the way software does: hold, wait for the stack, write each tier, release
+  task automatic change_mode(input route_mode_e value, input int unsigned gap);
+    int unsigned waited;
+    hold   = '1;
+    waited = 0;
+    while (!(&all_held_idle) && waited < LEAVE_BOUND) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!(&all_held_idle)) begin
+      $display("ERROR mode change: all held and idle %b after %0d cycles", all_held_idle, waited);
+      errors++;
+    end
+    write_value = value;
+    for (int z = 0; z < TIERS; z++) begin
+      @(posedge clk[z]);
+      #1 write_mode[z] = 1'b1;
+      @(posedge clk[z]);
+      #1 write_mode[z] = 1'b0;
+      wait_cycles(gap);
+    end
+    hold = '0;
+  endtask
+
+  // Power-on reset of some tiers while the others run
+  task automatic por_tiers(input logic [TIERS-1:0] tiers, input int unsigned cycles);
+    por_n = ~tiers;
+    repeat (cycles) @(posedge clk[0]);
+    por_n = '1;
+  endtask
+
+  // Merge the mode along the stack after power-on resets of one or more tiers
+  task automatic mode_merge();
+    logic [TIERS-1:0] groups[$];
+    expect_mode("power-up", MODE_BALANCED);
+    groups = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b0110, 4'b1100, 4'b0111, 4'b1110};
+    foreach (groups[g]) begin
+      automatic route_mode_e value = route_mode_e'(1 + g % 2);
+      change_mode(value, g % 3);
+      expect_mode($sformatf("written %0d", value), value);
+      $display("%s: power-on reset of tiers %b in mode %0d", test_name, groups[g], value);
+      fork
+        por_tiers(groups[g], MIN_RESET + g);
+      join_none
+      expect_all_recover($sformatf("por %b", groups[g]));
+      wait fork;
+      expect_all_leave($sformatf("after por %b", groups[g]));
+      expect_mode($sformatf("after por %b", groups[g]), value);
+    end
+
+    // A functional reset in the middle of a change leaves two modes until software finishes
+    $display("%s: reset in the middle of a mode change", test_name);
+    hold = '1;
+    wait_cycles(40);
+    write_value   = MODE_XYZ;
+    write_mode[0] = 1'b1;
+    @(posedge clk[0]);
+    #1 write_mode[0] = 1'b0;
+    pulse_reset(2, MIN_RESET);
+    hold = '0;
+    hold[0] = 1'b1;
+    hold[1] = 1'b1;
+    hold[3] = 1'b1;
+    expect_all_leave("mid-change reset");
+    wait_cycles(40);
+    if (mode_match[0] || mode_match[1]) begin
+      $display("ERROR mid-change: tiers 0 and 1 agree on modes %0d and %0d", mode[0], mode[1]);
+      errors++;
+    end
+    change_mode(MODE_XYZ, 1);
+    expect_mode("mid-change finished", MODE_XYZ);
+
+    // Every tier at once falls back to the reset value
+    $display("%s: power-on reset of the whole stack", test_name);
+    por_tiers('1, MIN_RESET);
+    expect_all_leave("whole-stack por");
+    expect_mode("whole-stack por", MODE_BALANCED);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recover";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "stack";
@@ -284,13 +439,18 @@ module tb_recover;
     last_busy = 0;
     last_release = 0;
     rst_n = '0;
+    por_n = '0;
     quiet = '1;
+    hold = '0;
+    write_mode = '0;
+    write_value = MODE_BALANCED;
 
     // Power-up with staggered releases
     $display("%s: staggered power-up", test_name);
     wait_cycles(30);
     for (int z = 0; z < TIERS; z++) begin
       rst_n[z] = 1'b1;
+      por_n[z] = 1'b1;
       wait_cycles(7);
     end
     expect_all_leave("power-up");
@@ -300,6 +460,7 @@ module tb_recover;
       "stack": stack_resets();
       "exit_race": exit_race();
       "lone_reset": lone_reset();
+      "mode_merge": mode_merge();
       default: begin
         $display("ERROR unknown scenario %s", scenario);
         errors++;

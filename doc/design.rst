@@ -32,7 +32,7 @@ Structure
    |  tier 0   bn_tier (z = 0)      |   bond_down_* of the bottom tier tied to 0
    +--------------------------------+
 
-   bn_tier: 4x4 bn_tile, register port, reset sequencer (bn_rst_seq),
+   bn_tier: 4x4 bn_tile, register block (bn_csr), reset sequencer (bn_rst_seq),
             recovery controller (bn_recover), edge tie-offs
 
 A tile looks like this:
@@ -73,7 +73,7 @@ crossing FIFO in ``bn_vlink`` captures them at the clock edge in its place.
      - Four ``bn_tier`` instances with the bond wired through. The top for
        ``make synth`` and the whole-network tests.
    * - ``bn_tier``
-     - One die: sixteen ``bn_tile``, the register port, the reset
+     - One die: sixteen ``bn_tile``, the register block ``bn_csr``, the reset
        sequencer, the recovery controller and the edge tie-offs. Flat ports
        only.
    * - ``bn_tile``
@@ -376,13 +376,123 @@ handshake with the tile's power controller. An arriving flit enables its own
 capture, so a clock-gated router never misses one. Until ``bn_pwr`` is built
 the routers are always powered and ``pctl_off_req`` is 0.
 
-Registers (not yet built)
--------------------------
+Register block
+--------------
 
-``bn_csr`` will be one APB4 subordinate per tier, holding the modes, cost
-and power settings, the injection hold, the tier status and the counters
-listed in the Interface Specification, section Registers. Until it is built,
-the APB port answers every transfer with PSLVERR, and ``bn_tier`` drives the
-routers with the documented reset values, which select XYZ routing and
-buffer-level selection. The C header ``include/bn_noc_regs.h`` already
-carries the planned map.
+``bn_csr`` is the tier's APB4 subordinate. It sits in the always-on domain on
+the tier clock and holds the only copy of the configuration, which it drives
+to every tile on ``cfg_o``. The routers, both NIs and the power controller
+read it from there and keep no copy, so a router that wakes from Off routes
+in the current mode at once. Every transfer completes in its access phase.
+The register map and the access rules are in the Interface Specification,
+section Registers.
+
+.. list-table:: ``bn_csr`` ports
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Tier clock
+   * - ``por_n``
+     - in
+     - 1
+     - Synchronized power-on reset, resets the sticky registers
+   * - ``rst_n``
+     - in
+     - 1
+     - Tier link reset (it covers the core reset). Resets ``HOLD``, the
+       counters and the status, and closes the APB port.
+   * - ``tier_id``
+     - in
+     - ``coord_t``
+     - Tier strap, read back in ``GEOMETRY``
+   * - ``apb``
+     - 
+     - ``bn_apb_if.subordinate``
+     - Register port, wired to the tier's flat APB pins
+   * - ``cfg_o``
+     - out
+     - ``cfg_t``
+     - Configuration for every tile. ``inject_hold`` is ``HOLD.INJECT``
+       or a mode disagreement.
+   * - ``mode_known_o``
+     - out
+     - 1
+     - ``MODE`` holds a mode that was written, adopted or chosen after
+       ``por_n``
+   * - ``mode_adopt_i``, ``mode_adopt_value_i``
+     - in
+     - 1, ``route_mode_e``
+     - A neighbor side reports one agreed mode. Taken only while the mode
+       is not known.
+   * - ``mode_default_i``
+     - in
+     - 1
+     - No side reports a mode at this tier's quiet exit, so the reset value
+       becomes known
+   * - ``mode_match_i``
+     - in
+     - 1
+     - The whole stack knows this tier's mode
+   * - ``held_i``, ``idle_i``
+     - in
+     - 1 each
+     - AND of the tiles' ``held_o`` and ``idle_o``
+   * - ``all_held_idle_i``, ``recover_i``
+     - in
+     - 1 each
+     - From ``bn_recover``
+   * - ``routed_i``
+     - in
+     - ``[T-1:0][ROUTED_W-1:0]``
+     - Flits routed per router and cycle
+   * - ``pwr_state_i``
+     - in
+     - ``pwr_state_e [T-1:0]``
+     - Power state per router
+   * - ``decerr_i``, ``poison_i``, ``stale_i``
+     - in
+     - ``[T-1:0]`` each
+     - One-cycle event pulses from each initiator NI
+
+Each counter is a ``bn_csr_counter``: the increment is registered and then
+added, so an event reaches its counter two cycles after the pulse. The three
+event counters add the pulses of all sixteen tiles in one cycle. A write that
+clears a counter drops the increment it meets.
+
+Mode changes
+~~~~~~~~~~~~
+
+A ``MODE`` write is accepted only while ``bn_recover`` reports the whole
+stack held and idle. Requests that the initiator NIs accepted before the
+change still carry the old mode's first hop, because the route is computed
+at acceptance. Each queue in ``bn_ni_init`` therefore sweeps its 32 entries
+after any change of ``cfg.route_mode``, one entry a cycle, and rewrites the
+stored route fields from the stored destination. Injection stays held until
+the sweep has passed every entry, about 33 cycles. A request accepted during
+the sweep is routed in the new mode and overrides the sweep on its own entry.
+
+The mode is also merged along the stack. ``bn_recover`` sends on
+``bond_tier_t.mode`` the mode that this tier and every tier beyond it agree
+on, or 3 when any of them does not know its mode or they differ. A neighbor
+mode is used only once it has read the same for two cycles, because the two
+bits can leave their synchronizers one cycle apart. A tier whose mode is not
+known adopts a mode that one side reports. If neither side reports one when
+the tier leaves recovery on its own quiet count, no tier knows a mode and
+the tier takes the reset value, which its neighbors then adopt. The quiet
+count (16 cycles) is longer than a mode takes to cross the stack (about four
+cycles a tier), so a tier never chooses the reset value while a running
+tier's mode is still on its way. Until the whole stack agrees, ``bn_csr``
+holds injection at every initiator port of the tier through
+``cfg.inject_hold``. The tiles count that hold as held, so it never keeps
+recovery or ``STATUS.ALL_HELD_IDLE`` from completing.
+
+``bn_recover`` counts a tier as busy only while its tiles are not all held
+and idle, whatever its recovery state. A tier that software has held with
+``HOLD.INJECT`` and drained therefore reads as quiet to the rest of the stack.

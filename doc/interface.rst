@@ -468,18 +468,19 @@ as a timing exception for this reason, in place of the usual port budgets.
      - 3
      - Some tier on this side is not quiet: it is in reset, or its own
        tiles are not all idle and held. A tier is held while it is in
-       recovery or its ``HOLD.INJECT`` is set, so a tier that software has
-       held and drained counts as quiet and ``STATUS.ALL_HELD_IDLE`` can
-       rise for a mode change. Until the register block is built
-       ``HOLD.INJECT`` is 0 and held means in recovery.
+       recovery, while its ``HOLD.INJECT`` is set, or while the stack does
+       not agree on its mode (``STATUS.MODE_HOLD``), so a tier that
+       software has held and drained counts as quiet and
+       ``STATUS.ALL_HELD_IDLE`` can rise for a mode change.
    * - ``held_busy``
      - 2
      - Some tier on this side has left recovery. A rising edge makes the
        receiving tier leave recovery too.
    * - ``mode``
      - 1:0
-     - The sending tier's own routing mode (``route_mode_e``), not merged.
-       No receiver uses it yet.
+     - The routing mode (``route_mode_e``) that the sending tier and every
+       tier beyond it know and agree on, or 3 when one of them does not
+       know its mode or two of them differ. See section Resets.
 
 "This side" means the sending tier and every tier beyond it, away from the
 receiver. Each tier merges its own status with what it receives from the
@@ -984,15 +985,31 @@ In the first cycle after reset every control flop holds its reset value. An
 AXI request presented in that cycle may be accepted, and is then held in its
 slot until recovery ends like any other.
 
-After a lone ``por_n`` the tier's mode must match the running tiers. Once the
-register block is built, the mode is merged along the stack like the other
-status bits, with the value 3 meaning not known. A tier whose ``MODE`` came
-from ``por_n`` sends 3 until it has adopted a known mode from a neighbor. A
-tier keeps injection held after recovery until its own mode is known and
-equal to every mode it receives, and a stack that reports 3 on both sides
-of a tier (every tier reset by ``por_n``) takes the reset value. This also
-covers a tier reset by ``rst_n`` in the middle of a mode change, because its
-``HOLD.INJECT`` clears but its mode then differs from its neighbors'.
+After a lone ``por_n`` the tier's mode must match the running tiers, so the
+mode is merged along the stack like the other status bits:
+
+* ``MODE`` reset by ``por_n`` is not known. ``MODE`` becomes known when
+  software writes it, when the tier adopts a mode, or when the tier takes
+  the reset value.
+* Each tier sends toward a neighbor (``bond_tier_t.mode``) its own mode if
+  it is known and the tiers on the far side report the same mode or there
+  are none. Otherwise it sends 3.
+* A tier whose mode is not known adopts the mode that a neighbor reports
+  (the upper neighbor's if both report one). A tier that still has no mode
+  when it leaves recovery on its own quiet count, with 3 from every
+  neighbor, takes the reset value. This is what happens after ``por_n`` of
+  every tier.
+* A tier holds injection at every initiator port (``STATUS.MODE_HOLD``)
+  until its mode is known and every neighbor reports that same mode, that
+  is, until every tier of the stack agrees. A tier held this way counts as
+  held for recovery and for ``STATUS.ALL_HELD_IDLE``.
+
+A running tier's mode reaches a tier that leaves ``por_n`` within about four
+cycles per tier between them, well inside ``QUIET_CYCLES``, so a tier never
+takes the reset value while another tier knows a mode. The rule also covers
+a tier reset by ``rst_n`` in the middle of a mode change. Its ``HOLD.INJECT``
+clears but its mode differs from a neighbor's, so it stays held until
+software has written ``MODE`` in every tier.
 
 Recovery
 ~~~~~~~~
@@ -1066,9 +1083,10 @@ Modes
      - 2
      - Dimension order, x then y then z
 
-XYZ with buffer-level selection is the reset value of the ``MODE``
-register, and until the register block is built ``bn_tier`` runs every
-router in that mode. The rules follow the odd-even turn
+Balanced odd-even with cost selection is the reset value of the ``MODE``
+register and the normal mode. Conventional odd-even and XYZ, and
+buffer-level selection, are run-time modes that software selects at
+quiescence (section Registers). The rules follow the odd-even turn
 model and its plane-balanced 3D extension (Dahir et al., "Plane-Balanced and
 Deadlock-Free Adaptive Routing for 3D Networks-on-Chip", sections 2.2, 3.1
 and 3.2).
@@ -1287,24 +1305,34 @@ Registers
 ---------
 
 The register block ``bn_csr`` is one APB4 subordinate per tier, 4 KiB, with
-32-bit registers on the tier clock. It is not yet built. Until it is, the
-APB port completes every transfer at once with ``pready`` = 1 and
-``pslverr`` = 1 and reads 0, and the tier runs with the reset values below
-(XYZ routing, buffer-level selection, no injection hold, decay shift 4,
-clamp 16, hysteresis 1, gating after 16 idle cycles and power-off after
-65,536).
+32-bit registers on the tier clock. It holds the only copy of the routing
+mode, the cost and power settings and the injection hold, and every router
+and NI of the tier follows it directly.
 
 Access rules
 ~~~~~~~~~~~~
 
-* Every transfer completes in its access phase with no wait states.
+* Every transfer completes in its access phase with no wait states
+  (``pready`` is always 1). ``prdata`` and ``pslverr`` are 0 outside an
+  access phase.
 * ``paddr[1:0]`` must be 0 and a write must have ``pstrb`` = 4'hF.
-  Otherwise the transfer answers PSLVERR and changes nothing.
-* An undefined address answers PSLVERR, and a read of it returns 0.
+  Otherwise the transfer answers PSLVERR and changes nothing. ``pstrb`` of
+  a read and ``pprot`` are ignored.
+* An undefined address answers PSLVERR, and a read of it returns 0. The
+  offsets of ``ROUTED_FLITS[t]`` and ``SLEEP_CYCLES[t]`` for t of
+  ``MESH_X`` x ``MESH_Y`` or more are undefined.
 * A write to a read-only register answers PSLVERR.
-* Counters wrap at 2^32. Writing any value to a counter clears it.
+* A read of a defined register never fails and returns 0 in unused bits.
+  Unused bits of a write are ignored.
+* A transfer of any kind while the tier's link or core reset is asserted
+  answers PSLVERR, reads 0 and changes nothing.
 * Sticky registers are reset only by ``por_n``. All others are reset by
-  ``rst_n`` too.
+  ``rst_n`` too, and read their reset value in the first cycle after it.
+* Counters wrap at 2^32. Writing any value to a counter clears it. An event
+  is counted two cycles after the tile reports it, so after a response is
+  seen at the AXI port the matching count may take up to four cycles to
+  change. An event that reaches the counter in the cycle of a clearing
+  write is lost.
 
 Register map
 ~~~~~~~~~~~~
@@ -1336,7 +1364,7 @@ Register map
    * - 0x010
      - ``MODE``
      - RW, sticky
-     - 0x0000_0012
+     - 0x0000_0000
      - Routing and selection mode
    * - 0x014
      - ``HOLD``
@@ -1361,8 +1389,8 @@ Register map
    * - 0x030
      - ``STATUS``
      - RO
-     - 0x0000_0000
-     - Tier status
+     - see fields
+     - Tier status, sampled one cycle before the read
    * - 0x034
      - ``PWR_STATE``
      - RO
@@ -1471,15 +1499,39 @@ value clears it.
      - ``RECOVER``
      - 3
      - The tier is in recovery
+   * -
+     - ``MODE_HOLD``
+     - 4
+     - Injection is held because this tier's mode is not known or not
+       every tier agrees on it (section Resets)
    * - ``PWR_STATE``
      - ``ROUTER[t]``
      - 2t+1:2t
      - ``pwr_state_e`` of router t
 
 A write to ``MODE`` is accepted only while ``STATUS.ALL_HELD_IDLE`` is 1, and
-answers PSLVERR otherwise. To change the mode, set ``HOLD.INJECT`` in every
-tier, wait for ``ALL_HELD_IDLE``, write ``MODE`` in every tier, then clear
-``HOLD.INJECT`` in every tier. Cost and power settings may be written at any
-time.
+answers PSLVERR otherwise. The check uses the value of that cycle, which is
+the value a read of ``STATUS`` in the next cycle returns. To change the
+mode:
+
+1. Set ``HOLD.INJECT`` in every tier.
+2. Wait until ``STATUS.ALL_HELD_IDLE`` reads 1.
+3. Write ``MODE`` in every tier, with no ``HOLD.INJECT`` cleared in
+   between.
+4. Clear ``HOLD.INJECT`` in every tier.
+
+Requests that the initiator ports accepted before the change enter the
+network in the new mode. Every initiator port stays held for up to 33
+cycles after its tier's ``MODE`` changes, and until every tier has the new
+mode (``STATUS.MODE_HOLD``). ``ALL_HELD_IDLE`` sees other tiers through the
+bond with a delay of about three cycles per tier, so a tier whose
+``HOLD.INJECT`` is cleared early can carry traffic for a few cycles while
+another tier still accepts a ``MODE`` write. A ``MODE`` write of the same
+value is accepted like any other and changes nothing. Cost and power
+settings may be written at any time.
+
+After ``por_n`` of the tier the reset value of ``MODE`` is not known until
+the stack has agreed on a mode (section Resets), and a read returns the
+mode the tier holds at that moment.
 
 The C header ``include/bn_noc_regs.h`` gives the same map for software.

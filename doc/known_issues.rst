@@ -18,10 +18,6 @@ Features not yet built
      - Second build step. Cost selection takes the fixed pick.
    * - Power management (``bn_pwr``), every power state and all gating
      - Third build step. Routers are always clocked and powered.
-   * - Register block (``bn_csr``) and every register
-     - Last build step. Every APB transfer answers PSLVERR.
-   * - Mode changes
-     - Need the register block. The tier runs XYZ only.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. Its effect is to be measured with the cost
        network.
@@ -85,18 +81,6 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
-   * - Mode merge after ``por_n`` and during mode changes
-     - Specified (Resets in the specification) but not built, because the
-       register block is not built. Today every tier is fixed at XYZ.
-   * - Held-and-idle status for mode changes
-     - ``bn_recover`` counts only recovery as held. It must also count
-       ``HOLD.INJECT`` when the register block lands, or ``MODE`` can never
-       be written.
-   * - First hop computed at request acceptance
-     - A request queued before a mode change would carry the old mode's
-       first hop. A mode change must find every NI queue empty, or the
-       queued routes must be recomputed. An assertion (``a_first_hop``)
-       catches a mismatch in simulation.
    * - Power-on abort at 4x4x4
      - A first top-level run at 4x4x4 answered requests issued in the first
        cycle after power-on with SLVERR and left some unanswered. The same
@@ -111,7 +95,8 @@ Weaknesses found and not yet fixed
        checked only in the Murphi model and, less directly, by the
        ``mesh_small`` reset runs.
    * - Power-controller model and APB driver in the testbench
-     - Not written. They wait for the power and register blocks.
+     - Not written. They wait for the power block and the register
+       verification.
    * - Repeated testbench code
      - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
        three macro views in ``dv/unit/lib`` differ only in size.

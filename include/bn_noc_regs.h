@@ -30,7 +30,7 @@
 
 /* Routing and selection mode, sticky across rst_n */
 #define BN_NOC_MODE 0x010u
-#define BN_NOC_MODE_RESET 0x00000012u
+#define BN_NOC_MODE_RESET 0x00000000u
 #define BN_NOC_MODE_ROUTE_SHIFT 0u
 #define BN_NOC_MODE_ROUTE_MASK 0x00000003u
 #define BN_NOC_MODE_ROUTE_BALANCED 0u
@@ -71,6 +71,7 @@
 #define BN_NOC_STATUS_IDLE_MASK 0x00000002u
 #define BN_NOC_STATUS_ALL_HELD_IDLE_MASK 0x00000004u
 #define BN_NOC_STATUS_RECOVER_MASK 0x00000008u
+#define BN_NOC_STATUS_MODE_HOLD_MASK 0x00000010u
 
 /* Router power states, two bits per router */
 #define BN_NOC_PWR_STATE 0x034u

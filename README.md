@@ -20,7 +20,7 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
   | tier 0  bn_tier (z = 0)   |
   +---------------------------+
 
-  bn_tier: 4x4 bn_tile, reset sequencer, recovery controller, APB port
+  bn_tier: 4x4 bn_tile, register block, reset sequencer, recovery controller
 
   bn_tile:            bond up
                          |
@@ -42,15 +42,16 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - 64 nodes in a 4x4x4 mesh, one tier per die, with mesh dimensions as parameters (2x2x2 and 2x2x4 are built and tested).
 - Seven-port wormhole routers with 256-bit flits, a three-stage pipeline (link traversal, allocation, crossbar) and lookahead routing.
 - Two message classes with two VCs each. Write requests use REQ0 and a fixed path, read requests REQ1, and responses RSP0 or RSP1. Input buffers hold 5 flits per VC on horizontal and Local ports and 8 on vertical ports.
-- Route function for plane-balanced odd-even, conventional odd-even and XYZ routing, with maximal admissible sets and a fixed pick, checked exhaustively against an independent search model.
+- Plane-balanced odd-even routing by default, with conventional odd-even and XYZ routing and buffer-level selection as run-time modes changed at quiescence. The route function gives maximal admissible sets and a fixed pick, checked exhaustively against an independent search model.
 - Separable input-first VC and switch allocation with one cycle of speculation and round robin at both levels.
 - Mesochronous vertical links with a sender-side crossing FIFO, gray-coded pointers and credit counts, staged link reset and link bring-up at any clock phase.
 - AXI4 initiator NI with 32 read and 32 write slots reserved before issue, per-ID response order, DECERR for unmapped addresses and SLVERR for bursts over 8 beats.
 - AXI4 target NI toward the SRAM slice with independent AW and W channels, in-order context queues and slice errors passed through per beat.
 - Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response.
+- One APB4 register block per tier with the routing and selection mode, cost and power settings, an injection hold, tier status and per-router counters. A mode write is accepted only when every tier is held and idle, and a tier that leaves power-on reset alone takes the mode of the running tiers.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
 
-Not built yet: the cost-to-go network and cost selection, power management, and the register block. Until they exist the tier runs XYZ routing with buffer-level selection, the routers are always clocked, and the APB port answers PSLVERR to every access. The full list is in doc/known_issues.rst.
+Not built yet: the cost-to-go network and cost selection, and power management. Until they exist cost selection takes the fixed pick and the routers are always clocked. The full list is in doc/known_issues.rst.
 
 ## Measured results
 

@@ -72,9 +72,14 @@ First review
        retained balanced copy while the NIs route in XYZ. A packet at
        (1,0,1) from West has an empty set.
      - Serious
-     - Configuration lives only in the always-on register block, read
-       directly by the router.
-     - No test yet (registers and power not built).
+     - Configuration lives only in the always-on register block
+       (``bn_csr``), read directly by the routers, both NIs and the power
+       controller. Requests queued in an initiator NI are rerouted after a
+       mode change.
+     - Assertions ``a_first_hop`` (``bn_ni_init_chk``) and ``a_mode_change``
+       (``bn_csr_chk``) in every top-level run. Register and mode-change
+       tests through the tier's APB port: pending. Sleep and wake: no test
+       yet (power not built).
    * - DR-07
      - Tier 0's mode is written while tier 1 carries traffic. A packet
        routed by a conventional router reaches a balanced one needing a
@@ -82,7 +87,9 @@ First review
      - Serious
      - Injection hold in every tier. A mode write is accepted only when every
        tier reports held and idle over the bond, otherwise PSLVERR.
-     - No test yet (registers not built).
+     - recover ``recover_mode_merge`` (hold, wait for held and idle, write
+       every tier); assertion ``a_mode_write_quiet``. Register tests through
+       the tier's APB port: pending.
    * - DR-08
      - The first S1 (route read, rank lookup, pick, credit check, two
        arbiters, steer) is about 31 gate levels, 3.3 ns against 2.5 ns.
@@ -297,18 +304,23 @@ again in the same way, from the requirements and the specification alone.
        network.
      - Serious once the register block exists
      - The mode is merged along the stack with a not-known value, and a
-       tier holds injection until its mode is known and equal to its
-       neighbors'. Specified, not built.
-     - No test yet (register block not built).
+       tier holds injection until the whole stack agrees on its mode.
+       Built in ``bn_recover`` and ``bn_csr``. A tier reports a mode only
+       where every tier beyond it agrees, because with each tier's own mode
+       alone a tier two hops from a power-on-reset tier injected before
+       that tier had adopted the mode.
+     - recover ``recover_mode_merge`` (one, two and three adjacent tiers
+       reset by ``por_n``, a reset in the middle of a change, the whole
+       stack).
    * - RR-05
      - Every tier sets ``HOLD.INJECT`` and drains, but a tier outside
        recovery reports ``busy``, so ``ALL_HELD_IDLE`` never rises and no
        ``MODE`` write is accepted.
      - Minor
      - ``busy`` counts a tier held by ``HOLD.INJECT`` and idle as quiet.
-       Specified. ``bn_recover`` must take the hold in when the register
-       block is built.
-     - No test yet (register block not built).
+       ``bn_recover`` takes the tiles' held status, which includes
+       ``HOLD.INJECT``.
+     - recover ``recover_mode_merge``.
    * - RR-06
      - After a far tier resets, the credit sum at the router's Up port stays
        below the depth until the new session, and at bring-up flits cross
@@ -317,3 +329,30 @@ again in the same way, from the requirements and the specification alone.
      - Minor
      - The specification states the vertical form of both invariants.
      - vlink testbench credit model; ``bn_vlink_chk``.
+
+Register block and mode changes
+-------------------------------
+
+These faults were found while the register block and the run-time mode
+changes were designed. The same review of the changed plan was not held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MR-01
+     - Software holds every tier, writes ``MODE`` and clears the hold while
+       an initiator NI still queues a request accepted in the old mode. The
+       first hop was computed at acceptance, so the request enters the
+       network with a turn that the new mode forbids.
+     - Serious
+     - Each initiator NI queue sweeps its entries after a mode change and
+       recomputes the stored route fields, holding injection until the
+       sweep ends.
+     - Assertion ``a_first_hop`` in every top-level run. Directed test with
+       requests queued across a change: pending.

@@ -209,6 +209,7 @@ module tb_ni_init;
   int                         fills_done;
   bit                         withhold;
   bit                         hold_mode;
+  bit                         mode_change;
   bit                         small_mode;
   int                         recover_offered;
   int                         recover_accepted;
@@ -1526,6 +1527,15 @@ module tb_ni_init;
           cfg.inject_hold <= 1'b0;
         end
         if (cfg.inject_hold && held) held_seen = 1'b1;
+
+        // Change the routing mode under the hold, early or in the last cycle before release, so
+        // queued requests must be rerouted and the reroute must outlast the hold
+        if (mode_change && cfg.inject_hold &&
+            (cycle % 400 == (cycle % 800 < 400 ? 60 : 119))) begin
+          cfg.route_mode <= route_mode_e'((int'(cfg.route_mode) + 1) % 3);
+          $display("cycle %0d: routing mode %0d under the hold", cycle,
+                   (int'(cfg.route_mode) + 1) % 3);
+        end
         if (want_reset > 0 || want_por > 0) begin
           reset_is_por = (want_reset == 0);
           if (reset_is_por) want_por--;
@@ -1721,6 +1731,7 @@ module tb_ni_init;
     full_mode    = $test$plusargs("full");
     small_mode   = $test$plusargs("small_mesh");
     hold_mode    = $test$plusargs("hold");
+    mode_change  = $test$plusargs("mode_change");
     latency_mode = $test$plusargs("latency");
     if (latency_mode) begin
       valid_gap_pct  = 0;

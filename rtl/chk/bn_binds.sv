@@ -18,7 +18,11 @@ bind bn_recover bn_recover_chk #(
     .reset_seen       (reset_seen),
     .neighbor_left    (neighbor_left),
     .neighbor_in_reset(up_in_reset || down_in_reset),
-    .quiet_count      (8'(quiet_count_q))
+    .quiet_count      (8'(quiet_count_q)),
+    .mode_known       (mode_known_i),
+    .mode_adopt       (mode_adopt_o),
+    .mode_default     (mode_default_o),
+    .mode_match       (mode_match_o)
 );
 
 bind bn_csr bn_csr_chk u_bn_csr_chk (

@@ -9,7 +9,11 @@ module bn_recover_chk #(
     input logic       reset_seen,
     input logic       neighbor_left,
     input logic       neighbor_in_reset,
-    input logic [7:0] quiet_count
+    input logic [7:0] quiet_count,
+    input logic       mode_known,
+    input logic       mode_adopt,
+    input logic       mode_default,
+    input logic       mode_match
 );
 
   a_recover_after_reset :
@@ -45,5 +49,15 @@ module bn_recover_chk #(
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(recover_o))
   else $error("bn_recover_chk %m: recovery state unknown");
+
+  // Mode agreement
+  a_match_known :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_match |-> mode_known)
+  else $error("bn_recover_chk %m: mode agreement without a known mode");
+
+  a_default_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_default |-> !mode_adopt && !mode_known
+      && recover_o)
+  else $error("bn_recover_chk %m: reset mode chosen while a mode is offered or known");
 
 endmodule

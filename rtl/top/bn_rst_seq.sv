@@ -11,7 +11,7 @@ module bn_rst_seq #(
     output logic rst_n
 );
 
-  localparam int unsigned COUNT_W = $clog2(RST_LEAD + 1);
+  localparam int unsigned COUNT_W = $clog2(2 * RST_LEAD + 1);
 
   typedef enum logic [1:0] {
     SEQ_RUN,
@@ -41,6 +41,9 @@ module bn_rst_seq #(
   );
 
   // Step the link reset ahead of the core reset
+  // The link reset always lasts 2 x RST_LEAD cycles. A power-on reset enters the hold at a count
+  // of 0 and a functional reset at RST_LEAD, after its lead, so a short por_n pulse is not
+  // released before its status has crossed the stack.
   always_ff @(posedge clk) begin
     if (!por_sync_n) begin
       state_q <= SEQ_HOLD;
@@ -56,13 +59,13 @@ module bn_rst_seq #(
         SEQ_LEAD: begin
           if (count_q == COUNT_W'(RST_LEAD - 1)) begin
             state_q <= SEQ_HOLD;
-            count_q <= '0;
+            count_q <= COUNT_W'(RST_LEAD);
           end else begin
             count_q <= count_q + 1'b1;
           end
         end
         SEQ_HOLD: begin
-          if (count_q != COUNT_W'(RST_LEAD)) begin
+          if (count_q != COUNT_W'(2 * RST_LEAD)) begin
             count_q <= count_q + 1'b1;
           end else if (rst_sync_n) begin
             state_q <= SEQ_RUN;

@@ -337,7 +337,9 @@ phase.
 
 ``por_n`` and ``rst_n`` are synchronized by ``bn_rst_seq``, which drives the
 link reset at once and the core reset eight cycles later, and releases both
-together. Every flop is reset synchronously except the synchronizer's own
+together. The link reset lasts at least sixteen cycles after either input
+is released, so a reset of one tier is seen by every other tier before the
+reset tier comes out. Every flop is reset synchronously except the synchronizer's own
 stages.
 
 ``bn_recover`` puts the tier into recovery after its own reset and whenever

@@ -354,5 +354,18 @@ changes were designed. The same review of the changed plan was not held.
      - Each initiator NI queue sweeps its entries after a mode change and
        recomputes the stored route fields, holding injection until the
        sweep ends.
-     - Assertion ``a_first_hop`` in every top-level run. Directed test with
-       requests queued across a change: pending.
+     - ni_init ``ni_init_mode_change`` (fails with the sweep disabled);
+       assertion ``a_first_hop`` in every top-level run.
+   * - MR-02
+     - A ``por_n`` pulse of one cycle on an end tier. The sequencer entered
+       its hold directly and released the link reset about ``RST_LEAD`` + 4
+       cycles later, short of the 2 x ``RST_LEAD`` on which recovery relies
+       for the reset to reach the far end of the stack first. Found by
+       reading the RTL against the specification.
+     - Minor
+     - The hold always ends at 2 x ``RST_LEAD``. A functional reset enters
+       it at ``RST_LEAD`` after its lead, and a power-on reset at 0.
+     - recover ``recover_por_pulse`` (1 to 4 cycle pulses on both end
+       tiers through ``bn_rst_seq``). It also passes on the earlier
+       sequencer with the testbench's bond delay, so it does not show the
+       margin lost.

@@ -949,8 +949,9 @@ Each tier has ``por_n`` and ``rst_n``. Both are asynchronous at the pin and
 are synchronized inside the tier. ``por_n`` implies ``rst_n``. The tier's
 reset sequencer drives the link reset first and the core reset ``RST_LEAD``
 cycles later, and releases both together. A reset pulse must last at least
-one clock cycle. The sequencer then holds the core reset for at least
-``RST_LEAD`` cycles whatever the pulse length. The ports come out of reset no
+one clock cycle. The sequencer then holds the link reset for at least
+2 x ``RST_LEAD`` cycles and the core reset for at least ``RST_LEAD`` cycles,
+whatever the pulse length and whichever reset input it was. The ports come out of reset no
 earlier than the third rising edge after the pin is released.
 
 Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the

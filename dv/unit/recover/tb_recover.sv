@@ -16,6 +16,9 @@ module tb_recover;
   logic            [TIERS-1:0] clk;
   logic            [TIERS-1:0] rst_n;
   logic            [TIERS-1:0] por_n;
+  logic            [TIERS-1:0] link_n;
+  logic            [TIERS-1:0] sticky_n;
+  logic                        use_seq;
   logic            [TIERS-1:0] quiet;
   logic            [TIERS-1:0] recover;
   logic            [TIERS-1:0] all_held_idle;
@@ -93,6 +96,21 @@ module tb_recover;
       assign down_i[z] = '0;
     end
 
+    // Take the resets straight from the pins, or through the tier's reset sequencer
+    logic seq_por_n, seq_link_n, seq_core_n;
+
+    bn_rst_seq u_rst_seq (
+        .clk       (clk[z]),
+        .por_in_n  (por_n[z]),
+        .rst_in_n  (rst_n[z]),
+        .por_n     (seq_por_n),
+        .rst_link_n(seq_link_n),
+        .rst_n     (seq_core_n)
+    );
+
+    assign link_n[z]   = use_seq ? seq_link_n : rst_n[z] && por_n[z];
+    assign sticky_n[z] = use_seq ? seq_por_n : por_n[z];
+
     // A tier counts as quiet only while it holds injection, as the tiles report it
     logic tier_quiet;
 
@@ -102,7 +120,7 @@ module tb_recover;
         .QUIET_CYCLES(QUIET_CYCLES)
     ) u_recover (
         .clk               (clk[z]),
-        .rst_n             (rst_n[z] && por_n[z]),
+        .rst_n             (link_n[z]),
         .up_absent_i       (z == TIERS - 1),
         .down_absent_i     (z == 0),
         .quiet_i           (tier_quiet),
@@ -122,16 +140,16 @@ module tb_recover;
 
     // Mode register as the register block keeps it: sticky, reset by power-on only
     always @(posedge clk[z]) begin
-      if (!por_n[z]) begin
+      if (!sticky_n[z]) begin
         mode_known[z] <= 1'b0;
         mode[z] <= MODE_BALANCED;
       end else if (write_mode[z]) begin
         mode_known[z] <= 1'b1;
         mode[z] <= write_value;
-      end else if (rst_n[z] && !mode_known[z] && mode_adopt[z]) begin
+      end else if (link_n[z] && !mode_known[z] && mode_adopt[z]) begin
         mode_known[z] <= 1'b1;
         mode[z] <= mode_adopt_value[z];
-      end else if (rst_n[z] && !mode_known[z] && mode_default[z]) begin
+      end else if (link_n[z] && !mode_known[z] && mode_default[z]) begin
         mode_known[z] <= 1'b1;
       end
     end
@@ -141,9 +159,9 @@ module tb_recover;
   // known and in its own mode
   always @(posedge clk[0]) begin
     for (int z = 0; z < TIERS; z++) begin
-      if (rst_n[z] && por_n[z] && !recover[z] && !hold[z] && mode_match[z]) begin
+      if (link_n[z] && !recover[z] && !hold[z] && mode_match[z]) begin
         for (int other = 0; other < TIERS; other++) begin
-          if (rst_n[other] && por_n[other] && (!mode_known[other] || mode[other] != mode[z])) begin
+          if (link_n[other] && (!mode_known[other] || mode[other] != mode[z])) begin
             $display("ERROR cycle %0d: tier %0d injects in mode %0d while tier %0d has mode %0d%s",
                      cycle, z, mode[z], other, mode[other], mode_known[other] ? "" : " (unknown)");
             errors++;
@@ -157,16 +175,16 @@ module tb_recover;
   always @(posedge clk[0]) begin
     cycle <= cycle + 1;
     if (!(&quiet)) last_busy <= cycle;
-    if (!(&rst_n)) last_release <= cycle;
+    if (!(&link_n)) last_release <= cycle;
     for (int z = 0; z < TIERS; z++) begin
-      if (rst_n[z] && por_n[z]) reset_start[z] <= cycle + 1;
+      if (link_n[z]) reset_start[z] <= cycle + 1;
     end
 
     // A tier coming out of reset finds every other tier in recovery
-    released_q <= rst_n;
+    released_q <= link_n;
     for (int z = 0; z < TIERS; z++) begin
       for (int other = 0; other < TIERS; other++) begin
-        if (rst_n[z] && !released_q[z] && other != z && rst_n[other] && !recover[other]) begin
+        if (link_n[z] && !released_q[z] && other != z && link_n[other] && !recover[other]) begin
           $display("ERROR cycle %0d: tier %0d released while tier %0d runs", cycle, z, other);
           errors++;
         end
@@ -180,17 +198,17 @@ module tb_recover;
     logic recover_q;
     always @(posedge clk[z]) begin
       recover_q <= recover[z];
-      if (recover_q && !recover[z] && rst_n[z]) begin
+      if (recover_q && !recover[z] && link_n[z]) begin
         for (int other = 0; other < TIERS; other++) begin
           automatic int unsigned hops = other > z ? other - z : z - other;
-          if (!rst_n[other] && cycle - reset_start[other] > 64'(hops * HOP_CYCLES + SKEW_CYCLES)) begin
+          if (!link_n[other] && cycle - reset_start[other] > 64'(hops * HOP_CYCLES + SKEW_CYCLES)) begin
             $display(
                 "ERROR cycle %0d: tier %0d left recovery %0d cycles into the reset of tier %0d",
                 cycle, z, cycle - reset_start[other], other);
             errors++;
           end
         end
-        if (&rst_n && cycle - last_release < QUIET_CYCLES / 2) begin
+        if (&link_n && cycle - last_release < QUIET_CYCLES / 2) begin
           $display("ERROR cycle %0d: tier %0d left recovery %0d cycles after a reset ended", cycle,
                    z, cycle - last_release);
           errors++;
@@ -431,8 +449,27 @@ module tb_recover;
     expect_mode("whole-stack por", MODE_BALANCED);
   endtask
 
+  // Short power-on reset pulses of an end tier through the reset sequencer. The far end of the
+  // stack must be in recovery before the pulsed tier leaves its link reset.
+  task automatic por_pulses();
+    for (int unsigned z = 0; z < TIERS; z += TIERS - 1) begin
+      for (int unsigned length = 1; length <= 4; length++) begin
+        $display("%s: por_n pulse of %0d cycles at tier %0d", test_name, length, z);
+        fork
+          por_tiers(TIERS'(1) << z, length);
+        join_none
+        expect_all_recover($sformatf("por pulse %0d/%0d", z, length));
+        wait fork;
+        expect_all_leave($sformatf("after por pulse %0d/%0d", z, length));
+        expect_mode($sformatf("after por pulse %0d/%0d", z, length), MODE_BALANCED);
+        wait_cycles(20);
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recover";
+    use_seq = $test$plusargs("seq");
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "stack";
     errors = 0;
     cycle = 0;
@@ -461,6 +498,7 @@ module tb_recover;
       "exit_race": exit_race();
       "lone_reset": lone_reset();
       "mode_merge": mode_merge();
+      "por_pulse": por_pulses();
       default: begin
         $display("ERROR unknown scenario %s", scenario);
         errors++;

@@ -76,10 +76,10 @@ First review
        (``bn_csr``), read directly by the routers, both NIs and the power
        controller. Requests queued in an initiator NI are rerouted after a
        mode change.
-     - Assertions ``a_first_hop`` (``bn_ni_init_chk``) and ``a_mode_change``
-       (``bn_csr_chk``) in every top-level run. Register and mode-change
-       tests through the tier's APB port: pending. Sleep and wake: no test
-       yet (power not built).
+     - mesh_small ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``,
+       ``csr_access``; assertions ``a_first_hop`` (``bn_ni_init_chk``) and
+       ``a_mode_change`` (``bn_csr_chk``) in every top-level run. Sleep and
+       wake: no test yet (power not built).
    * - DR-07
      - Tier 0's mode is written while tier 1 carries traffic. A packet
        routed by a conventional router reaches a balanced one needing a
@@ -87,9 +87,9 @@ First review
      - Serious
      - Injection hold in every tier. A mode write is accepted only when every
        tier reports held and idle over the bond, otherwise PSLVERR.
-     - recover ``recover_mode_merge`` (hold, wait for held and idle, write
-       every tier); assertion ``a_mode_write_quiet``. Register tests through
-       the tier's APB port: pending.
+     - mesh_small ``csr_access``, ``csr_mode_change``,
+       ``csr_mode_reset_mid``; recover ``recover_mode_merge``; assertion
+       ``a_mode_write_quiet``.
    * - DR-08
      - The first S1 (route read, rank lookup, pick, credit check, two
        arbiters, steer) is about 31 gate levels, 3.3 ns against 2.5 ns.
@@ -229,10 +229,11 @@ Second review
      - Serious
      - Every tier holds injection after any reset until the whole network is
        quiet, so no old response remains when new requests go out. The mode
-       is taken from a running neighbor (with the registers, not yet built).
+       is taken from the running tiers over the bond.
      - Murphi ``bn_order`` with a single epoch value and its two-reset
        run with two values (the ``LOCAL_RECOVERY`` variant finds the
-       fault); mesh_small ``tier_por_2``.
+       fault); mesh_small ``tier_por_2``, ``csr_mode_merge_por_1``,
+       ``csr_mode_merge_por_3``.
    * - SR-05
      - Resetting the sender's FIFO pointer pushes a stale flit into a running
        tier when the pointer and link-down cross in different synchronizers.
@@ -311,7 +312,9 @@ again in the same way, from the requirements and the specification alone.
        that tier had adopted the mode.
      - recover ``recover_mode_merge`` (one, two and three adjacent tiers
        reset by ``por_n``, a reset in the middle of a change, the whole
-       stack).
+       stack); mesh_small ``csr_mode_merge_por_1``,
+       ``csr_mode_merge_por_3``, ``csr_mode_merge_rst_2``,
+       ``csr_mode_reset_mid``.
    * - RR-05
      - Every tier sets ``HOLD.INJECT`` and drains, but a tier outside
        recovery reports ``busy``, so ``ALL_HELD_IDLE`` never rises and no

@@ -85,8 +85,13 @@ Weaknesses found and not yet fixed
      - A first top-level run at 4x4x4 answered requests issued in the first
        cycle after power-on with SLVERR and left some unanswered. The same
        stimulus passes at 2x2x2 and 2x2x4 (``noc_elab`` first-cycle tests,
-       ``mesh_small/poweron_first_access``). It has not been re-run at
-       4x4x4.
+       ``mesh_small/poweron_first_access``). It has not been reproduced,
+       because no 4x4x4 testbench build completed on the shared machine.
+       The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
+       (``make test-full``, not run). The recovery exit, the mode merge and
+       short power-on pulses were checked at four tiers in the ``recover``
+       testbench, and the reset sequencer now holds the link reset for
+       2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.

@@ -486,11 +486,13 @@ on, or 3 when any of them does not know its mode or they differ. A neighbor
 mode is used only once it has read the same for two cycles, because the two
 bits can leave their synchronizers one cycle apart. A tier whose mode is not
 known adopts a mode that one side reports. If neither side reports one when
-the tier leaves recovery on its own quiet count, no tier knows a mode and
-the tier takes the reset value, which its neighbors then adopt. The quiet
-count (16 cycles) is longer than a mode takes to cross the stack (about four
-cycles a tier), so a tier never chooses the reset value while a running
-tier's mode is still on its way. Until the whole stack agrees, ``bn_csr``
+the tier leaves recovery, no tier knows a mode and the tier takes the reset
+value. Every tier then leaves recovery with that same value. A tier that
+has taken it reports 3 toward a side that does not yet agree, so its
+neighbors cannot adopt from it and must take the value on their own exit.
+The quiet count (16 cycles) is longer than a known mode takes to be adopted
+across the stack (about four cycles a tier), so a tier never chooses the
+reset value while a running tier's mode is still on its way. Until the whole stack agrees, ``bn_csr``
 holds injection at every initiator port of the tier through
 ``cfg.inject_hold``. The tiles count that hold as held, so it never keeps
 recovery or ``STATUS.ALL_HELD_IDLE`` from completing.

@@ -372,3 +372,15 @@ changes were designed. The same review of the changed plan was not held.
        tiers through ``bn_rst_seq``). It also passes on the earlier
        sequencer with the testbench's bond delay, so it does not show the
        margin lost.
+   * - MR-03
+     - ``por_n`` of the whole stack, and a middle tier reaches its quiet
+       count first. It takes the reset value but reports 3 to both sides,
+       because neither side agrees yet. Its neighbors leave recovery on its
+       exit report before their own quiet count, never take a value and
+       hold injection for ever.
+     - Serious
+     - A tier with no mode takes the reset value whenever it leaves
+       recovery with 3 from both sides, on a neighbor's exit as well as on
+       its own quiet count.
+     - recover ``recover_mode_merge_busy_late`` (fails on the earlier rule,
+       where only the tier's own quiet exit took the reset value).

@@ -997,9 +997,8 @@ mode is merged along the stack like the other status bits:
   are none. Otherwise it sends 3.
 * A tier whose mode is not known adopts the mode that a neighbor reports
   (the upper neighbor's if both report one). A tier that still has no mode
-  when it leaves recovery on its own quiet count, with 3 from every
-  neighbor, takes the reset value. This is what happens after ``por_n`` of
-  every tier.
+  when it leaves recovery, with 3 from every neighbor, takes the reset
+  value. This is what happens after ``por_n`` of every tier.
 * A tier holds injection at every initiator port (``STATUS.MODE_HOLD``)
   until its mode is known and every neighbor reports that same mode, that
   is, until every tier of the stack agrees. A tier held this way counts as

@@ -202,13 +202,15 @@ module bn_recover
   assign down_agrees = down_absent_i || down_mode_q == own_mode;
 
   // Adopt a mode that one side agrees on, or the reset value when neither side offers one
-  // The reset value is taken only on this tier's own quiet exit. By then every tier has been out
-  // of reset for QUIET_CYCLES, longer than a mode takes to cross the stack.
+  // The reset value is taken only when leaving recovery. By then every tier has been out of reset
+  // for QUIET_CYCLES, longer than a known mode takes to be adopted across the stack. It is taken
+  // on a neighbor's exit too, because a tier that chose the reset value reports 3 toward a side
+  // that does not yet agree, and its neighbors would otherwise wait for each other.
 
   assign mode_adopt_o = !mode_known_i && (up_mode_q != MODE_UNKNOWN || down_mode_q != MODE_UNKNOWN);
   assign mode_adopt_value_o = route_mode_e'(up_mode_q != MODE_UNKNOWN ? up_mode_q : down_mode_q);
-  assign mode_default_o = !mode_known_i && quiet_exit && up_mode_q == MODE_UNKNOWN &&
-      down_mode_q == MODE_UNKNOWN;
+  assign mode_default_o = !mode_known_i && state_q == REC_RECOVER && (neighbor_left || quiet_exit)
+      && up_mode_q == MODE_UNKNOWN && down_mode_q == MODE_UNKNOWN;
 
   // Agree once the whole stack knows this tier's mode
   assign mode_match_o = mode_known_i && up_agrees && down_agrees;

@@ -48,6 +48,8 @@ module tb_recover;
   int unsigned                 held_skew;
   int unsigned                 in_reset_delay;
   int unsigned                 held_delay;
+  int unsigned                 busy_skew;
+  int unsigned                 busy_delay;
 
   // Take the extra bond delay of each status bit from the command line
   initial begin
@@ -55,6 +57,8 @@ module tb_recover;
     if (!$value$plusargs("held_skew=%d", held_skew)) held_skew = 0;
     in_reset_delay = BOND_DELAY + in_reset_skew;
     held_delay = BOND_DELAY + held_skew;
+    if (!$value$plusargs("busy_skew=%d", busy_skew)) busy_skew = 0;
+    busy_delay = BOND_DELAY + busy_skew;
   end
 
   // Tiers at one frequency and four phases
@@ -69,7 +73,7 @@ module tb_recover;
     if (z < TIERS - 1) begin : g_up
       logic in_reset, busy, held_busy;
       always @(down_o[z+1].in_reset) in_reset <= #(in_reset_delay) down_o[z+1].in_reset;
-      always @(down_o[z+1].busy) busy <= #(BOND_DELAY) down_o[z+1].busy;
+      always @(down_o[z+1].busy) busy <= #(busy_delay) down_o[z+1].busy;
       always @(down_o[z+1].held_busy) held_busy <= #(held_delay) down_o[z+1].held_busy;
       assign up_i[z] = '{
               in_reset: in_reset,
@@ -84,7 +88,7 @@ module tb_recover;
     if (z > 0) begin : g_down
       logic in_reset, busy, held_busy;
       always @(up_o[z-1].in_reset) in_reset <= #(in_reset_delay) up_o[z-1].in_reset;
-      always @(up_o[z-1].busy) busy <= #(BOND_DELAY) up_o[z-1].busy;
+      always @(up_o[z-1].busy) busy <= #(busy_delay) up_o[z-1].busy;
       always @(up_o[z-1].held_busy) held_busy <= #(held_delay) up_o[z-1].held_busy;
       assign down_i[z] = '{
               in_reset: in_reset,

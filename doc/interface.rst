@@ -951,8 +951,9 @@ reset sequencer drives the link reset first and the core reset ``RST_LEAD``
 cycles later, and releases both together. A reset pulse must last at least
 one clock cycle. The sequencer then holds the link reset for at least
 2 x ``RST_LEAD`` cycles and the core reset for at least ``RST_LEAD`` cycles,
-whatever the pulse length and whichever reset input it was. The ports come out of reset no
-earlier than the third rising edge after the pin is released.
+whatever the pulse length and whichever reset input it was. The ports come
+out of reset no earlier than the third rising edge after the pin is
+released.
 
 Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the
 SRAM slices attached to that tier. The testbench models this, and a chip must
@@ -1006,7 +1007,8 @@ mode is merged along the stack like the other status bits:
 
 A running tier's mode reaches a tier that leaves ``por_n`` within about four
 cycles per tier between them, well inside ``QUIET_CYCLES``, so a tier never
-takes the reset value while another tier knows a mode. The rule also covers
+takes the reset value while the running tiers agree on a mode. The rule also
+covers
 a tier reset by ``rst_n`` in the middle of a mode change. Its ``HOLD.INJECT``
 clears but its mode differs from a neighbor's, so it stays held until
 software has written ``MODE`` in every tier.
@@ -1322,7 +1324,8 @@ Access rules
   offsets of ``ROUTED_FLITS[t]`` and ``SLEEP_CYCLES[t]`` for t of
   ``MESH_X`` x ``MESH_Y`` or more are undefined.
 * A write to a read-only register answers PSLVERR.
-* A read of a defined register never fails and returns 0 in unused bits.
+* Outside reset, a read of a defined register never fails and returns 0 in
+  unused bits.
   Unused bits of a write are ignored.
 * A transfer of any kind while the tier's link or core reset is asserted
   answers PSLVERR, reads 0 and changes nothing.

@@ -72,9 +72,14 @@ First review
        retained balanced copy while the NIs route in XYZ. A packet at
        (1,0,1) from West has an empty set.
      - Serious
-     - Configuration lives only in the always-on register block, read
-       directly by the router.
-     - No test yet (registers and power not built).
+     - Configuration lives only in the always-on register block
+       (``bn_csr``), read directly by the routers, both NIs and the power
+       controller. Requests queued in an initiator NI are rerouted after a
+       mode change.
+     - mesh_small ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``,
+       ``csr_access``; assertions ``a_first_hop`` (``bn_ni_init_chk``) and
+       ``a_mode_change`` (``bn_csr_chk``) in every top-level run. Sleep and
+       wake: no test yet (power not built).
    * - DR-07
      - Tier 0's mode is written while tier 1 carries traffic. A packet
        routed by a conventional router reaches a balanced one needing a
@@ -82,7 +87,9 @@ First review
      - Serious
      - Injection hold in every tier. A mode write is accepted only when every
        tier reports held and idle over the bond, otherwise PSLVERR.
-     - No test yet (registers not built).
+     - mesh_small ``csr_access``, ``csr_mode_change``,
+       ``csr_mode_reset_mid``; recover ``recover_mode_merge``; assertion
+       ``a_mode_write_quiet``.
    * - DR-08
      - The first S1 (route read, rank lookup, pick, credit check, two
        arbiters, steer) is about 31 gate levels, 3.3 ns against 2.5 ns.
@@ -222,10 +229,11 @@ Second review
      - Serious
      - Every tier holds injection after any reset until the whole network is
        quiet, so no old response remains when new requests go out. The mode
-       is taken from a running neighbor (with the registers, not yet built).
+       is taken from the running tiers over the bond.
      - Murphi ``bn_order`` with a single epoch value and its two-reset
        run with two values (the ``LOCAL_RECOVERY`` variant finds the
-       fault); mesh_small ``tier_por_2``.
+       fault); mesh_small ``tier_por_2``, ``csr_mode_merge_por_1``,
+       ``csr_mode_merge_por_3``.
    * - SR-05
      - Resetting the sender's FIFO pointer pushes a stale flit into a running
        tier when the pointer and link-down cross in different synchronizers.
@@ -297,18 +305,25 @@ again in the same way, from the requirements and the specification alone.
        network.
      - Serious once the register block exists
      - The mode is merged along the stack with a not-known value, and a
-       tier holds injection until its mode is known and equal to its
-       neighbors'. Specified, not built.
-     - No test yet (register block not built).
+       tier holds injection until the whole stack agrees on its mode.
+       Built in ``bn_recover`` and ``bn_csr``. A tier reports a mode only
+       where every tier beyond it agrees, because with each tier's own mode
+       alone a tier two hops from a power-on-reset tier injected before
+       that tier had adopted the mode.
+     - recover ``recover_mode_merge`` (one, two and three adjacent tiers
+       reset by ``por_n``, a reset in the middle of a change, the whole
+       stack); mesh_small ``csr_mode_merge_por_1``,
+       ``csr_mode_merge_por_3``, ``csr_mode_merge_rst_2``,
+       ``csr_mode_reset_mid``.
    * - RR-05
      - Every tier sets ``HOLD.INJECT`` and drains, but a tier outside
        recovery reports ``busy``, so ``ALL_HELD_IDLE`` never rises and no
        ``MODE`` write is accepted.
      - Minor
      - ``busy`` counts a tier held by ``HOLD.INJECT`` and idle as quiet.
-       Specified. ``bn_recover`` must take the hold in when the register
-       block is built.
-     - No test yet (register block not built).
+       ``bn_recover`` takes the tiles' held status, which includes
+       ``HOLD.INJECT``.
+     - recover ``recover_mode_merge``.
    * - RR-06
      - After a far tier resets, the credit sum at the router's Up port stays
        below the depth until the new session, and at bring-up flits cross
@@ -317,3 +332,55 @@ again in the same way, from the requirements and the specification alone.
      - Minor
      - The specification states the vertical form of both invariants.
      - vlink testbench credit model; ``bn_vlink_chk``.
+
+Register block and mode changes
+-------------------------------
+
+These faults were found while the register block and the run-time mode
+changes were designed. The same review of the changed plan was not held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MR-01
+     - Software holds every tier, writes ``MODE`` and clears the hold while
+       an initiator NI still queues a request accepted in the old mode. The
+       first hop was computed at acceptance, so the request enters the
+       network with a turn that the new mode forbids.
+     - Serious
+     - Each initiator NI queue sweeps its entries after a mode change and
+       recomputes the stored route fields, holding injection until the
+       sweep ends.
+     - ni_init ``ni_init_mode_change`` (fails with the sweep disabled);
+       assertion ``a_first_hop`` in every top-level run.
+   * - MR-02
+     - A ``por_n`` pulse of one cycle on an end tier. The sequencer entered
+       its hold directly and released the link reset about ``RST_LEAD`` + 4
+       cycles later, short of the 2 x ``RST_LEAD`` on which recovery relies
+       for the reset to reach the far end of the stack first. Found by
+       reading the RTL against the specification.
+     - Minor
+     - The hold always ends at 2 x ``RST_LEAD``. A functional reset enters
+       it at ``RST_LEAD`` after its lead, and a power-on reset at 0.
+     - recover ``recover_por_pulse`` (1 to 4 cycle pulses on both end
+       tiers through ``bn_rst_seq``). It also passes on the earlier
+       sequencer with the testbench's bond delay, so it does not show the
+       margin lost.
+   * - MR-03
+     - ``por_n`` of the whole stack, and a middle tier reaches its quiet
+       count first. It takes the reset value but reports 3 to both sides,
+       because neither side agrees yet. Its neighbors leave recovery on its
+       exit report before their own quiet count, never take a value and
+       hold injection for ever.
+     - Serious
+     - A tier with no mode takes the reset value whenever it leaves
+       recovery with 3 from both sides, on a neighbor's exit as well as on
+       its own quiet count.
+     - recover ``recover_mode_merge_busy_late`` (fails on the earlier rule,
+       where only the tier's own quiet exit took the reset value).

@@ -16,11 +16,6 @@ Features not yet built
      - Reason and effect
    * - Power management (``bn_pwr``), every power state and all gating
      - Third build step. Routers are always clocked and powered.
-   * - Register block (``bn_csr``) and every register
-     - Last build step. Every APB transfer answers PSLVERR.
-   * - Mode changes
-     - Need the register block. The tier runs balanced odd-even routing
-       with cost selection only.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
@@ -97,25 +92,17 @@ Weaknesses found and not yet fixed
        for a packet entering from Local, so a router can advertise a path
        that a packet arriving through another port may not turn into. Its
        effect on saturation is not measured yet.
-   * - Mode merge after ``por_n`` and during mode changes
-     - Specified (Resets in the specification) but not built, because the
-       register block is not built. Today every tier is fixed at balanced
-       odd-even routing with cost selection.
-   * - Held-and-idle status for mode changes
-     - ``bn_recover`` counts only recovery as held. It must also count
-       ``HOLD.INJECT`` when the register block lands, or ``MODE`` can never
-       be written.
-   * - First hop computed at request acceptance
-     - A request queued before a mode change would carry the old mode's
-       first hop. A mode change must find every NI queue empty, or the
-       queued routes must be recomputed. An assertion (``a_first_hop``)
-       catches a mismatch in simulation.
    * - Power-on abort at 4x4x4
      - A first top-level run at 4x4x4 answered requests issued in the first
        cycle after power-on with SLVERR and left some unanswered. The same
        stimulus passes at 2x2x2 and 2x2x4 (``noc_elab`` first-cycle tests,
-       ``mesh_small/poweron_first_access``). It has not been re-run at
-       4x4x4.
+       ``mesh_small/poweron_first_access``). It has not been reproduced,
+       because no 4x4x4 testbench build completed on the shared machine.
+       The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
+       (``make test-full``, not run). The recovery exit, the mode merge and
+       short power-on pulses were checked at four tiers in the ``recover``
+       testbench, and the reset sequencer now holds the link reset for
+       2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
@@ -124,7 +111,8 @@ Weaknesses found and not yet fixed
        checked only in the Murphi model and, less directly, by the
        ``mesh_small`` reset runs.
    * - Power-controller model and APB driver in the testbench
-     - Not written. They wait for the power and register blocks.
+     - Not written. They wait for the power block and the register
+       verification.
    * - Repeated testbench code
      - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
        three macro views in ``dv/unit/lib`` differ only in size.

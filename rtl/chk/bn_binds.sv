@@ -18,7 +18,32 @@ bind bn_recover bn_recover_chk #(
     .reset_seen       (reset_seen),
     .neighbor_left    (neighbor_left),
     .neighbor_in_reset(up_in_reset || down_in_reset),
-    .quiet_count      (8'(quiet_count_q))
+    .quiet_count      (8'(quiet_count_q)),
+    .mode_known       (mode_known_i),
+    .mode_adopt       (mode_adopt_o),
+    .mode_default     (mode_default_o),
+    .mode_match       (mode_match_o)
+);
+
+bind bn_csr bn_csr_chk u_bn_csr_chk (
+    .clk          (clk),
+    .por_n        (por_n),
+    .rst_n        (rst_n),
+    .psel         (apb.psel),
+    .penable      (apb.penable),
+    .pwrite       (apb.pwrite),
+    .paddr        (apb.paddr),
+    .pstrb        (apb.pstrb),
+    .prdata       (apb.prdata),
+    .pready       (apb.pready),
+    .pslverr      (apb.pslverr),
+    .all_held_idle(all_held_idle_i),
+    .mode_write   (write_ok && word == WORD_MODE),
+    .mode_adopt   (rst_n && mode_adopt_i),
+    .mode_default (rst_n && mode_default_i),
+    .mode_known   (mode_known_q),
+    .mode_match   (mode_match_i),
+    .cfg          (cfg_o)
 );
 
 bind bn_tile bn_tile_chk u_bn_tile_chk (

@@ -363,18 +363,92 @@ FIFO entry). The rank table stores, per destination, the order of the minimal
 axes by neighbor cost (three bits) and is read at LT. The update and
 settling rules are in the Interface Specification, section Cost network.
 
-Power (not yet built)
----------------------
+Power
+-----
 
-Each tile will have an always-on domain (power control, the NIs, the link
-handshakes and the vertical link synchronizers) and a router domain (the
-router and the vertical link data paths). Configuration lives only in the
-always-on register block, which the router reads directly, so nothing stale
-is restored after power-up. ``bn_pwr`` gates the router clock after a short
-idle period and removes power after a long one, through the four-phase
-handshake with the tile's power controller. An arriving flit enables its own
-capture, so a clock-gated router never misses one. Until ``bn_pwr`` is built
-the routers are always powered and ``pctl_off_req`` is 0.
+Each tile has an always-on domain and a router domain. The always-on domain
+holds ``bn_pwr``, both NIs, the vertical links and the tier's register
+block, which holds all configuration. The router domain is ``bn_router``
+alone. Its clock passes through one ``bn_clk_gate`` driven by ``bn_pwr``,
+and every output that leaves it passes through ``bn_iso_clamp``.
+
+Power controller ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``bn_pwr``
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Tier clock (ungated) and the tile's core reset
+   * - ``gate_threshold_i``
+     - in
+     - 16
+     - ``GATE_THRESHOLD``; 0 disables clock gating
+   * - ``off_threshold_i``
+     - in
+     - 24
+     - ``OFF_THRESHOLD``; 0 disables power-off
+   * - ``idle_i``
+     - in
+     - 1
+     - The tile is idle (router, both NIs, both vertical links)
+   * - ``arrive_i``
+     - in
+     - 1
+     - A flit, a cost entry or a credit reaches the router in this cycle
+   * - ``wake_i``
+     - in
+     - 1
+     - Lookahead wake from a neighbor link or either NI
+   * - ``router_up_i``
+     - in
+     - 1
+     - The router domain is out of reset and ready toward the NIs
+   * - ``quiet_i``
+     - in
+     - 1
+     - Every neighbor has acknowledged that it will send nothing more
+   * - ``router_en_o``
+     - out
+     - 1
+     - Enable of the router clock gate
+   * - ``router_rst_n_o``
+     - out
+     - 1
+     - Router domain reset for power-up (active low, ANDed with ``rst_n``)
+   * - ``warm_o``
+     - out
+     - 1
+     - The router domain reset follows a power-off, so credits restart
+       home instead of being advertised again
+   * - ``iso_o``
+     - out
+     - 1
+     - Isolation of the router domain outputs
+   * - ``sleep_o``
+     - out
+     - 1
+     - Power-off in progress or router not yet back; neighbors hold
+       traffic toward this router
+   * - ``state_o``
+     - out
+     - 2
+     - ``pwr_state_e`` for ``PWR_STATE``
+   * - ``pctl_off_req_o``
+     - out
+     - 1
+     - Four-phase request to the tile power controller
+   * - ``pctl_off_ack_i``
+     - in
+     - 1
+     - Power controller acknowledge
 
 Registers (not yet built)
 -------------------------

@@ -1,0 +1,179 @@
+// Router power controller
+
+module bn_pwr
+  import bn_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic        [15:0] gate_threshold_i,
+    input  logic        [23:0] off_threshold_i,
+    input  logic               idle_i,
+    input  logic               arrive_i,
+    input  logic               wake_i,
+    input  logic               router_up_i,
+    input  logic               quiet_i,
+    output logic               router_en_o,
+    output logic               router_rst_n_o,
+    output logic               warm_o,
+    output logic               iso_o,
+    output logic               sleep_o,
+    output pwr_state_e         state_o,
+    output logic               pctl_off_req_o,
+    input  logic               pctl_off_ack_i
+);
+
+  localparam int unsigned IDLE_W = 24;
+  localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned RESET_W = $clog2(RESET_CYCLES + 1);
+
+  typedef enum logic [3:0] {
+    SEQ_ACTIVE   = 4'd0,
+    SEQ_GATED    = 4'd1,
+    SEQ_DRAIN    = 4'd2,
+    SEQ_ISOLATE  = 4'd3,
+    SEQ_OFF_REQ  = 4'd4,
+    SEQ_OFF      = 4'd5,
+    SEQ_POWER_UP = 4'd6,
+    SEQ_RESET    = 4'd7,
+    SEQ_WAKE     = 4'd8
+  } seq_e;
+
+  seq_e                 seq_q;
+  seq_e                 seq_next;
+  logic [ IDLE_W-1:0]   idle_count_q;
+  logic [ IDLE_W-1:0]   idle_count_next;
+  logic [RESET_W-1:0]   reset_count_q;
+  logic                 wake_pending_q;
+  logic                 warm_q;
+  logic                 gate_due;
+  logic                 off_due;
+  logic                 stir;
+
+  // Count consecutive idle cycles
+  assign stir = wake_i || arrive_i || !idle_i;
+  assign idle_count_next = (idle_count_q == '1) ? idle_count_q : idle_count_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count_q <= '0;
+    end else if (stir || ((seq_q != SEQ_ACTIVE) && (seq_q != SEQ_GATED))) begin
+      idle_count_q <= '0;
+    end else begin
+      idle_count_q <= idle_count_next;
+    end
+  end
+
+  // Compare against the thresholds, counting the current cycle
+  assign gate_due = (gate_threshold_i != '0) && (idle_count_next >= IDLE_W'(gate_threshold_i));
+  assign off_due = (off_threshold_i != '0) && (idle_count_next >= off_threshold_i);
+
+  // Choose the next step
+  always_comb begin
+    seq_next = seq_q;
+    case (seq_q)
+      SEQ_ACTIVE: begin
+        if (!stir && gate_due) seq_next = SEQ_GATED;
+      end
+      SEQ_GATED: begin
+        if (stir) seq_next = SEQ_ACTIVE;
+        else if (off_due) seq_next = SEQ_DRAIN;
+      end
+      SEQ_DRAIN: begin
+        if (stir) seq_next = SEQ_ACTIVE;
+        else if (quiet_i) seq_next = SEQ_ISOLATE;
+      end
+      SEQ_ISOLATE: begin
+        if (stir || !quiet_i) seq_next = SEQ_ACTIVE;
+        else seq_next = SEQ_OFF_REQ;
+      end
+      SEQ_OFF_REQ: begin
+        if (pctl_off_ack_i) seq_next = SEQ_OFF;
+      end
+      SEQ_OFF: begin
+        if (wake_pending_q || stir) seq_next = SEQ_POWER_UP;
+      end
+      SEQ_POWER_UP: begin
+        if (!pctl_off_ack_i) seq_next = SEQ_RESET;
+      end
+      SEQ_RESET: begin
+        if (reset_count_q == RESET_W'(RESET_CYCLES - 1)) seq_next = SEQ_WAKE;
+      end
+      SEQ_WAKE: begin
+        if (router_up_i) seq_next = SEQ_ACTIVE;
+      end
+      default: seq_next = SEQ_WAKE;
+    endcase
+  end
+
+  // Advance the sequence
+  // A tile reset that finds the router domain powered down starts at the power-up step, and
+  // otherwise at bring-up, because the tile reset already resets the router domain.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_q <= pctl_off_ack_i ? SEQ_POWER_UP : SEQ_WAKE;
+    end else begin
+      seq_q <= seq_next;
+    end
+  end
+
+  // Hold a wake that arrives while the off request is in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_pending_q <= 1'b0;
+    end else if (seq_q == SEQ_OFF_REQ) begin
+      wake_pending_q <= wake_pending_q || stir;
+    end else if (seq_q != SEQ_OFF) begin
+      wake_pending_q <= 1'b0;
+    end
+  end
+
+  // Time the power-up reset
+  always_ff @(posedge clk) begin
+    if (!rst_n || (seq_q != SEQ_RESET)) begin
+      reset_count_q <= '0;
+    end else begin
+      reset_count_q <= reset_count_q + 1'b1;
+    end
+  end
+
+  // Remember a power-up reset until the router is back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warm_q <= 1'b0;
+    end else if (seq_q == SEQ_OFF) begin
+      warm_q <= 1'b1;
+    end else if (seq_q == SEQ_ACTIVE) begin
+      warm_q <= 1'b0;
+    end
+  end
+
+  // Drive the router domain
+  // An arriving flit or cost entry turns the clock on in its own cycle, so a gated router
+  // captures it at the edge that ends the cycle.
+  always_comb begin
+    router_en_o = 1'b1;
+    case (seq_q)
+      SEQ_GATED, SEQ_DRAIN, SEQ_ISOLATE: router_en_o = arrive_i;
+      SEQ_OFF_REQ, SEQ_OFF, SEQ_POWER_UP: router_en_o = 1'b0;
+      default: router_en_o = 1'b1;
+    endcase
+  end
+
+  assign router_rst_n_o = !((seq_q == SEQ_OFF) || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET));
+  assign warm_o = warm_q;
+  assign iso_o = (seq_q == SEQ_ISOLATE) || (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF)
+      || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET);
+  assign sleep_o = (seq_q != SEQ_ACTIVE) && (seq_q != SEQ_GATED);
+  assign pctl_off_req_o = (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF);
+
+  // Report the state
+  always_comb begin
+    case (seq_q)
+      SEQ_ACTIVE: state_o = PWR_ACTIVE;
+      SEQ_GATED, SEQ_DRAIN, SEQ_ISOLATE: state_o = PWR_GATED;
+      SEQ_OFF_REQ, SEQ_OFF: state_o = PWR_OFF;
+      default: state_o = PWR_WAKING;
+    endcase
+  end
+
+endmodule

@@ -18,6 +18,8 @@ rtl/router/bn_inport.sv
 rtl/router/bn_route.sv
 rtl/router/bn_router.sv
 rtl/router/bn_xbar_out.sv
+rtl/pwr/bn_pwr.sv
+rtl/pwr/bn_link_iso.sv
 rtl/vlink/bn_vlink.sv
 rtl/vlink/bn_vlink_ctrl.sv
 rtl/vlink/bn_vlink_rx.sv

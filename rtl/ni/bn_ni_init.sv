@@ -64,7 +64,8 @@ module bn_ni_init
   end
 
   assign to_router.cost = '0;
-  assign to_router.wake = 1'b0;
+  // Wake the router as soon as a request appears at the port
+  assign to_router.wake = axi.arvalid || axi.awvalid;
   assign to_router.alive = link_up_q;
   assign from_router.ready = link_up_q;
 
@@ -208,7 +209,7 @@ module bn_ni_init
       .rst_n          (rst_n),
       .node_i         (node_i),
       .epoch_i        (epoch_q),
-      .hold_i         (inject_hold),
+      .hold_i         (inject_hold || !to_router.ready),
       .rq_valid_i     (rq_valid),
       .rq_hdr_i       (rq_hdr),
       .rq_pop_o       (rq_pop),
@@ -296,6 +297,6 @@ module bn_ni_init
   logic unused;
   assign unused = ^{cfg_i.sel_mode, cfg_i.cost_decay_shift, cfg_i.cost_clamp, cfg_i.cost_hyst,
                     cfg_i.gate_threshold, cfg_i.off_threshold, from_router.cost,
-                    from_router.wake, from_router.alive, to_router.ready};
+                    from_router.wake, from_router.alive};
 
 endmodule

@@ -131,7 +131,7 @@ module bn_ni_tgt_rsp
   logic [         1:0] spend;
 
   for (genvar v = 0; v < 2; v++) begin : g_credit
-    assign avail[v] = (credits[v] != '0) || to_router.credit[2+v];
+    assign avail[v] = to_router.ready && ((credits[v] != '0) || to_router.credit[2+v]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -269,7 +269,8 @@ module bn_ni_tgt_rsp
       FLIT_SIDE_W'(stage_rd_data[STAGE_W-1:AXI_DATA_W]) : '0;
   assign to_router.flit.payload = out_from_stage ? stage_rd_data[AXI_DATA_W-1:0] : out_payload;
   assign to_router.cost = '0;
-  assign to_router.wake = 1'b0;
+  // Wake the router as soon as the slice answers
+  assign to_router.wake = bvalid || rvalid;
   assign to_router.alive = run;
 
   assign idle_o = !busy && !out_valid && (slot_full == '0) && (fill_beat == '0) && brsp_empty
@@ -277,6 +278,6 @@ module bn_ni_tgt_rsp
 
   // Unused here
   logic unused;
-  assign unused = ^{brsp_count, to_router.credit[1:0], to_router.ready};
+  assign unused = ^{brsp_count, to_router.credit[1:0]};
 
 endmodule

@@ -13,6 +13,7 @@ module bn_inport
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
+    input  logic                                                   warm_i,
     input  node_t                                                  node_i,
     input  route_mode_e                                            mode_i,
     input  sel_mode_e                                              sel_i,
@@ -263,12 +264,16 @@ module bn_inport
     end
 
     // Return one credit a cycle, starting with the full depth after reset
+    // A reset after power-off owes nothing, because the sender kept its credits across it.
+    logic [CREDIT_W-1:0] owed_reset;
+
+    assign owed_reset = warm_i ? '0 : CREDIT_W'(DEPTH);
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
 
     if (CREDIT_REG) begin : g_credit_reg
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          owed_q[v]   <= CREDIT_W'(DEPTH);
+          owed_q[v]   <= owed_reset;
           credit_q[v] <= 1'b0;
         end else if ((owed_total != '0) || credit_q[v]) begin
           owed_q[v]   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
@@ -283,7 +288,7 @@ module bn_inport
       // eight-flit buffer.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          owed_q[v] <= CREDIT_W'(DEPTH);
+          owed_q[v] <= owed_reset;
         end else if (owed_total != '0) begin
           owed_q[v] <= owed_total - 1'b1;
         end

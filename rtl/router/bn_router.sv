@@ -8,6 +8,7 @@ module bn_router
 ) (
     input  logic         clk,
     input  logic         rst_n,
+    input  logic         warm_i,
     input  node_t        node_i,
     input  cfg_t         cfg_i,
            bn_link_if.rx from_ni_init,
@@ -246,6 +247,7 @@ module bn_router
       ) u_inport (
           .clk         (clk),
           .rst_n       (rst_n),
+          .warm_i      (warm_i),
           .node_i      (node_i),
           .mode_i      (cfg_i.route_mode),
           .sel_i       (cfg_i.sel_mode),
@@ -281,6 +283,7 @@ module bn_router
       ) u_inport (
           .clk         (clk),
           .rst_n       (rst_n),
+          .warm_i      (warm_i),
           .node_i      (node_i),
           .mode_i      (cfg_i.route_mode),
           .sel_i       (cfg_i.sel_mode),
@@ -339,6 +342,7 @@ module bn_router
   ) u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),
+      .warm_i      (warm_i),
       .grant_i     (out_grant),
       .grant_in_i  (out_grant_in),
       .grant_vc_i  (out_grant_vc),

@@ -9,6 +9,7 @@ module bn_xbar_out
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                             warm_i,
     input  logic  [NUM_PORTS-1:0]                            grant_i,
     input  port_e [NUM_PORTS-1:0]                            grant_in_i,
     input  logic  [NUM_PORTS-1:0][   VC_W-1:0]               grant_vc_i,
@@ -52,9 +53,10 @@ module bn_xbar_out
         end
       end
 
+      // Start full after power-off, because every credit was home when the router went down
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          count_q[o][v] <= '0;
+          count_q[o][v] <= (warm_i && ready_i[o]) ? CREDIT_W'(out_depth(port_e'(o))) : '0;
         end else if (credit_i[o][v] != sent[o][v]) begin
           count_q[o][v] <= credit_i[o][v] ? count_q[o][v] + 1'b1 : count_q[o][v] - 1'b1;
         end

@@ -156,13 +156,20 @@ module bn_tile
   bn_link_if down_in ();
   bn_link_if router_up_out ();
   bn_link_if router_down_out ();
+  bn_link_if r_from_init ();
+  bn_link_if r_from_tgt ();
+  bn_link_if r_to_init ();
+  bn_link_if r_to_tgt ();
+  bn_link_if r_in_up ();
+  bn_link_if r_in_down ();
+  bn_link_if r_out_up ();
+  bn_link_if r_out_down ();
 
   logic router_idle;
   logic init_idle;
   logic tgt_idle;
   logic up_idle;
   logic down_idle;
-  logic unused_pctl;
 
   // Connect the initiator port, closed while the tile is in reset
   assign s_axi.awvalid = s_awvalid & port_open_i;
@@ -242,87 +249,104 @@ module bn_tile
   assign m_axi.rresp = m_rresp;
   assign m_axi.rlast = m_rlast;
 
-  // Connect the horizontal links
-  assign in_link[DIR_EAST].valid = east_fwd_i.valid;
-  assign in_link[DIR_EAST].vc = east_fwd_i.vc;
-  assign in_link[DIR_EAST].flit = east_fwd_i.flit;
-  assign in_link[DIR_EAST].cost = east_fwd_i.cost;
-  assign in_link[DIR_EAST].wake = east_fwd_i.wake;
-  assign in_link[DIR_EAST].alive = east_fwd_i.alive;
-  assign east_bwd_o.credit = in_link[DIR_EAST].credit;
-  assign east_bwd_o.ready = in_link[DIR_EAST].ready;
-  assign east_fwd_o.valid = out_link[DIR_EAST].valid;
-  assign east_fwd_o.vc = out_link[DIR_EAST].vc;
-  assign east_fwd_o.flit = out_link[DIR_EAST].flit;
-  assign east_fwd_o.cost = out_link[DIR_EAST].cost;
-  assign east_fwd_o.wake = out_link[DIR_EAST].wake;
-  assign east_fwd_o.alive = out_link[DIR_EAST].alive;
-  assign out_link[DIR_EAST].credit = east_bwd_i.credit;
-  assign out_link[DIR_EAST].ready = east_bwd_i.ready;
+  // Gather the horizontal links by direction
+  link_fwd_t [NUM_HORIZ-1:0] horiz_fwd_in;
+  link_bwd_t [NUM_HORIZ-1:0] horiz_bwd_in;
+  link_fwd_t [NUM_HORIZ-1:0] horiz_fwd_out;
+  link_bwd_t [NUM_HORIZ-1:0] horiz_bwd_out;
 
-  assign in_link[DIR_WEST].valid = west_fwd_i.valid;
-  assign in_link[DIR_WEST].vc = west_fwd_i.vc;
-  assign in_link[DIR_WEST].flit = west_fwd_i.flit;
-  assign in_link[DIR_WEST].cost = west_fwd_i.cost;
-  assign in_link[DIR_WEST].wake = west_fwd_i.wake;
-  assign in_link[DIR_WEST].alive = west_fwd_i.alive;
-  assign west_bwd_o.credit = in_link[DIR_WEST].credit;
-  assign west_bwd_o.ready = in_link[DIR_WEST].ready;
-  assign west_fwd_o.valid = out_link[DIR_WEST].valid;
-  assign west_fwd_o.vc = out_link[DIR_WEST].vc;
-  assign west_fwd_o.flit = out_link[DIR_WEST].flit;
-  assign west_fwd_o.cost = out_link[DIR_WEST].cost;
-  assign west_fwd_o.wake = out_link[DIR_WEST].wake;
-  assign west_fwd_o.alive = out_link[DIR_WEST].alive;
-  assign out_link[DIR_WEST].credit = west_bwd_i.credit;
-  assign out_link[DIR_WEST].ready = west_bwd_i.ready;
+  assign horiz_fwd_in[DIR_EAST]  = east_fwd_i;
+  assign horiz_fwd_in[DIR_WEST]  = west_fwd_i;
+  assign horiz_fwd_in[DIR_NORTH] = north_fwd_i;
+  assign horiz_fwd_in[DIR_SOUTH] = south_fwd_i;
+  assign horiz_bwd_in[DIR_EAST]  = east_bwd_i;
+  assign horiz_bwd_in[DIR_WEST]  = west_bwd_i;
+  assign horiz_bwd_in[DIR_NORTH] = north_bwd_i;
+  assign horiz_bwd_in[DIR_SOUTH] = south_bwd_i;
+  assign east_fwd_o              = horiz_fwd_out[DIR_EAST];
+  assign west_fwd_o              = horiz_fwd_out[DIR_WEST];
+  assign north_fwd_o             = horiz_fwd_out[DIR_NORTH];
+  assign south_fwd_o             = horiz_fwd_out[DIR_SOUTH];
+  assign east_bwd_o              = horiz_bwd_out[DIR_EAST];
+  assign west_bwd_o              = horiz_bwd_out[DIR_WEST];
+  assign north_bwd_o             = horiz_bwd_out[DIR_NORTH];
+  assign south_bwd_o             = horiz_bwd_out[DIR_SOUTH];
 
-  assign in_link[DIR_NORTH].valid = north_fwd_i.valid;
-  assign in_link[DIR_NORTH].vc = north_fwd_i.vc;
-  assign in_link[DIR_NORTH].flit = north_fwd_i.flit;
-  assign in_link[DIR_NORTH].cost = north_fwd_i.cost;
-  assign in_link[DIR_NORTH].wake = north_fwd_i.wake;
-  assign in_link[DIR_NORTH].alive = north_fwd_i.alive;
-  assign north_bwd_o.credit = in_link[DIR_NORTH].credit;
-  assign north_bwd_o.ready = in_link[DIR_NORTH].ready;
-  assign north_fwd_o.valid = out_link[DIR_NORTH].valid;
-  assign north_fwd_o.vc = out_link[DIR_NORTH].vc;
-  assign north_fwd_o.flit = out_link[DIR_NORTH].flit;
-  assign north_fwd_o.cost = out_link[DIR_NORTH].cost;
-  assign north_fwd_o.wake = out_link[DIR_NORTH].wake;
-  assign north_fwd_o.alive = out_link[DIR_NORTH].alive;
-  assign out_link[DIR_NORTH].credit = north_bwd_i.credit;
-  assign out_link[DIR_NORTH].ready = north_bwd_i.ready;
+  // Connect the horizontal links through the isolation clamps
+  for (genvar d = 0; d < NUM_HORIZ; d++) begin : g_horiz
+    link_fwd_t fwd_raw;
+    link_bwd_t bwd_raw;
 
-  assign in_link[DIR_SOUTH].valid = south_fwd_i.valid;
-  assign in_link[DIR_SOUTH].vc = south_fwd_i.vc;
-  assign in_link[DIR_SOUTH].flit = south_fwd_i.flit;
-  assign in_link[DIR_SOUTH].cost = south_fwd_i.cost;
-  assign in_link[DIR_SOUTH].wake = south_fwd_i.wake;
-  assign in_link[DIR_SOUTH].alive = south_fwd_i.alive;
-  assign south_bwd_o.credit = in_link[DIR_SOUTH].credit;
-  assign south_bwd_o.ready = in_link[DIR_SOUTH].ready;
-  assign south_fwd_o.valid = out_link[DIR_SOUTH].valid;
-  assign south_fwd_o.vc = out_link[DIR_SOUTH].vc;
-  assign south_fwd_o.flit = out_link[DIR_SOUTH].flit;
-  assign south_fwd_o.cost = out_link[DIR_SOUTH].cost;
-  assign south_fwd_o.wake = out_link[DIR_SOUTH].wake;
-  assign south_fwd_o.alive = out_link[DIR_SOUTH].alive;
-  assign out_link[DIR_SOUTH].credit = south_bwd_i.credit;
-  assign out_link[DIR_SOUTH].ready = south_bwd_i.ready;
+    assign in_link[d].valid  = horiz_fwd_in[d].valid;
+    assign in_link[d].vc     = horiz_fwd_in[d].vc;
+    assign in_link[d].flit   = horiz_fwd_in[d].flit;
+    assign in_link[d].cost   = horiz_fwd_in[d].cost;
+    assign in_link[d].wake   = horiz_fwd_in[d].wake;
+    assign in_link[d].alive  = horiz_fwd_in[d].alive;
+    assign bwd_raw.credit    = in_link[d].credit;
+    assign bwd_raw.ready     = in_link[d].ready;
+    assign fwd_raw.valid     = out_link[d].valid;
+    assign fwd_raw.vc        = out_link[d].vc;
+    assign fwd_raw.flit      = out_link[d].flit;
+    assign fwd_raw.cost      = out_link[d].cost;
+    assign fwd_raw.wake      = out_link[d].wake;
+    assign fwd_raw.alive     = out_link[d].alive;
+    assign out_link[d].credit = horiz_bwd_in[d].credit;
+    assign out_link[d].ready = horiz_bwd_in[d].ready;
+
+    bn_iso_clamp #(
+        .WIDTH($bits(link_fwd_t))
+    ) u_iso_fwd (
+        .iso_en(iso),
+        .d     (fwd_raw),
+        .q     (horiz_fwd_out[d])
+    );
+
+    bn_iso_clamp #(
+        .WIDTH($bits(link_bwd_t))
+    ) u_iso_bwd (
+        .iso_en(iso),
+        .d     (bwd_raw),
+        .q     (horiz_bwd_out[d])
+    );
+  end
+
+  // Router clock and reset
+  logic router_clk;
+  logic router_en;
+  logic router_rst_n;
+  logic pwr_rst_n;
+  logic warm;
+  logic iso;
+  logic arrive;
+  logic wake;
+  logic quiet;
+  logic sleep;
+  logic router_idle_raw;
+  logic [ROUTED_W-1:0] routed_raw;
+
+  bn_clk_gate u_router_cg (
+      .clk    (clk),
+      .en     (router_en),
+      .test_en(1'b0),
+      .gclk   (router_clk)
+  );
+
+  assign router_rst_n = rst_n && pwr_rst_n;
 
   // Router
   bn_router #(
       .VERT_OUT_UNREG(1'b1)
   ) u_router (
-      .clk         (clk),
-      .rst_n       (rst_n),
+      .clk         (router_clk),
+      .rst_n       (router_rst_n),
+      .warm_i      (warm),
       .node_i      (node_i),
       .cfg_i       (cfg_i),
-      .from_ni_init(init_to_router),
-      .from_ni_tgt (tgt_to_router),
-      .to_ni_tgt   (router_to_tgt),
-      .to_ni_init  (router_to_init),
+      .from_ni_init(r_from_init),
+      .from_ni_tgt (r_from_tgt),
+      .to_ni_tgt   (r_to_tgt),
+      .to_ni_init  (r_to_init),
       .in_east     (in_link[DIR_EAST]),
       .out_east    (out_link[DIR_EAST]),
       .in_west     (in_link[DIR_WEST]),
@@ -331,12 +355,143 @@ module bn_tile
       .out_north   (out_link[DIR_NORTH]),
       .in_south    (in_link[DIR_SOUTH]),
       .out_south   (out_link[DIR_SOUTH]),
-      .in_up       (up_in),
-      .out_up      (router_up_out),
-      .in_down     (down_in),
-      .out_down    (router_down_out),
-      .routed_o    (routed_o),
-      .idle_o      (router_idle)
+      .in_up       (r_in_up),
+      .out_up      (r_out_up),
+      .in_down     (r_in_down),
+      .out_down    (r_out_down),
+      .routed_o    (routed_raw),
+      .idle_o      (router_idle_raw)
+  );
+
+  // Isolate the router domain's outputs
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b0)
+  ) u_iso_from_init (
+      .iso_i      (iso),
+      .from_sender(init_to_router),
+      .to_receiver(r_from_init)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b0)
+  ) u_iso_from_tgt (
+      .iso_i      (iso),
+      .from_sender(tgt_to_router),
+      .to_receiver(r_from_tgt)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b1)
+  ) u_iso_to_init (
+      .iso_i      (iso),
+      .from_sender(r_to_init),
+      .to_receiver(router_to_init)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b1)
+  ) u_iso_to_tgt (
+      .iso_i      (iso),
+      .from_sender(r_to_tgt),
+      .to_receiver(router_to_tgt)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b0)
+  ) u_iso_in_up (
+      .iso_i      (iso),
+      .from_sender(up_in),
+      .to_receiver(r_in_up)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b0)
+  ) u_iso_in_down (
+      .iso_i      (iso),
+      .from_sender(down_in),
+      .to_receiver(r_in_down)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b1)
+  ) u_iso_out_up (
+      .iso_i      (iso),
+      .from_sender(r_out_up),
+      .to_receiver(router_up_out)
+  );
+
+  bn_link_iso #(
+      .ROUTER_SENDS(1'b1)
+  ) u_iso_out_down (
+      .iso_i      (iso),
+      .from_sender(r_out_down),
+      .to_receiver(router_down_out)
+  );
+
+  bn_iso_clamp #(
+      .WIDTH(ROUTED_W)
+  ) u_iso_routed (
+      .iso_en(iso),
+      .d     (routed_raw),
+      .q     (routed_o)
+  );
+
+  // A router without power counts as idle
+  bn_iso_clamp #(
+      .WIDTH      (1),
+      .CLAMP_VALUE(1'b1)
+  ) u_iso_idle (
+      .iso_en(iso),
+      .d     (router_idle_raw),
+      .q     (router_idle)
+  );
+
+  // Collect what the router must be clocked for
+  always_comb begin
+    arrive = r_from_init.valid || r_from_init.cost.valid || r_from_tgt.valid
+        || r_from_tgt.cost.valid || r_in_up.valid || r_in_up.cost.valid || r_in_down.valid
+        || r_in_down.cost.valid || (r_to_init.credit != '0) || (r_to_tgt.credit != '0)
+        || (r_out_up.credit != '0) || (r_out_down.credit != '0);
+    for (int d = 0; d < NUM_HORIZ; d++) begin
+      arrive = arrive || horiz_fwd_in[d].valid || horiz_fwd_in[d].cost.valid
+          || (horiz_bwd_in[d].credit != '0);
+    end
+  end
+
+  // Collect lookahead wakes
+  always_comb begin
+    wake = init_to_router.wake || tgt_to_router.wake || up_in.wake || down_in.wake;
+    for (int d = 0; d < NUM_HORIZ; d++) begin
+      wake = wake || horiz_fwd_in[d].wake;
+    end
+  end
+
+  // Neighbor acknowledgement of power-off
+  // No neighbor hands over its acknowledgement yet, so the sequence waits in the drain step.
+  assign quiet = 1'b0;
+
+  logic unused_sleep;
+  assign unused_sleep = sleep;
+
+  // Power controller
+  bn_pwr u_pwr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .gate_threshold_i(cfg_i.gate_threshold),
+      .off_threshold_i (cfg_i.off_threshold),
+      .idle_i          (idle_o),
+      .arrive_i        (arrive),
+      .wake_i          (wake),
+      .router_up_i     (r_from_init.ready),
+      .quiet_i         (quiet),
+      .router_en_o     (router_en),
+      .router_rst_n_o  (pwr_rst_n),
+      .warm_o          (warm),
+      .iso_o           (iso),
+      .sleep_o         (sleep),
+      .state_o         (pwr_state_o),
+      .pctl_off_req_o  (pctl_off_req_o),
+      .pctl_off_ack_i  (pctl_off_ack_i)
   );
 
   // Initiator network interface
@@ -400,6 +555,7 @@ module bn_tile
       .clk        (clk),
       .rst_link_n (rst_link_n),
       .rst_n      (rst_n),
+      .router_state_i(pwr_state_o),
       .from_router(up_out),
       .to_router  (up_in),
       .fwd_o      (up_fwd_o),
@@ -415,6 +571,7 @@ module bn_tile
       .clk        (clk),
       .rst_link_n (rst_link_n),
       .rst_n      (rst_n),
+      .router_state_i(pwr_state_o),
       .from_router(down_out),
       .to_router  (down_in),
       .fwd_o      (down_fwd_o),
@@ -425,11 +582,6 @@ module bn_tile
       .edge_o     (down_edge_o),
       .idle_o     (down_idle)
   );
-
-  // Keep the power controller request low until power gating is built
-  assign pctl_off_req_o = 1'b0;
-  assign pwr_state_o = PWR_ACTIVE;
-  assign unused_pctl = pctl_off_ack_i;
 
   // Count a vertical link as idle only once it is up, unless the stack has no tier on that side.
   // The vlink's own edge flag also rises for a far tier held long in reset, so it is not used.

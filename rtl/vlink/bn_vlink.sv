@@ -6,6 +6,7 @@ module bn_vlink
     input  logic         clk,
     input  logic         rst_n,
     input  logic         rst_link_n,
+    input  pwr_state_e   router_state_i,
            bn_link_if.rx from_router,
            bn_link_if.tx to_router,
     output bond_fwd_t    fwd_o,
@@ -71,6 +72,7 @@ module bn_vlink
       .tier_up_i    (rst_link_n),
       .up_i         (link_up),
       .clear_i      (clear),
+      .wake_i       (far_wake),
       .to_router    (to_router),
       .entry_i      (fwd_i.entry),
       .wptr_gray_i  (fwd_i.wptr_gray),
@@ -80,17 +82,46 @@ module bn_vlink
       .idle_o       (rx_idle)
   );
 
-  // Drive the bond flags; sleep and wake are not used yet
-  assign fwd_o.alive = alive;
-  assign fwd_o.wake  = 1'b0;
-  assign fwd_o.sleep = 1'b0;
-  assign bwd_o.alive = alive;
-  assign bwd_o.awake = 1'b0;
+  // Stretch the router's wake over the bond
+  // The wake is a one-cycle pulse, and the far clock may sample it at either edge, so it is held
+  // for WAKE_HOLD cycles from a register.
+  localparam int unsigned WAKE_HOLD = 3;
+  localparam int unsigned WAKE_W = $clog2(WAKE_HOLD + 1);
 
-  // The router's alive and wake and the router input's ready carry nothing the link needs
+  logic [WAKE_W-1:0] wake_count;
+  logic              far_wake;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_count <= '0;
+    end else if (from_router.wake) begin
+      wake_count <= WAKE_W'(WAKE_HOLD);
+    end else if (wake_count != '0) begin
+      wake_count <= wake_count - 1'b1;
+    end
+  end
+
+  // Synchronize the far wake
+  bn_sync2 #(
+      .WIDTH(1)
+  ) u_wake_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (fwd_i.wake),
+      .q    (far_wake)
+  );
+
+  // Drive the bond flags
+  assign fwd_o.alive = alive;
+  assign fwd_o.wake  = wake_count != '0;
+  assign fwd_o.sleep = (router_state_i == PWR_GATED) || (router_state_i == PWR_OFF);
+  assign bwd_o.alive = alive;
+  assign bwd_o.awake = router_state_i == PWR_ACTIVE;
+
+  // The router's alive and the router input's ready carry nothing the link needs
   logic unused_flags;
 
-  assign unused_flags = from_router.alive ^ from_router.wake ^ to_router.ready;
+  assign unused_flags = from_router.alive ^ to_router.ready ^ fwd_i.sleep ^ bwd_i.awake;
 
   // Report status
   assign link_up_o = link_up;

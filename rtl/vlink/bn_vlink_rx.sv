@@ -8,6 +8,7 @@ module bn_vlink_rx
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
+    input  logic                                         wake_i,
            bn_link_if.tx                                 to_router,
     input  vlink_entry_t                                 entry_i,
     input  logic         [VLINK_PTR_W-1:0]               wptr_gray_i,
@@ -139,7 +140,7 @@ module bn_vlink_rx
     end
   end
 
-  assign to_router.wake  = 1'b0;
+  assign to_router.wake  = wake_i;
   assign to_router.alive = tier_up_i;
 
   // Count credits and lend them across the bond

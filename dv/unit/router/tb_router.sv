@@ -86,6 +86,7 @@ module tb_router;
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .warm_i      (1'b0),
       .node_i      (node),
       .cfg_i       (cfg),
       .from_ni_init(in_if[0]),

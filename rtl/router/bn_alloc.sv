@@ -274,28 +274,43 @@ module bn_alloc
 
   // Track input VC ownership
   // A VC grant holds even when its switch bid failed, so the head bids without speculation next.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_q <= '0;
-    end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_own
+    logic                           own_clk;
+    logic [NUM_VCS-1:0]             active;
+    port_e [NUM_VCS-1:0]            out_port;
+    logic [NUM_VCS-1:0][VC_W-1:0]   out_vc;
+
+    assign active_q[i]   = active;
+    assign out_port_q[i] = out_port;
+    assign out_vc_q[i]   = out_vc;
+
+    // Clock an input's ownership only when it wins a VC or moves a flit
+    bn_clk_gate u_cg (
+        .clk    (clk),
+        .en     (!rst_n || (va_win[i] != '0) || moved_in[i]),
+        .test_en(1'b0),
+        .gclk   (own_clk)
+    );
+
+    always_ff @(posedge own_clk) begin
+      if (!rst_n) begin
+        active <= '0;
+      end else begin
         for (int v = 0; v < NUM_VCS; v++) begin
           if (moved_in[i] && (sa_vc[i] == VC_W'(v)) && req_tail_i[i][v]) begin
-            active_q[i][v] <= 1'b0;
+            active[v] <= 1'b0;
           end else if (va_win[i][v]) begin
-            active_q[i][v] <= 1'b1;
+            active[v] <= 1'b1;
           end
         end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
+    always_ff @(posedge own_clk) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (va_win[i][v]) begin
-          out_port_q[i][v] <= req_out_i[i][v];
-          out_vc_q[i][v]   <= va_vc[i][v];
+          out_port[v] <= req_out_i[i][v];
+          out_vc[v]   <= va_vc[i][v];
         end
       end
     end

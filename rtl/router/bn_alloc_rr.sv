@@ -36,8 +36,17 @@ module bn_alloc_rr #(
   assign grant_high  = |req_high;
   assign grant       = grant_high ? high_grant : low_grant;
 
-  // Move priority past the winner
-  always_ff @(posedge clk) begin
+  // Move priority past the winner, clocked only when it moves
+  logic mask_clk;
+
+  bn_clk_gate u_cg (
+      .clk    (clk),
+      .en     (!rst_n || (advance && (|grant))),
+      .test_en(1'b0),
+      .gclk   (mask_clk)
+  );
+
+  always_ff @(posedge mask_clk) begin
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && (|grant)) begin

@@ -169,8 +169,23 @@ module bn_inport
   logic unused_rank;
   assign unused_rank = ^rank_i;
 
-  // LT: slot fields
-  always_ff @(posedge clk) begin
+  // Lookahead registers
+  logic  [HALVES-1:0] la_valid_q;
+  addr_t [HALVES-1:0] la_addr_q;
+  node_t [HALVES-1:0] la_dst_q;
+  port_e [HALVES-1:0] la_out_q;
+
+  // LT: slot fields, clocked only when a flit or its route fields are written
+  logic slot_clk;
+
+  bn_clk_gate u_slot_cg (
+      .clk    (clk),
+      .en     ((link_write != '0) || (la_valid_q != '0)),
+      .test_en(1'b0),
+      .gclk   (slot_clk)
+  );
+
+  always_ff @(posedge slot_clk) begin
     for (int h = 0; h < HALVES; h++) begin
       if (link_write[h]) begin
         slot_head_q[h][lt_addr[h]] <= link_flit_i[h].head;
@@ -183,12 +198,17 @@ module bn_inport
   end
 
   // S1: lookahead route for the next router
-  logic  [HALVES-1:0] la_valid_q;
-  addr_t [HALVES-1:0] la_addr_q;
-  node_t [HALVES-1:0] la_dst_q;
-  port_e [HALVES-1:0] la_out_q;
 
-  always_ff @(posedge clk) begin
+  logic la_clk;
+
+  bn_clk_gate u_la_cg (
+      .clk    (clk),
+      .en     (!rst_n || (lt_head != '0) || (la_valid_q != '0)),
+      .test_en(1'b0),
+      .gclk   (la_clk)
+  );
+
+  always_ff @(posedge la_clk) begin
     if (!rst_n) begin
       la_valid_q <= '0;
     end else begin
@@ -196,7 +216,7 @@ module bn_inport
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge la_clk) begin
     for (int h = 0; h < HALVES; h++) begin
       if (lt_head[h]) begin
         la_addr_q[h] <= lt_addr[h];
@@ -219,7 +239,7 @@ module bn_inport
         .pick   (next_pick)
     );
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge slot_clk) begin
       if (la_valid_q[h]) begin
         slot_adm_q[h][la_addr_q[h]]  <= next_adm;
         slot_pick_q[h][la_addr_q[h]] <= next_pick;
@@ -238,28 +258,54 @@ module bn_inport
   // Per-VC pointers and counts
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     logic [CREDIT_W-1:0] owed_total;
+    logic                vc_clk;
+    addr_t               wr_ptr_r;
+    addr_t               rd_ptr_r;
+    logic [CREDIT_W-1:0] count_r;
+    logic [CREDIT_W-1:0] owed_r;
+    logic                credit_r;
+    logic                front_head_r;
+    logic                front_tail_r;
+    port_e               front_out_r;
 
-    always_ff @(posedge clk) begin
+    assign wr_ptr_q[v] = wr_ptr_r;
+    assign rd_ptr_q[v] = rd_ptr_r;
+    assign count_q[v] = count_r;
+    assign owed_q[v] = owed_r;
+    assign credit_q[v] = credit_r;
+    assign front_head_q[v] = front_head_r;
+    assign front_tail_q[v] = front_tail_r;
+    assign front_out_q[v] = front_out_r;
+
+    // Clock the VC only while it moves a flit or owes a credit
+    bn_clk_gate u_cg (
+        .clk    (clk),
+        .en     (!rst_n || vc_write[v] || vc_read[v] || (owed_q[v] != '0) || credit_q[v]),
+        .test_en(1'b0),
+        .gclk   (vc_clk)
+    );
+
+    always_ff @(posedge vc_clk) begin
       if (!rst_n) begin
-        wr_ptr_q[v] <= vc_base(v);
+        wr_ptr_r <= vc_base(v);
       end else if (vc_write[v]) begin
-        wr_ptr_q[v] <= ptr_step(v, wr_ptr_q[v]);
+        wr_ptr_r <= ptr_step(v, wr_ptr_q[v]);
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge vc_clk) begin
       if (!rst_n) begin
-        rd_ptr_q[v] <= vc_base(v);
+        rd_ptr_r <= vc_base(v);
       end else if (vc_read[v]) begin
-        rd_ptr_q[v] <= ptr_step(v, rd_ptr_q[v]);
+        rd_ptr_r <= ptr_step(v, rd_ptr_q[v]);
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge vc_clk) begin
       if (!rst_n) begin
-        count_q[v] <= '0;
+        count_r <= '0;
       end else if (vc_write[v] != vc_read[v]) begin
-        count_q[v] <= vc_write[v] ? count_q[v] + 1'b1 : count_q[v] - 1'b1;
+        count_r <= vc_write[v] ? count_q[v] + 1'b1 : count_q[v] - 1'b1;
       end
     end
 
@@ -271,13 +317,13 @@ module bn_inport
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
 
     if (CREDIT_REG) begin : g_credit_reg
-      always_ff @(posedge clk) begin
+      always_ff @(posedge vc_clk) begin
         if (!rst_n) begin
-          owed_q[v]   <= owed_reset;
-          credit_q[v] <= 1'b0;
+          owed_r   <= owed_reset;
+          credit_r <= 1'b0;
         end else if ((owed_total != '0) || credit_q[v]) begin
-          owed_q[v]   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
-          credit_q[v] <= owed_total != '0;
+          owed_r   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
+          credit_r <= owed_total != '0;
         end
       end
 
@@ -286,15 +332,15 @@ module bn_inport
       // Pass the credit out in the S1 cycle that frees the slot. The vertical link's gray
       // credit counter is the only register on this return, which keeps its loop within the
       // eight-flit buffer.
-      always_ff @(posedge clk) begin
+      always_ff @(posedge vc_clk) begin
         if (!rst_n) begin
-          owed_q[v] <= owed_reset;
+          owed_r <= owed_reset;
         end else if (owed_total != '0) begin
-          owed_q[v] <= owed_total - 1'b1;
+          owed_r <= owed_total - 1'b1;
         end
       end
 
-      assign credit_q[v] = 1'b0;
+      assign credit_r = 1'b0;
       assign credit_o[v] = rst_n && (owed_total != '0);
     end
 
@@ -312,15 +358,15 @@ module bn_inport
         || ((count_q[v] == CREDIT_W'(1)) && vc_read[v]));
     assign load_next = vc_read[v] && (count_q[v] > CREDIT_W'(1));
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge vc_clk) begin
       if (load_arrival) begin
-        front_head_q[v] <= link_flit_i[HALF].head;
-        front_tail_q[v] <= link_flit_i[HALF].tail;
-        front_out_q[v]  <= lt_choice[HALF];
+        front_head_r <= link_flit_i[HALF].head;
+        front_tail_r <= link_flit_i[HALF].tail;
+        front_out_r  <= lt_choice[HALF];
       end else if (load_next) begin
-        front_head_q[v] <= slot_head_q[HALF][next_ptr];
-        front_tail_q[v] <= slot_tail_q[HALF][next_ptr];
-        front_out_q[v]  <= slot_out_q[HALF][next_ptr];
+        front_head_r <= slot_head_q[HALF][next_ptr];
+        front_tail_r <= slot_tail_q[HALF][next_ptr];
+        front_out_r  <= slot_out_q[HALF][next_ptr];
       end
     end
 
@@ -339,13 +385,32 @@ module bn_inport
   assign rd_addr = rd_ptr_q[grant_vc_i];
 
   for (genvar h = 0; h < HALVES; h++) begin : g_ram
+    logic ram_clk;
+    logic rd_en_q;
+
     assign rd_en[h] = rst_n && grant_i && (half_of(grant_vc_i) == 1'(h));
+
+    // Keep the array clocked for one cycle after a read, so a macro's read-valid flag can clear
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rd_en_q <= 1'b0;
+      end else begin
+        rd_en_q <= rd_en[h];
+      end
+    end
+
+    bn_clk_gate u_cg (
+        .clk    (clk),
+        .en     (link_write[h] || rd_en[h] || rd_en_q),
+        .test_en(1'b0),
+        .gclk   (ram_clk)
+    );
 
     bn_ram_1r1w #(
         .WIDTH(FLIT_W),
         .DEPTH(ARRAY_DEPTH)
     ) u_ram (
-        .clk    (clk),
+        .clk    (ram_clk),
         .rst_n  (rst_n),
         .wr_en  (link_write[h]),
         .wr_addr(lt_addr[h]),
@@ -361,8 +426,16 @@ module bn_inport
   logic  s2_half_q;
   addr_t s2_addr_q;
   logic  s2_head_q;
+  logic  s2_clk;
 
-  always_ff @(posedge clk) begin
+  bn_clk_gate u_s2_cg (
+      .clk    (clk),
+      .en     (!rst_n || grant_i || s2_valid_q),
+      .test_en(1'b0),
+      .gclk   (s2_clk)
+  );
+
+  always_ff @(posedge s2_clk) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
     end else begin
@@ -370,7 +443,7 @@ module bn_inport
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge s2_clk) begin
     if (grant_i) begin
       s2_half_q <= half_of(grant_vc_i);
       s2_addr_q <= rd_addr;

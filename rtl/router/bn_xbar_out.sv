@@ -43,22 +43,38 @@ module bn_xbar_out
   end
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_state
+    logic state_clk;
+
+    // Clock an output's VC state only while it is allocated, sent on or credited
+    bn_clk_gate u_cg (
+        .clk    (clk),
+        .en     (!rst_n || (alloc_i[o] != '0) || (sent[o] != '0) || (credit_i[o] != '0)),
+        .test_en(1'b0),
+        .gclk   (state_clk)
+    );
+
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      logic                busy;
+      logic [CREDIT_W-1:0] count;
+
+      assign busy_q[o][v]  = busy;
+      assign count_q[o][v] = count;
+
       // Free again once the tail has left, so the next head may follow it
-      always_ff @(posedge clk) begin
+      always_ff @(posedge state_clk) begin
         if (!rst_n) begin
-          busy_q[o][v] <= 1'b0;
+          busy <= 1'b0;
         end else if (alloc_i[o][v] || closed[o][v]) begin
-          busy_q[o][v] <= !closed[o][v];
+          busy <= !closed[o][v];
         end
       end
 
       // Start full after power-off, because every credit was home when the router went down
-      always_ff @(posedge clk) begin
+      always_ff @(posedge state_clk) begin
         if (!rst_n) begin
-          count_q[o][v] <= (warm_i && ready_i[o]) ? CREDIT_W'(out_depth(port_e'(o))) : '0;
+          count <= (warm_i && ready_i[o]) ? CREDIT_W'(out_depth(port_e'(o))) : '0;
         end else if (credit_i[o][v] != sent[o][v]) begin
-          count_q[o][v] <= credit_i[o][v] ? count_q[o][v] + 1'b1 : count_q[o][v] - 1'b1;
+          count <= credit_i[o][v] ? count + 1'b1 : count - 1'b1;
         end
       end
 
@@ -78,34 +94,8 @@ module bn_xbar_out
 
   // S2: crossbar
   logic  [NUM_PORTS-1:0]           s2_valid_q;
-  port_e [NUM_PORTS-1:0]           s2_in_q;
   logic  [NUM_PORTS-1:0][VC_W-1:0] s2_vc_q;
   flit_t [NUM_PORTS-1:0]           s2_flit;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_q <= '0;
-    end else begin
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        s2_valid_q[o] <= grant_i[o];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      if (grant_i[o]) begin
-        s2_in_q[o] <= grant_in_i[o];
-        s2_vc_q[o] <= grant_vc_i[o];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      s2_flit[o] = in_flit_i[s2_in_q[o]];
-    end
-  end
 
   // Output registers
   // The vertical outputs skip the register because the vertical link's crossing FIFO captures
@@ -121,19 +111,65 @@ module bn_xbar_out
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_q <= '0;
-    end else begin
-      out_valid_q <= s2_valid_q & registered;
-    end
-  end
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    logic  s2_clk;
+    logic  out_clk;
+    logic  s2_valid;
+    port_e s2_in;
+    logic  [VC_W-1:0] s2_vc;
+    logic  out_valid;
+    logic  [VC_W-1:0] out_vc;
+    flit_t out_flit;
 
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      if (s2_valid_q[o] && registered[o]) begin
-        out_vc_q[o]   <= s2_vc_q[o];
-        out_flit_q[o] <= s2_flit[o];
+    assign s2_valid_q[o]  = s2_valid;
+    assign s2_vc_q[o]     = s2_vc;
+    assign s2_flit[o]     = in_flit_i[s2_in];
+    assign out_valid_q[o] = out_valid;
+    assign out_vc_q[o]    = out_vc;
+    assign out_flit_q[o]  = out_flit;
+
+    // Clock the crossbar select on a grant and the output register on a flit
+    bn_clk_gate u_s2_cg (
+        .clk    (clk),
+        .en     (!rst_n || grant_i[o] || s2_valid),
+        .test_en(1'b0),
+        .gclk   (s2_clk)
+    );
+
+    bn_clk_gate u_out_cg (
+        .clk    (clk),
+        .en     (!rst_n || s2_valid || out_valid),
+        .test_en(1'b0),
+        .gclk   (out_clk)
+    );
+
+    always_ff @(posedge s2_clk) begin
+      if (!rst_n) begin
+        s2_valid <= 1'b0;
+      end else begin
+        s2_valid <= grant_i[o];
+      end
+    end
+
+    always_ff @(posedge s2_clk) begin
+      if (grant_i[o]) begin
+        s2_in <= grant_in_i[o];
+        s2_vc <= grant_vc_i[o];
+      end
+    end
+
+    always_ff @(posedge out_clk) begin
+      if (!rst_n) begin
+        out_valid <= 1'b0;
+      end else begin
+        out_valid <= s2_valid && registered[o];
+      end
+    end
+
+    always_ff @(posedge out_clk) begin
+      if (s2_valid && registered[o]) begin
+        out_vc   <= s2_vc;
+        out_flit <= s2_flit[o];
       end
     end
   end

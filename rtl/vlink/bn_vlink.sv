@@ -7,6 +7,7 @@ module bn_vlink
     input  logic         rst_n,
     input  logic         rst_link_n,
     input  pwr_state_e   router_state_i,
+    input  logic         router_en_i,
            bn_link_if.rx from_router,
            bn_link_if.tx to_router,
     output bond_fwd_t    fwd_o,
@@ -26,6 +27,22 @@ module bn_vlink
   logic primed;
   logic tx_idle;
   logic rx_idle;
+  logic tx_quiet;
+  logic rx_quiet;
+  logic link_en;
+  logic link_clk;
+
+  // Stop the data path clock while the router is stopped and the link has nothing to do
+  // The link state, the synchronizers and the wake flags stay on the tier clock, so a far write
+  // pointer, credit or session change turns the clock back on.
+  assign link_en = !rst_n || router_en_i || !tx_quiet || !rx_quiet;
+
+  bn_clk_gate u_cg (
+      .clk    (clk),
+      .en     (link_en),
+      .test_en(1'b0),
+      .gclk   (link_clk)
+  );
 
   // An all-zero bond input is a tie-off at the stack end
   // The entry is left out because it is not reset, so an unwritten far FIFO cannot make the
@@ -51,7 +68,8 @@ module bn_vlink
   // Toward the router each side is up whenever this tier is out of link reset, so the router
   // never sees a bond session end. Credits stay consistent across it here.
   bn_vlink_tx u_tx (
-      .clk          (clk),
+      .clk          (link_clk),
+      .aon_clk      (clk),
       .rst_n        (rst_n),
       .tier_up_i    (rst_link_n),
       .up_i         (link_up),
@@ -62,16 +80,19 @@ module bn_vlink
       .wptr_gray_o  (fwd_o.wptr_gray),
       .rptr_gray_i  (bwd_i.rptr_gray),
       .credit_gray_i(bwd_i.credit_gray),
-      .idle_o       (tx_idle)
+      .idle_o       (tx_idle),
+      .quiet_o      (tx_quiet)
   );
 
   // Receiver from the far tier
   bn_vlink_rx u_rx (
-      .clk          (clk),
+      .clk          (link_clk),
+      .aon_clk      (clk),
       .rst_n        (rst_n),
       .tier_up_i    (rst_link_n),
       .up_i         (link_up),
       .clear_i      (clear),
+      .edge_i       (far_edge),
       .wake_i       (far_wake),
       .to_router    (to_router),
       .entry_i      (fwd_i.entry),
@@ -79,7 +100,8 @@ module bn_vlink
       .rptr_gray_o  (bwd_o.rptr_gray),
       .credit_gray_o(bwd_o.credit_gray),
       .primed_o     (primed),
-      .idle_o       (rx_idle)
+      .idle_o       (rx_idle),
+      .quiet_o      (rx_quiet)
   );
 
   // Stretch the router's wake over the bond

@@ -4,10 +4,12 @@ module bn_vlink_rx
   import bn_pkg::*;
 (
     input  logic                                         clk,
+    input  logic                                         aon_clk,
     input  logic                                         rst_n,
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
+    input  logic                                         edge_i,
     input  logic                                         wake_i,
            bn_link_if.tx                                 to_router,
     input  vlink_entry_t                                 entry_i,
@@ -15,7 +17,8 @@ module bn_vlink_rx
     output logic         [VLINK_PTR_W-1:0]               rptr_gray_o,
     output logic         [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray_o,
     output logic                                         primed_o,
-    output logic                                         idle_o
+    output logic                                         idle_o,
+    output logic                                         quiet_o
 );
 
   localparam int unsigned LENT_W = CREDIT_W + 2;
@@ -55,7 +58,7 @@ module bn_vlink_rx
   bn_sync2 #(
       .WIDTH(VLINK_PTR_W)
   ) u_wptr_sync (
-      .clk  (clk),
+      .clk  (aon_clk),
       .rst_n(rst_n),
       .d    (wptr_gray_i),
       .q    (wptr_sync)
@@ -224,5 +227,11 @@ module bn_vlink_rx
   end
 
   assign idle_o = up_i && (wptr_sync == rptr_gray) && credits_lent && (cut == '0);
+
+  // Report when a stopped clock would change nothing
+  // On a running link there is no entry to read and nothing to lend. Facing the stack end no
+  // packet may wait for its poisoned tail.
+  assign quiet_o = (starve_count == '0) && (cut == '0)
+      && ((idle_o && !clear_i) || (!up_i && edge_i && (open_packet == '0)));
 
 endmodule

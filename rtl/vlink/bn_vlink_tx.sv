@@ -4,6 +4,7 @@ module bn_vlink_tx
   import bn_pkg::*;
 (
     input  logic                                         clk,
+    input  logic                                         aon_clk,
     input  logic                                         rst_n,
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
@@ -14,7 +15,8 @@ module bn_vlink_tx
     output logic         [VLINK_PTR_W-1:0]               wptr_gray_o,
     input  logic         [VLINK_PTR_W-1:0]               rptr_gray_i,
     input  logic         [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray_i,
-    output logic                                         idle_o
+    output logic                                         idle_o,
+    output logic                                         quiet_o
 );
 
   localparam int unsigned SLOT_W = $clog2(VLINK_FIFO_DEPTH);
@@ -116,7 +118,7 @@ module bn_vlink_tx
   bn_sync2 #(
       .WIDTH(VLINK_PTR_W)
   ) u_rptr_sync (
-      .clk  (clk),
+      .clk  (aon_clk),
       .rst_n(rst_n),
       .d    (rptr_gray_i),
       .q    (rptr_sync)
@@ -131,7 +133,7 @@ module bn_vlink_tx
     bn_sync2 #(
         .WIDTH(CREDIT_W)
     ) u_credit_sync (
-        .clk  (clk),
+        .clk  (aon_clk),
         .rst_n(rst_n),
         .d    (credit_gray_i[v]),
         .q    (credit_sync[v])
@@ -217,5 +219,22 @@ module bn_vlink_tx
   end
 
   assign idle_o = up_i && (wptr_gray == rptr_sync) && credits_home;
+
+  // Report when a stopped clock would change nothing
+  // On a running link no credit may wait or be owed. Facing the stack end, the router's credits
+  // must all be home. Either way no packet may be in the middle of a discard.
+  logic quiet_up;
+  logic quiet_edge;
+
+  always_comb begin
+    quiet_up   = up_i && !clear_i;
+    quiet_edge = !up_i && edge_i && !from_router.valid;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (arrival[v] || !owe_zero[v] || discard[v]) quiet_up = 1'b0;
+      if ((held[v] != count_t'(DEPTH_VERT)) || discard[v]) quiet_edge = 1'b0;
+    end
+  end
+
+  assign quiet_o = quiet_up || quiet_edge;
 
 endmodule

@@ -11,4 +11,5 @@ rtl/chk/bn_sync2_chk.sv
 rtl/chk/bn_tile_chk.sv
 rtl/chk/bn_vlink_chk.sv
 rtl/chk/bn_xbar_out_chk.sv
+rtl/chk/bn_pwr_chk.sv
 rtl/chk/bn_binds.sv

@@ -38,6 +38,22 @@ bind bn_tile bn_tile_chk u_bn_tile_chk (
     .idle_o     (idle_o)
 );
 
+bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .seq           (4'(seq_q)),
+    .idle_i        (idle_i),
+    .arrive_i      (arrive_i),
+    .wake_i        (wake_i),
+    .wake_pending  (wake_pending_q),
+    .router_en_o   (router_en_o),
+    .router_rst_n_o(router_rst_n_o),
+    .iso_o         (iso_o),
+    .state_o       (2'(state_o)),
+    .pctl_off_req_o(pctl_off_req_o),
+    .pctl_off_ack_i(pctl_off_ack_i)
+);
+
 // Link protocol on every horizontal output and on both network interface injection links
 bind bn_tile bn_link_chk #(
     .DEPTH(bn_pkg::DEPTH_HORIZ)

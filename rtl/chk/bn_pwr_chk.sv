@@ -1,0 +1,103 @@
+// Power controller checks
+
+module bn_pwr_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] seq,
+    input logic       idle_i,
+    input logic       arrive_i,
+    input logic       wake_i,
+    input logic       wake_pending,
+    input logic       router_en_o,
+    input logic       router_rst_n_o,
+    input logic       iso_o,
+    input logic [1:0] state_o,
+    input logic       pctl_off_req_o,
+    input logic       pctl_off_ack_i
+);
+
+  // Sequence steps as numbered in bn_pwr
+  localparam logic [3:0] SEQ_ACTIVE = 4'd0;
+  localparam logic [3:0] SEQ_GATED = 4'd1;
+  localparam logic [3:0] SEQ_DRAIN = 4'd2;
+  localparam logic [3:0] SEQ_ISOLATE = 4'd3;
+  localparam logic [3:0] SEQ_OFF_REQ = 4'd4;
+  localparam logic [3:0] SEQ_OFF = 4'd5;
+  localparam logic [3:0] SEQ_POWER_UP = 4'd6;
+  localparam logic [3:0] SEQ_RESET = 4'd7;
+
+  logic stopped;
+  logic unpowered;
+  logic stir;
+
+  assign stopped = (seq == SEQ_GATED) || (seq == SEQ_DRAIN) || (seq == SEQ_ISOLATE);
+  assign unpowered = (seq == SEQ_OFF_REQ) || (seq == SEQ_OFF) || (seq == SEQ_POWER_UP)
+      || (seq == SEQ_RESET);
+  assign stir = wake_i || arrive_i || !idle_i;
+
+  // Four-phase handshake with the power controller
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pctl_off_req_o && !pctl_off_ack_i
+      |=> pctl_off_req_o)
+  else $error("bn_pwr_chk %m: off request dropped before the acknowledge");
+
+  a_req_waits_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !pctl_off_req_o && pctl_off_ack_i
+      |=> !pctl_off_req_o)
+  else $error("bn_pwr_chk %m: off request raised while the acknowledge is still high");
+
+  a_req_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n) pctl_off_req_o |-> iso_o)
+  else $error("bn_pwr_chk %m: off request without isolation");
+
+  a_reset_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n) !router_rst_n_o |-> iso_o)
+  else $error("bn_pwr_chk %m: router domain in power-up reset without isolation");
+
+  // Nothing lost at the gating edge
+  a_arrival_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive_i && !unpowered |-> router_en_o)
+  else $error("bn_pwr_chk %m: flit, cost entry or credit arrived with the router clock stopped");
+
+  a_no_arrival_unpowered :
+  assert property (@(posedge clk) disable iff (!rst_n) unpowered |-> !arrive_i)
+  else $error("bn_pwr_chk %m: flit, cost entry or credit sent to a router that is off or waking");
+
+  a_commit_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_ACTIVE) && stir
+      |=> seq == SEQ_ACTIVE)
+  else $error("bn_pwr_chk %m: clock gated in a cycle with a wake, arrival or work");
+
+  a_stopped_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped && stir |=> seq == SEQ_ACTIVE)
+  else $error("bn_pwr_chk %m: wake or arrival did not return a stopped router to Active");
+
+  a_off_wake_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_OFF_REQ) && stir
+      |=> wake_pending || (seq == SEQ_POWER_UP))
+  else $error("bn_pwr_chk %m: wake lost while the off request was in flight");
+
+  a_off_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_OFF) && (wake_pending || stir)
+      |=> seq == SEQ_POWER_UP)
+  else $error("bn_pwr_chk %m: wake in Off did not start the power-up");
+
+  // Clock and state agree
+  a_active_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_ACTIVE) |-> router_en_o)
+  else $error("bn_pwr_chk %m: router clock stopped in Active");
+
+  a_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {seq, state_o, router_en_o, iso_o, pctl_off_req_o}
+  ))
+  else $error("bn_pwr_chk %m: power controller output unknown");
+
+  // Cover the interesting paths
+  c_gated : cover property (@(posedge clk) disable iff (!rst_n) seq == SEQ_GATED);
+  c_wake_from_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_GATED) && arrive_i);
+  c_commit_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_ACTIVE) && wake_i && idle_i);
+
+endmodule

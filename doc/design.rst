@@ -370,7 +370,108 @@ Each tile has an always-on domain and a router domain. The always-on domain
 holds ``bn_pwr``, both NIs, the vertical links and the tier's register
 block, which holds all configuration. The router domain is ``bn_router``
 alone. Its clock passes through one ``bn_clk_gate`` driven by ``bn_pwr``,
-and every output that leaves it passes through ``bn_iso_clamp``.
+and every output that leaves it passes through ``bn_iso_clamp`` (in
+``bn_link_iso`` for the interface links). A powered-down router reads as
+idle through its clamp. The vertical links are never powered down. Their
+data path has its own clock gate and their link state stays clocked.
+
+Clock enables
+~~~~~~~~~~~~~
+
+Inside the router every group of flops that moves together has its own
+``bn_clk_gate``, so at low load only the groups that carry a flit are
+clocked. Every enable includes the router reset, so the synchronous reset
+still reaches the gated flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Group
+     - Clocked while
+   * - Input VC (pointers, count, owed credits, front flit), per VC
+     - A flit is written or read, or a credit is owed
+   * - Input slot table (head, tail, output, next-hop route)
+     - A flit is written or its next-hop route is stored
+   * - Lookahead registers
+     - A head arrives or its route is being computed
+   * - Input storage array, per half
+     - A flit is written or read, and one cycle after a read
+   * - S2 registers of an input
+     - The input has a grant or a flit in S2
+   * - Output VC state and credit counters, per output
+     - The output allocates a VC, sends a flit or receives a credit
+   * - Crossbar select, per output
+     - The output has a grant or a flit in S2
+   * - Output register, per output
+     - A flit enters or leaves it
+   * - VC ownership in the allocator, per input
+     - The input wins a VC or moves a flit
+   * - Round-robin pointer, per arbiter
+     - The arbiter grants
+   * - Vertical link data path
+     - The router clock runs or the link has work
+
+Power sequence
+~~~~~~~~~~~~~~
+
+``bn_pwr`` runs one sequence per tile. The reported ``PWR_STATE`` is given
+for each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Step
+     - Reported
+     - Router domain and exit
+   * - ACTIVE
+     - Active
+     - Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle
+   * - GATED
+     - Clock-gated
+     - Clock stopped, enabled in any cycle with an arrival. Back to ACTIVE
+       on any wake, arrival or loss of idle. To DRAIN at the
+       ``OFF_THRESHOLD``-th idle cycle
+   * - DRAIN
+     - Clock-gated
+     - ``sleep_o`` raised. Back to ACTIVE as from GATED. To ISOLATE once
+       every neighbor has acknowledged
+   * - ISOLATE
+     - Clock-gated
+     - Clamps on for one cycle. Back to ACTIVE on a wake
+   * - OFF_REQ, OFF
+     - Off
+     - ``pctl_off_req`` high. The router domain is held in reset as the
+       simulation model of lost power. A wake seen in OFF_REQ is kept
+   * - POWER_UP
+     - Waking
+     - ``pctl_off_req`` low until ``pctl_off_ack`` falls
+   * - RESET
+     - Waking
+     - Router domain reset for 4 cycles with the clock running, as a warm
+       reset: inputs owe no credits and output credit counters start full,
+       because every credit was home when the router went down
+   * - WAKE
+     - Waking
+     - Until the router is ready toward its NIs
+
+A tile reset starts the sequence at WAKE, or at POWER_UP when it finds
+``pctl_off_ack`` high. DRAIN waits for the neighbor acknowledgement, which is
+not wired yet, so a router that reaches ``OFF_THRESHOLD`` stays clock-gated
+in DRAIN until it is woken.
+
+Wake path
+~~~~~~~~~
+
+A head flit written at LT raises ``wake`` toward its chosen output in the
+next cycle, which reaches the next router two cycles before the flit. The
+NIs wake the router while a request or a slice response is waiting at their
+AXI ports. ``bn_pwr`` also counts any flit, cost entry or credit reaching
+the router as an arrival, turns the clock on for that cycle, and returns to
+ACTIVE, so lookahead wakes only matter for the power-off path. Across the
+bond the one-cycle wake is held for three cycles so that the far clock
+samples it at any phase.
 
 Power controller ports
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -377,10 +377,10 @@ Bond bundles
      - Sender out of reset and its link enabled
    * - ``wake``
      - 314
-     - Wake request toward the receiver's router (power, not yet built)
+     - Wake request toward the receiver's router
    * - ``sleep``
      - 313
-     - Sender's router is asleep (power, not yet built)
+     - Sender's router is clock-gated or off
    * - ``wptr_gray``
      - 312:309
      - Gray-coded write pointer of the crossing FIFO
@@ -436,7 +436,7 @@ as a timing exception for this reason, in place of the usual port budgets.
      - Receiver out of reset and its link enabled
    * - ``awake``
      - 20
-     - Receiver's router is powered and clocked (power, not yet built)
+     - Receiver's router is powered and clocked (Active)
    * - ``rptr_gray``
      - 19:16
      - Gray-coded read pointer of the crossing FIFO
@@ -675,7 +675,7 @@ Flit transfer and credits
    * - ``wake``
      - sender
      - 1
-     - Wake request toward the receiver (power, not yet built)
+     - Wake request toward the receiver
    * - ``alive``
      - sender
      - 1
@@ -1196,8 +1196,13 @@ destination, a copy of each neighbor's table, and a rank table for selection.
 Power states
 ------------
 
-Power management is not yet built. The routers are always powered and
-clocked, ``pctl_off_req`` is 0 and ``pctl_off_ack`` is ignored.
+Each tile's router has its own clock gate and its own power switch. The NIs,
+the vertical link state and synchronizers, and the tile's power controller
+(``bn_pwr``) stay powered and clocked. The router reads its configuration
+from the register block, so it keeps none of its own across power-off.
+Clock gating is built. Power-off is specified below but cannot yet be
+entered, because the neighbor handshake is not built, so ``pctl_off_req``
+stays 0 (see the Known Issues list).
 
 .. list-table::
    :header-rows: 1
@@ -1246,9 +1251,86 @@ waking router uses hop-count costs for them until that neighbor wakes. So
 only the routers on a packet's path wake. After any reset the router is
 brought up by the same wake sequence and the NIs hold until it is awake.
 
-A clock-gated router adds at most 10 cycles to the first flit that wakes it,
-and no flit is lost. The wake from Off is measured and reported, not
-targeted.
+Idle count and thresholds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The idle count is the number of consecutive cycles in which the tile is
+idle, no wake is raised toward the router and no flit, cost entry or credit
+reaches it. Any other cycle sets the count to zero, and so does every state
+other than Active and Clock-gated. The router enters Clock-gated at the clock
+edge that ends the ``GATE_THRESHOLD``-th such cycle, so with the default of
+16 ``PWR_STATE`` reads Clock-gated from the 17th idle cycle on. A wake or an
+arrival in that cycle keeps the router Active. The count keeps running in
+Clock-gated, and the power-off sequence starts when it reaches
+``OFF_THRESHOLD``. A threshold of 0 disables its step.
+
+A tile is idle when all of these hold:
+
+* The router's input VCs, pipeline registers and output registers are empty
+  and every input has returned all its credits.
+* Every output credit is home on every output whose receiver is ready,
+  toward both NIs too.
+* Each NI has nothing to inject, nothing outstanding at the slice and all
+  its credits home in both directions.
+* Each vertical link is up with its crossing FIFO read to the end and every
+  credit home, or the tile is at the stack end on that side.
+
+Waking
+~~~~~~
+
+A flit, cost entry or credit that reaches a clock-gated router turns its
+clock on in the same cycle, so it is captured at the edge that ends that
+cycle, and the router is Active from the next cycle. No flit is lost and a
+clock-gated router adds no cycle to the first flit, against a limit of 10.
+The router also returns to Active on a wake or when the tile stops being
+idle. Wakes come from these sources:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Raised
+   * - Neighbor router
+     - ``wake`` on the link toward its chosen output, for one cycle, in the
+       cycle after a head flit is written (LT)
+   * - Router across the bond
+     - The same pulse, held for 3 cycles on ``bond_fwd_t.wake`` and passed
+       through a two-flop synchronizer, so it arrives as a pulse of 3 cycles
+   * - ``bn_ni_init``
+     - While ``s_arvalid`` or ``s_awvalid`` is high
+   * - ``bn_ni_tgt``
+     - While ``m_rvalid`` or ``m_bvalid`` is high
+
+Both NIs inject only while the router's ``ready`` toward them is high, which
+it is from the first cycle after the router domain leaves reset. After any
+tile reset ``PWR_STATE`` reads Waking until then.
+
+Vertical links
+~~~~~~~~~~~~~~
+
+A vertical link stops the clock of its crossing FIFO, pointers and credit
+counters while its router's clock is stopped and the link has nothing to do:
+it is up with no FIFO entry to read, no credit to pass or lend and no packet
+being cut, or it faces the stack end with every router credit home. Its link
+state machine, its synchronizers and the wake flags stay on the tier clock,
+so a far write pointer, credit or session change turns the clock on again.
+The bond flags are driven as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Driven
+   * - ``bond_fwd_t.sleep``
+     - ``PWR_STATE`` of the sending tile is Clock-gated or Off
+   * - ``bond_bwd_t.awake``
+     - ``PWR_STATE`` of the receiving tile is Active
+   * - ``bond_fwd_t.wake``
+     - As in the wake table above
+
+The wake from Off is measured and reported, not targeted.
 
 Latency
 -------

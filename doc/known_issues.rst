@@ -16,8 +16,13 @@ Features not yet built
      - Reason and effect
    * - Cost network (``bn_cost``) and cost selection
      - Second build step. Cost selection takes the fixed pick.
-   * - Power management (``bn_pwr``), every power state and all gating
-     - Third build step. Routers are always clocked and powered.
+   * - Power-off neighbor handshake
+     - The ``sleep`` and ``hold`` flags between routers and toward the NIs,
+       the hold logic in the router and the link-down at the off request
+       are not built. ``bn_pwr`` therefore never leaves DRAIN, so routers
+       stop at Clock-gated and ``pctl_off_req`` stays 0.
+   * - Sleeping neighbor in cost selection
+     - ``bn_cost`` does not yet receive the neighbors' sleep state.
    * - Register block (``bn_csr``) and every register
      - Last build step. Every APB transfer answers PSLVERR.
    * - Mode changes
@@ -106,6 +111,16 @@ Weaknesses found and not yet fixed
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
+   * - NI credits after a tile reset while the router is off
+     - Not reachable yet, because power-off is not entered. A tile reset that
+       finds ``pctl_off_ack`` high keeps the router in reset for the
+       power-up, but the NIs advertise their ejection credits at once, and
+       those would be lost. The NIs must wait for the router's ``ready``
+       before they advertise.
+   * - Clock-gating tests
+     - No directed test yet checks the gating edge, the wake penalty or the
+       flop-cycles under enable. The existing unit and mesh tests run with
+       gating on and the ``bn_pwr_chk`` assertions armed.
    * - Directed mesh test for the ``LOCAL_RECOVERY`` model counterexample
      - Not written. A write from a reset tier landing after newer traffic is
        checked only in the Murphi model and, less directly, by the

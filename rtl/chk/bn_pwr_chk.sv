@@ -94,7 +94,8 @@ module bn_pwr_chk (
   else $error("bn_pwr_chk %m: power controller output unknown");
 
   // Cover the interesting paths
-  c_gated : cover property (@(posedge clk) disable iff (!rst_n) seq == SEQ_GATED);
+  c_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) seq == SEQ_GATED);
   c_wake_from_gated :
   cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_GATED) && arrive_i);
   c_commit_blocked :

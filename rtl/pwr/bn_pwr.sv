@@ -3,23 +3,23 @@
 module bn_pwr
   import bn_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic        [15:0] gate_threshold_i,
-    input  logic        [23:0] off_threshold_i,
-    input  logic               idle_i,
-    input  logic               arrive_i,
-    input  logic               wake_i,
-    input  logic               router_up_i,
-    input  logic               quiet_i,
-    output logic               router_en_o,
-    output logic               router_rst_n_o,
-    output logic               warm_o,
-    output logic               iso_o,
-    output logic               sleep_o,
-    output pwr_state_e         state_o,
-    output logic               pctl_off_req_o,
-    input  logic               pctl_off_ack_i
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic       [15:0] gate_threshold_i,
+    input  logic       [23:0] off_threshold_i,
+    input  logic              idle_i,
+    input  logic              arrive_i,
+    input  logic              wake_i,
+    input  logic              router_up_i,
+    input  logic              quiet_i,
+    output logic              router_en_o,
+    output logic              router_rst_n_o,
+    output logic              warm_o,
+    output logic              iso_o,
+    output logic              sleep_o,
+    output pwr_state_e        state_o,
+    output logic              pctl_off_req_o,
+    input  logic              pctl_off_ack_i
 );
 
   localparam int unsigned IDLE_W = 24;
@@ -38,16 +38,16 @@ module bn_pwr
     SEQ_WAKE     = 4'd8
   } seq_e;
 
-  seq_e                 seq_q;
-  seq_e                 seq_next;
-  logic [ IDLE_W-1:0]   idle_count_q;
-  logic [ IDLE_W-1:0]   idle_count_next;
-  logic [RESET_W-1:0]   reset_count_q;
-  logic                 wake_pending_q;
-  logic                 warm_q;
-  logic                 gate_due;
-  logic                 off_due;
-  logic                 stir;
+  seq_e               seq_q;
+  seq_e               seq_next;
+  logic [ IDLE_W-1:0] idle_count_q;
+  logic [ IDLE_W-1:0] idle_count_next;
+  logic [RESET_W-1:0] reset_count_q;
+  logic               wake_pending_q;
+  logic               warm_q;
+  logic               gate_due;
+  logic               off_due;
+  logic               stir;
 
   // Count consecutive idle cycles
   assign stir = wake_i || arrive_i || !idle_i;
@@ -65,7 +65,7 @@ module bn_pwr
 
   // Compare against the thresholds, counting the current cycle
   assign gate_due = (gate_threshold_i != '0) && (idle_count_next >= IDLE_W'(gate_threshold_i));
-  assign off_due = (off_threshold_i != '0) && (idle_count_next >= off_threshold_i);
+  assign off_due  = (off_threshold_i != '0) && (idle_count_next >= off_threshold_i);
 
   // Choose the next step
   always_comb begin

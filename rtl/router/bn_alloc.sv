@@ -275,10 +275,10 @@ module bn_alloc
   // Track input VC ownership
   // A VC grant holds even when its switch bid failed, so the head bids without speculation next.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_own
-    logic                           own_clk;
-    logic [NUM_VCS-1:0]             active;
-    port_e [NUM_VCS-1:0]            out_port;
-    logic [NUM_VCS-1:0][VC_W-1:0]   out_vc;
+    logic                          own_clk;
+    logic  [NUM_VCS-1:0]           active;
+    port_e [NUM_VCS-1:0]           out_port;
+    logic  [NUM_VCS-1:0][VC_W-1:0] out_vc;
 
     assign active_q[i]   = active;
     assign out_port_q[i] = out_port;

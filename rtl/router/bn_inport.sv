@@ -170,7 +170,7 @@ module bn_inport
   assign unused_rank = ^rank_i;
 
   // Lookahead registers
-  logic  [HALVES-1:0] la_valid_q;
+  logic [HALVES-1:0] la_valid_q;
   addr_t [HALVES-1:0] la_addr_q;
   node_t [HALVES-1:0] la_dst_q;
   port_e [HALVES-1:0] la_out_q;
@@ -257,16 +257,16 @@ module bn_inport
 
   // Per-VC pointers and counts
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    logic [CREDIT_W-1:0] owed_total;
-    logic                vc_clk;
-    addr_t               wr_ptr_r;
-    addr_t               rd_ptr_r;
-    logic [CREDIT_W-1:0] count_r;
-    logic [CREDIT_W-1:0] owed_r;
-    logic                credit_r;
-    logic                front_head_r;
-    logic                front_tail_r;
-    port_e               front_out_r;
+    logic  [CREDIT_W-1:0] owed_total;
+    logic                 vc_clk;
+    addr_t                wr_ptr_r;
+    addr_t                rd_ptr_r;
+    logic  [CREDIT_W-1:0] count_r;
+    logic  [CREDIT_W-1:0] owed_r;
+    logic                 credit_r;
+    logic                 front_head_r;
+    logic                 front_tail_r;
+    port_e                front_out_r;
 
     assign wr_ptr_q[v] = wr_ptr_r;
     assign rd_ptr_q[v] = rd_ptr_r;

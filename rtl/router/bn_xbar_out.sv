@@ -112,13 +112,13 @@ module bn_xbar_out
   end
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-    logic  s2_clk;
-    logic  out_clk;
-    logic  s2_valid;
+    logic s2_clk;
+    logic out_clk;
+    logic s2_valid;
     port_e s2_in;
-    logic  [VC_W-1:0] s2_vc;
-    logic  out_valid;
-    logic  [VC_W-1:0] out_vc;
+    logic [VC_W-1:0] s2_vc;
+    logic out_valid;
+    logic [VC_W-1:0] out_vc;
     flit_t out_flit;
 
     assign s2_valid_q[o]  = s2_valid;

@@ -249,6 +249,20 @@ module bn_tile
   assign m_axi.rresp = m_rresp;
   assign m_axi.rlast = m_rlast;
 
+  // Power control signals
+  logic router_clk;
+  logic router_en;
+  logic router_rst_n;
+  logic pwr_rst_n;
+  logic warm;
+  logic iso;
+  logic arrive;
+  logic wake;
+  logic quiet;
+  logic sleep;
+  logic router_idle_raw;
+  logic [ROUTED_W-1:0] routed_raw;
+
   // Gather the horizontal links by direction
   link_fwd_t [NUM_HORIZ-1:0] horiz_fwd_in;
   link_bwd_t [NUM_HORIZ-1:0] horiz_bwd_in;
@@ -277,22 +291,22 @@ module bn_tile
     link_fwd_t fwd_raw;
     link_bwd_t bwd_raw;
 
-    assign in_link[d].valid  = horiz_fwd_in[d].valid;
-    assign in_link[d].vc     = horiz_fwd_in[d].vc;
-    assign in_link[d].flit   = horiz_fwd_in[d].flit;
-    assign in_link[d].cost   = horiz_fwd_in[d].cost;
-    assign in_link[d].wake   = horiz_fwd_in[d].wake;
-    assign in_link[d].alive  = horiz_fwd_in[d].alive;
-    assign bwd_raw.credit    = in_link[d].credit;
-    assign bwd_raw.ready     = in_link[d].ready;
-    assign fwd_raw.valid     = out_link[d].valid;
-    assign fwd_raw.vc        = out_link[d].vc;
-    assign fwd_raw.flit      = out_link[d].flit;
-    assign fwd_raw.cost      = out_link[d].cost;
-    assign fwd_raw.wake      = out_link[d].wake;
-    assign fwd_raw.alive     = out_link[d].alive;
+    assign in_link[d].valid   = horiz_fwd_in[d].valid;
+    assign in_link[d].vc      = horiz_fwd_in[d].vc;
+    assign in_link[d].flit    = horiz_fwd_in[d].flit;
+    assign in_link[d].cost    = horiz_fwd_in[d].cost;
+    assign in_link[d].wake    = horiz_fwd_in[d].wake;
+    assign in_link[d].alive   = horiz_fwd_in[d].alive;
+    assign bwd_raw.credit     = in_link[d].credit;
+    assign bwd_raw.ready      = in_link[d].ready;
+    assign fwd_raw.valid      = out_link[d].valid;
+    assign fwd_raw.vc         = out_link[d].vc;
+    assign fwd_raw.flit       = out_link[d].flit;
+    assign fwd_raw.cost       = out_link[d].cost;
+    assign fwd_raw.wake       = out_link[d].wake;
+    assign fwd_raw.alive      = out_link[d].alive;
     assign out_link[d].credit = horiz_bwd_in[d].credit;
-    assign out_link[d].ready = horiz_bwd_in[d].ready;
+    assign out_link[d].ready  = horiz_bwd_in[d].ready;
 
     bn_iso_clamp #(
         .WIDTH($bits(link_fwd_t))
@@ -312,19 +326,6 @@ module bn_tile
   end
 
   // Router clock and reset
-  logic router_clk;
-  logic router_en;
-  logic router_rst_n;
-  logic pwr_rst_n;
-  logic warm;
-  logic iso;
-  logic arrive;
-  logic wake;
-  logic quiet;
-  logic sleep;
-  logic router_idle_raw;
-  logic [ROUTED_W-1:0] routed_raw;
-
   bn_clk_gate u_router_cg (
       .clk    (clk),
       .en     (router_en),
@@ -552,37 +553,37 @@ module bn_tile
 
   // Vertical links
   bn_vlink u_vlink_up (
-      .clk        (clk),
-      .rst_link_n (rst_link_n),
-      .rst_n      (rst_n),
+      .clk           (clk),
+      .rst_link_n    (rst_link_n),
+      .rst_n         (rst_n),
       .router_state_i(pwr_state_o),
       .router_en_i   (router_en),
-      .from_router(up_out),
-      .to_router  (up_in),
-      .fwd_o      (up_fwd_o),
-      .bwd_i      (up_bwd_i),
-      .fwd_i      (up_fwd_i),
-      .bwd_o      (up_bwd_o),
-      .link_up_o  (up_link_up_o),
-      .edge_o     (up_edge_o),
-      .idle_o     (up_idle)
+      .from_router   (up_out),
+      .to_router     (up_in),
+      .fwd_o         (up_fwd_o),
+      .bwd_i         (up_bwd_i),
+      .fwd_i         (up_fwd_i),
+      .bwd_o         (up_bwd_o),
+      .link_up_o     (up_link_up_o),
+      .edge_o        (up_edge_o),
+      .idle_o        (up_idle)
   );
 
   bn_vlink u_vlink_down (
-      .clk        (clk),
-      .rst_link_n (rst_link_n),
-      .rst_n      (rst_n),
+      .clk           (clk),
+      .rst_link_n    (rst_link_n),
+      .rst_n         (rst_n),
       .router_state_i(pwr_state_o),
       .router_en_i   (router_en),
-      .from_router(down_out),
-      .to_router  (down_in),
-      .fwd_o      (down_fwd_o),
-      .bwd_i      (down_bwd_i),
-      .fwd_i      (down_fwd_i),
-      .bwd_o      (down_bwd_o),
-      .link_up_o  (down_link_up_o),
-      .edge_o     (down_edge_o),
-      .idle_o     (down_idle)
+      .from_router   (down_out),
+      .to_router     (down_in),
+      .fwd_o         (down_fwd_o),
+      .bwd_i         (down_bwd_i),
+      .fwd_i         (down_fwd_i),
+      .bwd_o         (down_bwd_o),
+      .link_up_o     (down_link_up_o),
+      .edge_o        (down_edge_o),
+      .idle_o        (down_idle)
   );
 
   // Count a vertical link as idle only once it is up, unless the stack has no tier on that side.

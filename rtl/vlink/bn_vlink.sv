@@ -29,6 +29,7 @@ module bn_vlink
   logic rx_idle;
   logic tx_quiet;
   logic rx_quiet;
+  logic far_wake;
   logic link_en;
   logic link_clk;
 
@@ -111,7 +112,6 @@ module bn_vlink
   localparam int unsigned WAKE_W = $clog2(WAKE_HOLD + 1);
 
   logic [WAKE_W-1:0] wake_count;
-  logic              far_wake;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

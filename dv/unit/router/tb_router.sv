@@ -60,22 +60,22 @@ module tb_router;
   endfunction
 
   // Run settings
-  string       test_name;
-  route_mode_e mode;
-  sel_mode_e   sel;
-  node_t       node;
-  int unsigned packets_per_link;
-  int unsigned rate;
-  int unsigned stall;
-  int unsigned max_cycles;
-  bn_rand      rng;
+  string                      test_name;
+  route_mode_e                mode;
+  sel_mode_e                  sel;
+  node_t                      node;
+  int unsigned                packets_per_link;
+  int unsigned                rate;
+  int unsigned                stall;
+  int unsigned                max_cycles;
+  bn_rand                     rng;
 
   // Design under test
-  logic        clk;
-  logic        rst_n;
-  cfg_t        cfg;
-  logic        idle;
-  logic [ROUTED_W-1:0] routed;
+  logic                       clk;
+  logic                       rst_n;
+  cfg_t                       cfg;
+  logic                       idle;
+  logic        [ROUTED_W-1:0] routed;
 
   bn_link_if in_if[NUM_LINKS] ();
   bn_link_if out_if[NUM_LINKS] ();

@@ -258,37 +258,37 @@ module tb_vlink;
   logic [1:0] link_idle;
 
   bn_vlink u_vlink_low (
-      .clk        (clk[0]),
-      .rst_n      (rst_n[0]),
-      .rst_link_n (rst_link_n[0]),
+      .clk           (clk[0]),
+      .rst_n         (rst_n[0]),
+      .rst_link_n    (rst_link_n[0]),
       .router_state_i(PWR_ACTIVE),
       .router_en_i   (1'b1),
-      .from_router(from_router[0]),
-      .to_router  (to_router[0]),
-      .fwd_o      (fwd[0]),
-      .bwd_i      (bwd_far[1]),
-      .fwd_i      (fwd_far[1]),
-      .bwd_o      (bwd[0]),
-      .link_up_o  (link_up[0]),
-      .edge_o     (link_edge[0]),
-      .idle_o     (link_idle[0])
+      .from_router   (from_router[0]),
+      .to_router     (to_router[0]),
+      .fwd_o         (fwd[0]),
+      .bwd_i         (bwd_far[1]),
+      .fwd_i         (fwd_far[1]),
+      .bwd_o         (bwd[0]),
+      .link_up_o     (link_up[0]),
+      .edge_o        (link_edge[0]),
+      .idle_o        (link_idle[0])
   );
 
   bn_vlink u_vlink_high (
-      .clk        (clk[1]),
-      .rst_n      (rst_n[1]),
-      .rst_link_n (rst_link_n[1]),
+      .clk           (clk[1]),
+      .rst_n         (rst_n[1]),
+      .rst_link_n    (rst_link_n[1]),
       .router_state_i(PWR_ACTIVE),
       .router_en_i   (1'b1),
-      .from_router(from_router[1]),
-      .to_router  (to_router[1]),
-      .fwd_o      (fwd[1]),
-      .bwd_i      (bwd_far[0]),
-      .fwd_i      (fwd_far[0]),
-      .bwd_o      (bwd[1]),
-      .link_up_o  (link_up[1]),
-      .edge_o     (link_edge[1]),
-      .idle_o     (link_idle[1])
+      .from_router   (from_router[1]),
+      .to_router     (to_router[1]),
+      .fwd_o         (fwd[1]),
+      .bwd_i         (bwd_far[0]),
+      .fwd_i         (fwd_far[0]),
+      .bwd_o         (bwd[1]),
+      .link_up_o     (link_up[1]),
+      .edge_o        (link_edge[1]),
+      .idle_o        (link_idle[1])
   );
 
   // A third link faces the stack end with its bond tied to zero
@@ -300,20 +300,20 @@ module tb_vlink;
   int unsigned edge_credits[NUM_VCS];
 
   bn_vlink u_vlink_edge (
-      .clk        (clk[0]),
-      .rst_n      (rst_n[0]),
-      .rst_link_n (rst_link_n[0]),
+      .clk           (clk[0]),
+      .rst_n         (rst_n[0]),
+      .rst_link_n    (rst_link_n[0]),
       .router_state_i(PWR_ACTIVE),
       .router_en_i   (1'b1),
-      .from_router(edge_from_router),
-      .to_router  (edge_to_router),
-      .fwd_o      (),
-      .bwd_i      ('0),
-      .fwd_i      ('0),
-      .bwd_o      (),
-      .link_up_o  (edge_up),
-      .edge_o     (edge_seen),
-      .idle_o     (edge_idle)
+      .from_router   (edge_from_router),
+      .to_router     (edge_to_router),
+      .fwd_o         (),
+      .bwd_i         ('0),
+      .fwd_i         ('0),
+      .bwd_o         (),
+      .link_up_o     (edge_up),
+      .edge_o        (edge_seen),
+      .idle_o        (edge_idle)
   );
 
   assign edge_from_router.valid = 1'b0;

@@ -31,7 +31,7 @@ module bn_pwr_chk (
   logic stir;
 
   assign stopped = (seq == SEQ_GATED) || (seq == SEQ_DRAIN) || (seq == SEQ_ISOLATE);
-  assign unpowered = (seq == SEQ_OFF_REQ) || (seq == SEQ_OFF) || (seq == SEQ_POWER_UP)
+  assign unpowered = (seq == SEQ_ISOLATE) || (seq == SEQ_OFF_REQ) || (seq == SEQ_OFF) || (seq == SEQ_POWER_UP)
       || (seq == SEQ_RESET);
   assign stir = wake_i || arrive_i || !idle_i;
 

@@ -241,6 +241,7 @@ module bn_ni_init
       .flit_vc_i     (from_router.vc),
       .flit_i        (from_router.flit),
       .credit_o      (from_router.credit),
+      .router_alive_i(from_router.alive),
       .read_open_i   (read_open),
       .read_id_i     (read_id),
       .write_open_i  (write_open),
@@ -297,6 +298,6 @@ module bn_ni_init
   logic unused;
   assign unused = ^{cfg_i.sel_mode, cfg_i.cost_decay_shift, cfg_i.cost_clamp, cfg_i.cost_hyst,
                     cfg_i.gate_threshold, cfg_i.off_threshold, from_router.cost,
-                    from_router.wake, from_router.alive};
+                    from_router.wake};
 
 endmodule

@@ -13,6 +13,7 @@ module bn_ni_init_eject
     input  logic  [   VC_W-1:0] flit_vc_i,
     input  flit_t               flit_i,
     output logic  [NUM_VCS-1:0] credit_o,
+    input  logic                router_alive_i,
 
     // Slot status
     input logic [ READ_SLOTS-1:0]               read_open_i,
@@ -126,11 +127,14 @@ module bn_ni_init_eject
       owed_q   <= {RSP_VCS{CREDIT_W'(DEPTH_EJECT)}};
       credit_q <= '0;
     end else begin
+      // Hold credits while the router is not alive, so none is lost in its reset
       for (int v = 0; v < RSP_VCS; v++) begin
         logic [CREDIT_W-1:0] owed;
+        logic                send;
         owed = owed_q[v] + CREDIT_W'(response_vc && (lane == v[0]));
-        credit_q[v] <= owed != '0;
-        owed_q[v]   <= owed - CREDIT_W'(owed != '0);
+        send = router_alive_i && (owed != '0);
+        credit_q[v] <= send;
+        owed_q[v]   <= owed - CREDIT_W'(send);
       end
     end
   end

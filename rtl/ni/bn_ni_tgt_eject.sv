@@ -97,8 +97,9 @@ module bn_ni_tgt_eject
   logic               wr_send;
   logic               rd_send;
 
-  assign wr_send = (wr_unsent != '0) || wr_pop;
-  assign rd_send = (rd_unsent != '0) || rd_pop;
+  // Hold credits while the router is not alive, so none is lost in its reset
+  assign wr_send = from_router.alive && ((wr_unsent != '0) || wr_pop);
+  assign rd_send = from_router.alive && ((rd_unsent != '0) || rd_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,7 +128,6 @@ module bn_ni_tgt_eject
 
   // Unused here
   logic unused;
-  assign unused = ^{in_hdr, wr_full, rd_full, wr_count, rd_count, from_router.cost, from_router.wake,
-                    from_router.alive};
+  assign unused = ^{in_hdr, wr_full, rd_full, wr_count, rd_count, from_router.cost, from_router.wake};
 
 endmodule

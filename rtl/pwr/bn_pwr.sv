@@ -23,7 +23,7 @@ module bn_pwr
 );
 
   localparam int unsigned IDLE_W = 24;
-  localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned RESET_W = $clog2(RESET_CYCLES + 1);
 
   typedef enum logic [3:0] {
@@ -72,7 +72,8 @@ module bn_pwr
     seq_next = seq_q;
     case (seq_q)
       SEQ_ACTIVE: begin
-        if (!stir && gate_due) seq_next = SEQ_GATED;
+        if (!stir && off_due) seq_next = SEQ_DRAIN;
+        else if (!stir && gate_due) seq_next = SEQ_GATED;
       end
       SEQ_GATED: begin
         if (stir) seq_next = SEQ_ACTIVE;
@@ -106,11 +107,11 @@ module bn_pwr
   end
 
   // Advance the sequence
-  // A tile reset that finds the router domain powered down starts at the power-up step, and
-  // otherwise at bring-up, because the tile reset already resets the router domain.
+  // Every tile reset starts at the power-up step, which also covers a reset that finds the router
+  // domain powered down.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_q <= pctl_off_ack_i ? SEQ_POWER_UP : SEQ_WAKE;
+      seq_q <= SEQ_POWER_UP;
     end else begin
       seq_q <= seq_next;
     end
@@ -153,8 +154,8 @@ module bn_pwr
   always_comb begin
     router_en_o = 1'b1;
     case (seq_q)
-      SEQ_GATED, SEQ_DRAIN, SEQ_ISOLATE: router_en_o = arrive_i;
-      SEQ_OFF_REQ, SEQ_OFF, SEQ_POWER_UP: router_en_o = 1'b0;
+      SEQ_GATED, SEQ_DRAIN: router_en_o = arrive_i;
+      SEQ_ISOLATE, SEQ_OFF_REQ, SEQ_OFF, SEQ_POWER_UP: router_en_o = 1'b0;
       default: router_en_o = 1'b1;
     endcase
   end
@@ -163,15 +164,15 @@ module bn_pwr
   assign warm_o = warm_q;
   assign iso_o = (seq_q == SEQ_ISOLATE) || (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF)
       || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET);
-  assign sleep_o = (seq_q != SEQ_ACTIVE) && (seq_q != SEQ_GATED);
+  assign sleep_o = (seq_q != SEQ_ACTIVE) && (seq_q != SEQ_GATED) && (seq_q != SEQ_WAKE);
   assign pctl_off_req_o = (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF);
 
   // Report the state
   always_comb begin
     case (seq_q)
       SEQ_ACTIVE: state_o = PWR_ACTIVE;
-      SEQ_GATED, SEQ_DRAIN, SEQ_ISOLATE: state_o = PWR_GATED;
-      SEQ_OFF_REQ, SEQ_OFF: state_o = PWR_OFF;
+      SEQ_GATED, SEQ_DRAIN: state_o = PWR_GATED;
+      SEQ_ISOLATE, SEQ_OFF_REQ, SEQ_OFF: state_o = PWR_OFF;
       default: state_o = PWR_WAKING;
     endcase
   end

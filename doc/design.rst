@@ -427,7 +427,8 @@ for each step.
      - Router domain and exit
    * - ACTIVE
      - Active
-     - Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle
+     - Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle, or to
+       DRAIN at the ``OFF_THRESHOLD``-th when that comes first
    * - GATED
      - Clock-gated
      - Clock stopped, enabled in any cycle with an arrival. Back to ACTIVE
@@ -438,8 +439,8 @@ for each step.
      - ``sleep_o`` raised. Back to ACTIVE as from GATED. To ISOLATE once
        every neighbor has acknowledged
    * - ISOLATE
-     - Clock-gated
-     - Clamps on for one cycle. Back to ACTIVE on a wake
+     - Off
+     - Clamps on and clock stopped for one cycle. Back to ACTIVE on a wake
    * - OFF_REQ, OFF
      - Off
      - ``pctl_off_req`` high. The router domain is held in reset as the
@@ -449,15 +450,18 @@ for each step.
      - ``pctl_off_req`` low until ``pctl_off_ack`` falls
    * - RESET
      - Waking
-     - Router domain reset for 4 cycles with the clock running, as a warm
+     - Router domain reset for 8 cycles with the clock running, as a warm
        reset: inputs owe no credits and output credit counters start full,
        because every credit was home when the router went down
    * - WAKE
      - Waking
-     - Until the router is ready toward its NIs
+     - Clamps off and ``sleep_o`` low. Until the router is ready toward its
+       NIs
 
-A tile reset starts the sequence at WAKE, or at POWER_UP when it finds
-``pctl_off_ack`` high. DRAIN waits for the neighbor acknowledgement, which is
+Every tile reset starts the sequence at POWER_UP with ``pctl_off_req`` low,
+so a reset that finds the router powered down waits for power before the
+router domain reset. The NIs return no credit until the router's ``alive``
+is high, so none is lost while the router is still in reset. DRAIN waits for the neighbor acknowledgement, which is
 not wired yet, so a router that reaches ``OFF_THRESHOLD`` stays clock-gated
 in DRAIN until it is woken.
 

@@ -66,7 +66,8 @@ First review
      - Serious
      - An arriving flit enables its own capture. Power-off needs both NIs
        idle and a wake aborts it until the off request is issued.
-     - No test yet (power not built).
+     - ``bn_pwr_chk`` (``a_arrival_clocked``, ``a_commit_yields``) armed in
+       every mesh and noc run. No directed gating-edge test yet.
    * - DR-06
      - Software writes XYZ while routers are off, and they wake with a
        retained balanced copy while the NIs route in XYZ. A packet at
@@ -111,7 +112,8 @@ First review
      - Serious
      - The 2,000-cycle state is clock-gated. Power-off is a deeper state with
        its own threshold and a measured wake figure.
-     - No test yet (power not built).
+     - Not measured yet. A flit captures itself, so clock gating adds no
+       cycle by construction.
    * - DR-12
      - The tile is about 55,000 to 60,000 cells with 40 to 60 macros, past
        the 40,000-cell guide.
@@ -168,7 +170,9 @@ First review
      - Minor
      - After any reset bn_pwr brings the router up by the wake sequence and
        the NIs hold until it is awake.
-     - No test yet (power not built).
+     - Every tile reset in the mesh and noc runs now passes through the
+       power-up steps. A reset while the router is off is not tested,
+       because power-off cannot be entered.
    * - DR-20
      - The NI read-data array is written and read in one cycle, and the
        write staging buffer is over 4,096 bits.

@@ -1302,9 +1302,12 @@ idle. Wakes come from these sources:
    * - ``bn_ni_tgt``
      - While ``m_rvalid`` or ``m_bvalid`` is high
 
-Both NIs inject only while the router's ``ready`` toward them is high, which
-it is from the first cycle after the router domain leaves reset. After any
-tile reset ``PWR_STATE`` reads Waking until then.
+Both NIs inject only while the router's ``ready`` toward them is high, and
+return ejection credits only while its ``alive`` is high. Both are high from
+the first cycle after the router domain leaves reset. After any tile reset
+the router domain stays in reset for 8 more cycles (10 when the power
+controller answers at once) and ``PWR_STATE`` reads Waking until it is
+ready.
 
 Vertical links
 ~~~~~~~~~~~~~~

@@ -48,9 +48,10 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - AXI4 initiator NI with 32 read and 32 write slots reserved before issue, per-ID response order, DECERR for unmapped addresses and SLVERR for bursts over 8 beats.
 - AXI4 target NI toward the SRAM slice with independent AW and W channels, in-order context queues and slice errors passed through per beat.
 - Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response.
+- Router clock gating after 16 idle cycles (GATE_THRESHOLD), with flits, cost entries and credits enabling their own capture, fine-grained clock gates on every input VC, slot table, storage array, pipeline and output register and allocator group, and vertical link data paths stopped with their router.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
 
-Not built yet: the cost-to-go network and cost selection, power management, and the register block. Until they exist the tier runs XYZ routing with buffer-level selection, the routers are always clocked, and the APB port answers PSLVERR to every access. The full list is in doc/known_issues.rst.
+Not built yet: the cost-to-go network and cost selection, the neighbor handshake that power-off needs, and the register block. Until they exist the tier runs XYZ routing with buffer-level selection, routers go no deeper than clock-gated, and the APB port answers PSLVERR to every access. The full list is in doc/known_issues.rst.
 
 ## Measured results
 
@@ -71,7 +72,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Ordering protocol model | no error | 345,437 states, no error | `make model` |
 | CI run time, 8 cores | aim of 10 minutes | 17.6 minutes | `.ci/run` (`make ci`) |
 
-Saturation throughput, flop-cycles under enable, idle gating, wake penalty and cost convergence are not measured, because the units they need are not built.
+Saturation throughput and cost convergence are not measured, because the units they need are not built. Flop-cycles under enable, idle gating and the wake penalty are not measured yet: no test counts them.
 
 ## Using it
 

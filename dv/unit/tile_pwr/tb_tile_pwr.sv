@@ -1,0 +1,274 @@
+// Tile clock gating smoke test
+
+module tb_tile_pwr;
+  import bn_pkg::*;
+  import bn_top_pkg::*;
+  logic
+      clk = 0,
+      por_n,
+      rst_link_n,
+      rst_n,
+      recover_i = 0,
+      port_open_i,
+      up_absent_i = 1,
+      down_absent_i = 1;
+  node_t node_i = '0;
+  cfg_t  cfg_i;
+  logic s_awvalid = 0, s_awready;
+  logic [3:0] s_awid = 0;
+  logic [31:0] s_awaddr = 0;
+  logic [7:0] s_awlen = 0;
+  logic [2:0] s_awsize = 5;
+  logic [1:0] s_awburst = 1;
+  logic s_awlock = 0;
+  logic [3:0] s_awcache = 0;
+  logic [2:0] s_awprot = 0;
+  logic [3:0] s_awqos = 0;
+  logic s_wvalid = 0, s_wready;
+  logic [255:0] s_wdata = 0;
+  logic [31:0] s_wstrb = '1;
+  logic s_wlast = 1;
+  logic s_bvalid, s_bready = 1;
+  logic [3:0] s_bid;
+  logic [1:0] s_bresp;
+  logic s_arvalid = 0, s_arready;
+  logic [3:0] s_arid = 0;
+  logic [31:0] s_araddr = 0;
+  logic [7:0] s_arlen = 0;
+  logic [2:0] s_arsize = 5;
+  logic [1:0] s_arburst = 1;
+  logic s_arlock = 0;
+  logic [3:0] s_arcache = 0;
+  logic [2:0] s_arprot = 0;
+  logic [3:0] s_arqos = 0;
+  logic s_rvalid, s_rready = 1;
+  logic [3:0] s_rid;
+  logic [255:0] s_rdata;
+  logic [1:0] s_rresp;
+  logic s_rlast;
+  logic m_awvalid, m_awready = 1;
+  logic [3:0] m_awid;
+  logic [31:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic m_awlock;
+  logic [3:0] m_awcache;
+  logic [2:0] m_awprot;
+  logic [3:0] m_awqos;
+  logic m_wvalid, m_wready = 1;
+  logic [255:0] m_wdata;
+  logic [31:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid = 0, m_bready;
+  logic [3:0] m_bid = 0;
+  logic [1:0] m_bresp = 0;
+  logic m_arvalid, m_arready = 1;
+  logic [3:0] m_arid;
+  logic [31:0] m_araddr;
+  logic [7:0] m_arlen;
+  logic [2:0] m_arsize;
+  logic [1:0] m_arburst;
+  logic m_arlock;
+  logic [3:0] m_arcache;
+  logic [2:0] m_arprot;
+  logic [3:0] m_arqos;
+  logic m_rvalid = 0, m_rready;
+  logic [3:0] m_rid = 0;
+  logic [255:0] m_rdata = 0;
+  logic [1:0] m_rresp = 0;
+  logic m_rlast = 0;
+  link_fwd_t
+      east_fwd_i = '0,
+      east_fwd_o,
+      west_fwd_i = '0,
+      west_fwd_o,
+      north_fwd_i = '0,
+      north_fwd_o,
+      south_fwd_i = '0,
+      south_fwd_o;
+  link_bwd_t
+      east_bwd_i = '0,
+      east_bwd_o,
+      west_bwd_i = '0,
+      west_bwd_o,
+      north_bwd_i = '0,
+      north_bwd_o,
+      south_bwd_i = '0,
+      south_bwd_o;
+  bond_fwd_t up_fwd_o, up_fwd_i = '0, down_fwd_o, down_fwd_i = '0;
+  bond_bwd_t up_bwd_i = '0, up_bwd_o, down_bwd_i = '0, down_bwd_o;
+  logic pctl_off_req_o, pctl_off_ack_i = 0;
+  logic [2:0] routed_o;
+  pwr_state_e pwr_state_o;
+  logic
+      idle_o,
+      held_o,
+      up_link_up_o,
+      down_link_up_o,
+      up_edge_o,
+      down_edge_o,
+      stale_o,
+      decerr_o,
+      poison_o;
+
+  bn_tile dut (.*);
+
+  always #1250 clk = !clk;
+  assign port_open_i = rst_n && rst_link_n;
+  initial
+    cfg_i = '{
+        route_mode: MODE_XYZ,
+        sel_mode: SEL_BUFFER,
+        inject_hold: 0,
+        cost_decay_shift: 4,
+        cost_clamp: 16,
+        cost_hyst: 1,
+        gate_threshold: 16,
+        off_threshold: 65536
+    };
+
+  int rclk_edges = 0, cycles = 0, errors = 0;
+  string test_name = "tile_gate";
+  always @(posedge dut.router_clk) rclk_edges++;
+  always @(posedge clk) cycles++;
+
+  // Answer reads with the address as data, writes with OKAY
+  logic [31:0] rd_addr_q;
+  logic rd_pending = 0, wr_pending = 0;
+  always @(posedge clk) begin
+    if (m_arvalid && m_arready) begin
+      rd_addr_q  <= m_araddr;
+      rd_pending <= 1;
+    end
+    if (rd_pending && !m_rvalid) begin
+      m_rvalid <= 1;
+      m_rdata <= {8{rd_addr_q}};
+      m_rlast <= 1;
+      m_rid <= 0;
+      rd_pending <= 0;
+    end else if (m_rvalid && m_rready) begin
+      m_rvalid <= 0;
+      m_rlast  <= 0;
+    end
+    if (m_wvalid && m_wready && m_wlast) wr_pending <= 1;
+    if (wr_pending && !m_bvalid) begin
+      m_bvalid   <= 1;
+      wr_pending <= 0;
+    end else if (m_bvalid && m_bready) m_bvalid <= 0;
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_read(logic [31:0] addr, output int lat);
+    int start = cycles;
+    @(negedge clk);
+    s_arvalid = 1;
+    s_araddr  = addr;
+    do @(posedge clk); while (!s_arready);
+    @(negedge clk);
+    s_arvalid = 0;
+    do @(posedge clk); while (!s_rvalid);
+    lat = cycles - start;
+    if (s_rdata[31:0] !== addr || s_rresp !== 0) begin
+      errors++;
+      $display("read %h got %h resp %0d", addr, s_rdata[31:0], s_rresp);
+    end
+  endtask
+
+  task automatic do_write(logic [31:0] addr);
+    @(negedge clk);
+    s_awvalid = 1;
+    s_awaddr  = addr;
+    s_wvalid  = 1;
+    s_wdata   = {8{addr}};
+    fork
+      begin
+        do @(posedge clk); while (!s_awready);
+        @(negedge clk);
+        s_awvalid = 0;
+      end
+      begin
+        do @(posedge clk); while (!s_wready);
+        @(negedge clk);
+        s_wvalid = 0;
+      end
+    join
+    do @(posedge clk); while (!s_bvalid);
+    if (s_bresp !== 0) begin
+      errors++;
+      $display("write resp %0d", s_bresp);
+    end
+  endtask
+
+  initial begin
+    int lat, gated_lat, edges;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tile_gate";
+    por_n = 0;
+    rst_link_n = 0;
+    rst_n = 0;
+    wait_cycles(10);
+    @(negedge clk);
+    por_n = 1;
+    rst_link_n = 1;
+    rst_n = 1;
+    $display("reset released, state %0d", pwr_state_o);
+    wait_cycles(60);
+    $display("after 60 idle cycles: state %0d idle %0d", pwr_state_o, idle_o);
+    if (pwr_state_o != PWR_GATED) begin
+      errors++;
+      $display("not gated");
+    end
+    edges = rclk_edges;
+    wait_cycles(100);
+    $display("router clock edges in 100 gated cycles: %0d", rclk_edges - edges);
+    if (rclk_edges != edges) errors++;
+    do_read(32'h8000_0040, gated_lat);
+    $display("read from gated router: %0d cycles, state %0d", gated_lat, pwr_state_o);
+    do_write(32'h8000_0080);
+    $display("write done");
+    wait_cycles(40);
+    do_read(32'h8000_00c0, lat);
+    $display("read from gated router again: %0d cycles", lat);
+    wait_cycles(5);
+    do_read(32'h8000_0100, lat);
+    $display("read from active router: %0d cycles", lat);
+    $display("wake penalty %0d cycles (limit 10)", gated_lat - lat);
+    if (gated_lat - lat > 10) errors++;
+    for (int i = 0; i < 20; i++) begin
+      do_read(32'h8000_0000 + 32'(i * 64), lat);
+      wait_cycles(i);
+    end
+    // Reset the tile while idle and read again
+    @(negedge clk);
+    rst_link_n = 0;
+    wait_cycles(8);
+    @(negedge clk);
+    rst_n = 0;
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1;
+    rst_link_n = 1;
+    wait_cycles(40);
+    do_read(32'h8000_0200, lat);
+    $display("read after reset: %0d cycles", lat);
+    wait_cycles(350);
+    if (pwr_state_o != PWR_GATED) begin
+      errors++;
+      $display("not gated at end");
+    end
+    $display("vlink clock enables at end: up %0d down %0d", dut.u_vlink_up.link_en,
+             dut.u_vlink_down.link_en);
+    if (dut.u_vlink_up.link_en || dut.u_vlink_down.link_en) errors++;
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s %0d errors", test_name, errors);
+    $finish;
+  end
+  initial begin
+    #(2500 * 20000);
+    $display("TEST FAILED %s watchdog", test_name);
+    $finish;
+  end
+endmodule

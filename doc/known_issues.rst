@@ -117,10 +117,15 @@ Weaknesses found and not yet fixed
        power-up, but the NIs advertise their ejection credits at once, and
        those would be lost. The NIs must wait for the router's ``ready``
        before they advertise.
-   * - Clock-gating tests
-     - No directed test yet checks the gating edge, the wake penalty or the
-       flop-cycles under enable. The existing unit and mesh tests run with
-       gating on and the ``bn_pwr_chk`` assertions armed.
+   * - Clock-gating measurements
+     - Only the tile smoke test (``tile_pwr/tile_gate``) checks gating
+       directly. Flop-cycles under enable at 5 % load and gating of the
+       whole mesh after 2,000 idle cycles are not measured yet. The other
+       unit and mesh tests run with gating on and ``bn_pwr_chk`` armed.
+   * - Clock enables on the allocation path
+     - The per-VC, S2 and crossbar clock enables are decoded from the
+       allocator's grant, the S1 critical path, so the clock gate's setup
+       time adds to it. Not timed yet.
    * - Directed mesh test for the ``LOCAL_RECOVERY`` model counterexample
      - Not written. A write from a reset tier landing after newer traffic is
        checked only in the Murphi model and, less directly, by the

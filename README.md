@@ -69,10 +69,11 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile size | about 60,000 cells (plan) | 198,598 cells, 30,613 flops, 63 register-file macros | `make synth` |
 | Mesh size | | 12.7 million cells, 1.96 million flops, 4,032 macros | `make synth` |
 | Mutants | 30 over ten units | 21 drawn over the seven built units: 18 killed, 2 waived, 1 row left the table (line gone) | `make mutants-ci` |
+| Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile) | `make test`, tile_pwr/tile_gate |
 | Ordering protocol model | no error | 345,437 states, no error | `make model` |
 | CI run time, 8 cores | aim of 10 minutes | 17.6 minutes | `.ci/run` (`make ci`) |
 
-Saturation throughput and cost convergence are not measured, because the units they need are not built. Flop-cycles under enable, idle gating and the wake penalty are not measured yet: no test counts them.
+Saturation throughput and cost convergence are not measured, because the units they need are not built. Flop-cycles under enable and gating of the whole mesh after 2,000 idle cycles are not measured yet.
 
 ## Using it
 

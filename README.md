@@ -68,7 +68,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | WNS 0 ps before placement (worst slack +122 ps) | `make synth` |
 | Tile size | about 60,000 cells (plan) | 198,598 cells, 30,613 flops, 63 register-file macros | `make synth` |
 | Mesh size | | 12.7 million cells, 1.96 million flops, 4,032 macros | `make synth` |
-| Mutants | 30 over ten units | 21 drawn over the seven built units: 18 killed, 2 waived, 1 row left the table (line gone) | `make mutants-ci` |
+| Mutants | 30 over ten units | 21 drawn over the seven built units: 16 killed, 2 waived, 3 rows left the table (line gone) | `make mutants-ci` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile) | `make test`, tile_pwr/tile_gate |
 | Ordering protocol model | no error | 345,437 states, no error | `make model` |
 | CI run time, 8 cores | aim of 10 minutes | 17.6 minutes | `.ci/run` (`make ci`) |

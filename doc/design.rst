@@ -501,18 +501,197 @@ at the end of its cycle. A rising edge of ``link_up_i`` sets the resend mask
 in the next cycle. ``rank_o`` has no register between ``lookup_dst_i`` and
 the output.
 
-Power (not yet built)
----------------------
+Power
+-----
 
-Each tile will have an always-on domain (power control, the NIs, the link
-handshakes and the vertical link synchronizers) and a router domain (the
-router and the vertical link data paths). Configuration lives only in the
-always-on register block, which the router reads directly, so nothing stale
-is restored after power-up. ``bn_pwr`` gates the router clock after a short
-idle period and removes power after a long one, through the four-phase
-handshake with the tile's power controller. An arriving flit enables its own
-capture, so a clock-gated router never misses one. Until ``bn_pwr`` is built
-the routers are always powered and ``pctl_off_req`` is 0.
+Each tile has an always-on domain and a router domain. The always-on domain
+holds ``bn_pwr``, both NIs, the vertical links and the tier's register
+block, which holds all configuration. The router domain is ``bn_router``
+alone. Its clock passes through one ``bn_clk_gate`` driven by ``bn_pwr``,
+and every output that leaves it passes through ``bn_iso_clamp`` (in
+``bn_link_iso`` for the interface links). A powered-down router reads as
+idle through its clamp. The vertical links are never powered down. Their
+data path has its own clock gate and their link state stays clocked.
+
+Clock enables
+~~~~~~~~~~~~~
+
+Inside the router every group of flops that moves together has its own
+``bn_clk_gate``, so at low load only the groups that carry a flit are
+clocked. Every enable includes the router reset, so the synchronous reset
+still reaches the gated flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Group
+     - Clocked while
+   * - Input VC (pointers, count, owed credits, front flit), per VC
+     - A flit is written or read, or a credit is owed
+   * - Input slot table (head, tail, output, next-hop route)
+     - A flit is written or its next-hop route is stored
+   * - Lookahead registers
+     - A head arrives or its route is being computed
+   * - Input storage array, per half
+     - A flit is written or read, and one cycle after a read
+   * - S2 registers of an input
+     - The input has a grant or a flit in S2
+   * - Output VC state and credit counters, per output
+     - The output allocates a VC, sends a flit or receives a credit
+   * - Crossbar select, per output
+     - The output has a grant or a flit in S2
+   * - Output register, per output
+     - A flit enters or leaves it
+   * - VC ownership in the allocator, per input
+     - The input wins a VC or moves a flit
+   * - Round-robin pointer, per arbiter
+     - The arbiter grants
+   * - Vertical link data path
+     - The router clock runs or the link has work
+
+Power sequence
+~~~~~~~~~~~~~~
+
+``bn_pwr`` runs one sequence per tile. The reported ``PWR_STATE`` is given
+for each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Step
+     - Reported
+     - Router domain and exit
+   * - ACTIVE
+     - Active
+     - Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle, or to
+       DRAIN at the ``OFF_THRESHOLD``-th when that comes first
+   * - GATED
+     - Clock-gated
+     - Clock stopped, enabled in any cycle with an arrival. Back to ACTIVE
+       on any wake, arrival or loss of idle. To DRAIN at the
+       ``OFF_THRESHOLD``-th idle cycle
+   * - DRAIN
+     - Clock-gated
+     - ``sleep_o`` raised. Back to ACTIVE as from GATED. To ISOLATE once
+       every neighbor has acknowledged
+   * - ISOLATE
+     - Off
+     - Clamps on and clock stopped for one cycle. Back to ACTIVE on a wake
+   * - OFF_REQ, OFF
+     - Off
+     - ``pctl_off_req`` high. The router domain is held in reset as the
+       simulation model of lost power. A wake seen in OFF_REQ is kept
+   * - POWER_UP
+     - Waking
+     - ``pctl_off_req`` low until ``pctl_off_ack`` falls
+   * - RESET
+     - Waking
+     - Router domain reset for 8 cycles with the clock running, as a warm
+       reset: inputs owe no credits and output credit counters start full,
+       because every credit was home when the router went down
+   * - WAKE
+     - Waking
+     - Clamps off and ``sleep_o`` low. Until the router is ready toward its
+       NIs
+
+Every tile reset starts the sequence at POWER_UP with ``pctl_off_req`` low,
+so a reset that finds the router powered down waits for power before the
+router domain reset. The NIs return no credit until the router's ``alive``
+is high, so none is lost while the router is still in reset. DRAIN waits for the neighbor acknowledgement, which is
+not wired yet, so a router that reaches ``OFF_THRESHOLD`` stays clock-gated
+in DRAIN until it is woken.
+
+Wake path
+~~~~~~~~~
+
+A head flit written at LT raises ``wake`` toward its chosen output in the
+next cycle, which reaches the next router two cycles before the flit. The
+NIs wake the router while a request or a slice response is waiting at their
+AXI ports. ``bn_pwr`` also counts any flit, cost entry or credit reaching
+the router as an arrival, turns the clock on for that cycle, and returns to
+ACTIVE, so lookahead wakes only matter for the power-off path. Across the
+bond the one-cycle wake is held for three cycles so that the far clock
+samples it at any phase.
+
+Power controller ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``bn_pwr``
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Tier clock (ungated) and the tile's core reset
+   * - ``gate_threshold_i``
+     - in
+     - 16
+     - ``GATE_THRESHOLD``; 0 disables clock gating
+   * - ``off_threshold_i``
+     - in
+     - 24
+     - ``OFF_THRESHOLD``; 0 disables power-off
+   * - ``idle_i``
+     - in
+     - 1
+     - The tile is idle (router, both NIs, both vertical links)
+   * - ``arrive_i``
+     - in
+     - 1
+     - A flit, a cost entry or a credit reaches the router in this cycle
+   * - ``wake_i``
+     - in
+     - 1
+     - Lookahead wake from a neighbor link or either NI
+   * - ``router_up_i``
+     - in
+     - 1
+     - The router domain is out of reset and ready toward the NIs
+   * - ``quiet_i``
+     - in
+     - 1
+     - Every neighbor has acknowledged that it will send nothing more
+   * - ``router_en_o``
+     - out
+     - 1
+     - Enable of the router clock gate
+   * - ``router_rst_n_o``
+     - out
+     - 1
+     - Router domain reset for power-up (active low, ANDed with ``rst_n``)
+   * - ``warm_o``
+     - out
+     - 1
+     - The router domain reset follows a power-off, so credits restart
+       home instead of being advertised again
+   * - ``iso_o``
+     - out
+     - 1
+     - Isolation of the router domain outputs
+   * - ``sleep_o``
+     - out
+     - 1
+     - Power-off in progress or router not yet back; neighbors hold
+       traffic toward this router
+   * - ``state_o``
+     - out
+     - 2
+     - ``pwr_state_e`` for ``PWR_STATE``
+   * - ``pctl_off_req_o``
+     - out
+     - 1
+     - Four-phase request to the tile power controller
+   * - ``pctl_off_ack_i``
+     - in
+     - 1
+     - Power controller acknowledge
 
 Register block
 --------------

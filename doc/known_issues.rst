@@ -14,8 +14,13 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - Power management (``bn_pwr``), every power state and all gating
-     - Third build step. Routers are always clocked and powered.
+   * - Power-off neighbor handshake
+     - The ``sleep`` and ``hold`` flags between routers and toward the NIs,
+       the hold logic in the router and the link-down at the off request
+       are not built. ``bn_pwr`` therefore never leaves DRAIN, so routers
+       stop at Clock-gated and ``pctl_off_req`` stays 0.
+   * - Sleeping neighbor in cost selection
+     - ``bn_cost`` does not yet receive the neighbors' sleep state.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
@@ -106,6 +111,21 @@ Weaknesses found and not yet fixed
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
+   * - NI credits after a tile reset while the router is off
+     - Not reachable yet, because power-off is not entered. A tile reset that
+       finds ``pctl_off_ack`` high keeps the router in reset for the
+       power-up, but the NIs advertise their ejection credits at once, and
+       those would be lost. The NIs must wait for the router's ``ready``
+       before they advertise.
+   * - Clock-gating measurements
+     - Only the tile smoke test (``tile_pwr/tile_gate``) checks gating
+       directly. Flop-cycles under enable at 5 % load and gating of the
+       whole mesh after 2,000 idle cycles are not measured yet. The other
+       unit and mesh tests run with gating on and ``bn_pwr_chk`` armed.
+   * - Clock enables on the allocation path
+     - The per-VC, S2 and crossbar clock enables are decoded from the
+       allocator's grant, the S1 critical path, so the clock gate's setup
+       time adds to it. Not timed yet.
    * - Directed mesh test for the ``LOCAL_RECOVERY`` model counterexample
      - Not written. A write from a reset tier landing after newer traffic is
        checked only in the Murphi model and, less directly, by the

@@ -456,17 +456,17 @@ module bn_tile
         || r_from_tgt.cost.valid || r_in_up.valid || r_in_up.cost.valid || r_in_down.valid
         || r_in_down.cost.valid || (r_to_init.credit != '0) || (r_to_tgt.credit != '0)
         || (r_out_up.credit != '0) || (r_out_down.credit != '0);
-    for (int d = 0; d < NUM_HORIZ; d++) begin
-      arrive = arrive || horiz_fwd_in[d].valid || horiz_fwd_in[d].cost.valid
-          || (horiz_bwd_in[d].credit != '0);
+    for (int dir = 0; dir < NUM_HORIZ; dir++) begin
+      arrive = arrive || horiz_fwd_in[dir].valid || horiz_fwd_in[dir].cost.valid
+          || (horiz_bwd_in[dir].credit != '0);
     end
   end
 
   // Collect lookahead wakes
   always_comb begin
     wake = init_to_router.wake || tgt_to_router.wake || up_in.wake || down_in.wake;
-    for (int d = 0; d < NUM_HORIZ; d++) begin
-      wake = wake || horiz_fwd_in[d].wake;
+    for (int dir = 0; dir < NUM_HORIZ; dir++) begin
+      wake = wake || horiz_fwd_in[dir].wake;
     end
   end
 

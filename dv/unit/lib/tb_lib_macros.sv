@@ -1,21 +1,26 @@
 // Simulation views of the ASAP7 register-file and SRAM macros
 
 // The outputs go to random values after a cycle without a read, so the wrappers must hold data
-// themselves. The views share one file because the platform names them, not the project.
+// themselves. The platform fixes one module name per size, so each named view below is a shell
+// around one of the two parameterized models.
 /* verilator lint_off DECLFILENAME */
-module fakeregfile_32x46 (
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 4:0] raddr_in,
-    output logic [45:0] rdata_out,
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 4:0] waddr_in,
-    input  logic [45:0] wdata_in,
-    input  logic [45:0] wmask_in
+module bn_sim_regfile #(
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 46,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              rclk,
+    input  logic              ren_in,
+    input  logic [ADDR_W-1:0] raddr_in,
+    output logic [ WIDTH-1:0] rdata_out,
+    input  logic              wclk,
+    input  logic              wen_in,
+    input  logic [ADDR_W-1:0] waddr_in,
+    input  logic [ WIDTH-1:0] wdata_in,
+    input  logic [ WIDTH-1:0] wmask_in
 );
 
-  logic [45:0] mem[32];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Write port with bit mask
   always_ff @(posedge wclk) begin
@@ -29,18 +34,79 @@ module fakeregfile_32x46 (
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end else begin
-      rdata_out <= 46'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
+      rdata_out <= noise();
     end
   end
+
+  function automatic logic [WIDTH-1:0] noise();
+    logic [WIDTH+31:0] bits;
+    for (int i = 0; i < WIDTH; i += 32) bits[i+:32] = $urandom();
+    return bits[WIDTH-1:0];
+  endfunction
+
+endmodule
+
+module bn_sim_sram #(
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 256,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Access port
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= noise();
+    end
+  end
+
+  function automatic logic [WIDTH-1:0] noise();
+    logic [WIDTH+31:0] bits;
+    for (int i = 0; i < WIDTH; i += 32) bits[i+:32] = $urandom();
+    return bits[WIDTH-1:0];
+  endfunction
+
+endmodule
+
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  bn_sim_regfile #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out),
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in)
+  );
 
 endmodule
 
@@ -56,32 +122,20 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
-
-  // Write port with bit mask
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read port
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= 64'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
-    end
-  end
+  bn_sim_regfile #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out),
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in)
+  );
 
 endmodule
 
@@ -97,168 +151,113 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[128];
-
-  // Write port with bit mask
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read port
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= 64'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
-    end
-  end
+  bn_sim_regfile #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out),
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in)
+  );
 
 endmodule
 
 module fakeram7_64x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  5:0] addr_in,
-    input  logic [255:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [255:0] wd_in,
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem[64];
-
-  // Access port
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 256'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
-    end
-  end
+  bn_sim_sram #(
+      .DEPTH(64),
+      .WIDTH(256)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
 
 module fakeram7_128x64 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 6:0] addr_in,
-    input  logic [63:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [6:0] addr_in,
+    input logic [63:0] wd_in,
     output logic [63:0] rd_out
 );
 
-  logic [63:0] mem[128];
-
-  // Access port
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 64'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
-    end
-  end
+  bn_sim_sram #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
 
 module fakeram7_256x32 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [31:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [31:0] wd_in,
     output logic [31:0] rd_out
 );
 
-  logic [31:0] mem[256];
-
-  // Access port
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 32'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
-    end
-  end
+  bn_sim_sram #(
+      .DEPTH(256),
+      .WIDTH(32)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
 
 module fakeram7_256x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [255:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [255:0] wd_in,
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem[256];
-
-  // Access port
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 256'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
-    end
-  end
+  bn_sim_sram #(
+      .DEPTH(256),
+      .WIDTH(256)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
+
 /* verilator lint_on DECLFILENAME */

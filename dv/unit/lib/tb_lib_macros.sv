@@ -39,9 +39,10 @@ module bn_sim_regfile #(
   end
 
   function automatic logic [WIDTH-1:0] noise();
-    logic [WIDTH+31:0] bits;
-    for (int i = 0; i < WIDTH; i += 32) bits[i+:32] = $urandom();
-    return bits[WIDTH-1:0];
+    logic [WIDTH-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < WIDTH; i += 32) bits = (bits << 32) | WIDTH'($urandom());
+    return bits;
   endfunction
 
 endmodule
@@ -74,9 +75,10 @@ module bn_sim_sram #(
   end
 
   function automatic logic [WIDTH-1:0] noise();
-    logic [WIDTH+31:0] bits;
-    for (int i = 0; i < WIDTH; i += 32) bits[i+:32] = $urandom();
-    return bits[WIDTH-1:0];
+    logic [WIDTH-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < WIDTH; i += 32) bits = (bits << 32) | WIDTH'($urandom());
+    return bits;
   endfunction
 
 endmodule

@@ -9,4 +9,5 @@ dv/common/bn_clk_gen.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_node_harness.sv
 dv/top/noc/tb_noc.sv

@@ -228,205 +228,96 @@ module tb_noc;
   for (genvar n = 0; n < N; n++) begin : g_node
     localparam int unsigned Z = n / T;
 
-    bn_axi_if s_axi ();
-    bn_axi_if m_axi ();
-
-    // Initiator side
-    assign s_awvalid[n] = s_axi.awvalid;
-    assign s_axi.awready = s_awready[n];
-    assign s_awid[n] = s_axi.awid;
-    assign s_awaddr[n] = s_axi.awaddr;
-    assign s_awlen[n] = s_axi.awlen;
-    assign s_awsize[n] = s_axi.awsize;
-    assign s_awburst[n] = s_axi.awburst;
-    assign s_awlock[n] = s_axi.awlock;
-    assign s_awcache[n] = s_axi.awcache;
-    assign s_awprot[n] = s_axi.awprot;
-    assign s_awqos[n] = s_axi.awqos;
-    assign s_wvalid[n] = s_axi.wvalid;
-    assign s_axi.wready = s_wready[n];
-    assign s_wdata[n] = s_axi.wdata;
-    assign s_wstrb[n] = s_axi.wstrb;
-    assign s_wlast[n] = s_axi.wlast;
-    assign s_axi.bvalid = s_bvalid[n];
-    assign s_bready[n] = s_axi.bready;
-    assign s_axi.bid = s_bid[n];
-    assign s_axi.bresp = s_bresp[n];
-    assign s_arvalid[n] = s_axi.arvalid;
-    assign s_axi.arready = s_arready[n];
-    assign s_arid[n] = s_axi.arid;
-    assign s_araddr[n] = s_axi.araddr;
-    assign s_arlen[n] = s_axi.arlen;
-    assign s_arsize[n] = s_axi.arsize;
-    assign s_arburst[n] = s_axi.arburst;
-    assign s_arlock[n] = s_axi.arlock;
-    assign s_arcache[n] = s_axi.arcache;
-    assign s_arprot[n] = s_axi.arprot;
-    assign s_arqos[n] = s_axi.arqos;
-    assign s_axi.rvalid = s_rvalid[n];
-    assign s_rready[n] = s_axi.rready;
-    assign s_axi.rid = s_rid[n];
-    assign s_axi.rdata = s_rdata[n];
-    assign s_axi.rresp = s_rresp[n];
-    assign s_axi.rlast = s_rlast[n];
-
-    // Slice side
-    assign m_axi.awvalid = m_awvalid[n];
-    assign m_awready[n] = m_axi.awready;
-    assign m_axi.awid = m_awid[n];
-    assign m_axi.awaddr = m_awaddr[n];
-    assign m_axi.awlen = m_awlen[n];
-    assign m_axi.awsize = m_awsize[n];
-    assign m_axi.awburst = m_awburst[n];
-    assign m_axi.awlock = m_awlock[n];
-    assign m_axi.awcache = m_awcache[n];
-    assign m_axi.awprot = m_awprot[n];
-    assign m_axi.awqos = m_awqos[n];
-    assign m_axi.wvalid = m_wvalid[n];
-    assign m_wready[n] = m_axi.wready;
-    assign m_axi.wdata = m_wdata[n];
-    assign m_axi.wstrb = m_wstrb[n];
-    assign m_axi.wlast = m_wlast[n];
-    assign m_bvalid[n] = m_axi.bvalid;
-    assign m_axi.bready = m_bready[n];
-    assign m_bid[n] = m_axi.bid;
-    assign m_bresp[n] = m_axi.bresp;
-    assign m_axi.arvalid = m_arvalid[n];
-    assign m_arready[n] = m_axi.arready;
-    assign m_axi.arid = m_arid[n];
-    assign m_axi.araddr = m_araddr[n];
-    assign m_axi.arlen = m_arlen[n];
-    assign m_axi.arsize = m_arsize[n];
-    assign m_axi.arburst = m_arburst[n];
-    assign m_axi.arlock = m_arlock[n];
-    assign m_axi.arcache = m_arcache[n];
-    assign m_axi.arprot = m_arprot[n];
-    assign m_axi.arqos = m_arqos[n];
-    assign m_rvalid[n] = m_axi.rvalid;
-    assign m_axi.rready = m_rready[n];
-    assign m_rid[n] = m_axi.rid;
-    assign m_rdata[n] = m_axi.rdata;
-    assign m_rresp[n] = m_axi.rresp;
-    assign m_rlast[n] = m_axi.rlast;
-
-    bn_axi_init #(
-        .ID_FROM_PORT(1'b1)
-    ) u_init (
-        .node_i(node_id(n)),
-        .seed_i(n + 1),
+    bn_node_harness u_node (
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
+        .node_i(node_id(n)),
+        .init_seed_i(n + 1),
+        .slice_seed_i(n + 101),
+        .index_i(n),
         .enable(gen_enable[n]),
         .quota(gen_quota[n]),
         .target_mask(gen_target[n]),
         .issued(gen_issued[n]),
         .open_count(gen_open[n]),
-        .axi(s_axi.manager)
-    );
-
-    bn_axi_slice #(
-        .ID_FROM_PORT(1'b1)
-    ) u_slice (
-        .slice_id_i(node_id(n)),
-        .seed_i(n + 101),
-        .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
-        .axi(m_axi.subordinate)
-    );
-
-    bn_axi_if_chk #(
-        .NAME("initiator port"),
-        .ID_FROM_PORT(1'b1),
-        .RESET_IDLE_LAG(2)
-    ) u_s_chk (
-        .index_i(n),
-        .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
-        .awvalid(s_awvalid[n]),
-        .awready(s_awready[n]),
-        .awid(s_awid[n]),
-        .awaddr(s_awaddr[n]),
-        .awlen(s_awlen[n]),
-        .awsize(s_awsize[n]),
-        .awburst(s_awburst[n]),
-        .awlock(s_awlock[n]),
-        .awcache(s_awcache[n]),
-        .awprot(s_awprot[n]),
-        .awqos(s_awqos[n]),
-        .wvalid(s_wvalid[n]),
-        .wready(s_wready[n]),
-        .wdata(s_wdata[n]),
-        .wstrb(s_wstrb[n]),
-        .wlast(s_wlast[n]),
-        .bvalid(s_bvalid[n]),
-        .bready(s_bready[n]),
-        .bid(s_bid[n]),
-        .bresp(s_bresp[n]),
-        .arvalid(s_arvalid[n]),
-        .arready(s_arready[n]),
-        .arid(s_arid[n]),
-        .araddr(s_araddr[n]),
-        .arlen(s_arlen[n]),
-        .arsize(s_arsize[n]),
-        .arburst(s_arburst[n]),
-        .arlock(s_arlock[n]),
-        .arcache(s_arcache[n]),
-        .arprot(s_arprot[n]),
-        .arqos(s_arqos[n]),
-        .rvalid(s_rvalid[n]),
-        .rready(s_rready[n]),
-        .rid(s_rid[n]),
-        .rdata(s_rdata[n]),
-        .rresp(s_rresp[n]),
-        .rlast(s_rlast[n])
-    );
-
-    bn_axi_if_chk #(
-        .NAME("slice port"),
-        .ID_FROM_PORT(1'b1),
-        .CHECK_ZERO_ID_LOCK(1'b1),
-        .RESET_IDLE_LAG(2)
-    ) u_m_chk (
-        .index_i(n),
-        .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
-        .awvalid(m_awvalid[n]),
-        .awready(m_awready[n]),
-        .awid(m_awid[n]),
-        .awaddr(m_awaddr[n]),
-        .awlen(m_awlen[n]),
-        .awsize(m_awsize[n]),
-        .awburst(m_awburst[n]),
-        .awlock(m_awlock[n]),
-        .awcache(m_awcache[n]),
-        .awprot(m_awprot[n]),
-        .awqos(m_awqos[n]),
-        .wvalid(m_wvalid[n]),
-        .wready(m_wready[n]),
-        .wdata(m_wdata[n]),
-        .wstrb(m_wstrb[n]),
-        .wlast(m_wlast[n]),
-        .bvalid(m_bvalid[n]),
-        .bready(m_bready[n]),
-        .bid(m_bid[n]),
-        .bresp(m_bresp[n]),
-        .arvalid(m_arvalid[n]),
-        .arready(m_arready[n]),
-        .arid(m_arid[n]),
-        .araddr(m_araddr[n]),
-        .arlen(m_arlen[n]),
-        .arsize(m_arsize[n]),
-        .arburst(m_arburst[n]),
-        .arlock(m_arlock[n]),
-        .arcache(m_arcache[n]),
-        .arprot(m_arprot[n]),
-        .arqos(m_arqos[n]),
-        .rvalid(m_rvalid[n]),
-        .rready(m_rready[n]),
-        .rid(m_rid[n]),
-        .rdata(m_rdata[n]),
-        .rresp(m_rresp[n]),
-        .rlast(m_rlast[n])
+        .reads_open(),
+        .writes_open(),
+        .reads_peak(),
+        .writes_peak(),
+        .s_awvalid(s_awvalid[n]),
+        .s_awready(s_awready[n]),
+        .s_awid(s_awid[n]),
+        .s_awaddr(s_awaddr[n]),
+        .s_awlen(s_awlen[n]),
+        .s_awsize(s_awsize[n]),
+        .s_awburst(s_awburst[n]),
+        .s_awlock(s_awlock[n]),
+        .s_awcache(s_awcache[n]),
+        .s_awprot(s_awprot[n]),
+        .s_awqos(s_awqos[n]),
+        .s_wvalid(s_wvalid[n]),
+        .s_wready(s_wready[n]),
+        .s_wdata(s_wdata[n]),
+        .s_wstrb(s_wstrb[n]),
+        .s_wlast(s_wlast[n]),
+        .s_bvalid(s_bvalid[n]),
+        .s_bready(s_bready[n]),
+        .s_bid(s_bid[n]),
+        .s_bresp(s_bresp[n]),
+        .s_arvalid(s_arvalid[n]),
+        .s_arready(s_arready[n]),
+        .s_arid(s_arid[n]),
+        .s_araddr(s_araddr[n]),
+        .s_arlen(s_arlen[n]),
+        .s_arsize(s_arsize[n]),
+        .s_arburst(s_arburst[n]),
+        .s_arlock(s_arlock[n]),
+        .s_arcache(s_arcache[n]),
+        .s_arprot(s_arprot[n]),
+        .s_arqos(s_arqos[n]),
+        .s_rvalid(s_rvalid[n]),
+        .s_rready(s_rready[n]),
+        .s_rid(s_rid[n]),
+        .s_rdata(s_rdata[n]),
+        .s_rresp(s_rresp[n]),
+        .s_rlast(s_rlast[n]),
+        .m_awvalid(m_awvalid[n]),
+        .m_awready(m_awready[n]),
+        .m_awid(m_awid[n]),
+        .m_awaddr(m_awaddr[n]),
+        .m_awlen(m_awlen[n]),
+        .m_awsize(m_awsize[n]),
+        .m_awburst(m_awburst[n]),
+        .m_awlock(m_awlock[n]),
+        .m_awcache(m_awcache[n]),
+        .m_awprot(m_awprot[n]),
+        .m_awqos(m_awqos[n]),
+        .m_wvalid(m_wvalid[n]),
+        .m_wready(m_wready[n]),
+        .m_wdata(m_wdata[n]),
+        .m_wstrb(m_wstrb[n]),
+        .m_wlast(m_wlast[n]),
+        .m_bvalid(m_bvalid[n]),
+        .m_bready(m_bready[n]),
+        .m_bid(m_bid[n]),
+        .m_bresp(m_bresp[n]),
+        .m_arvalid(m_arvalid[n]),
+        .m_arready(m_arready[n]),
+        .m_arid(m_arid[n]),
+        .m_araddr(m_araddr[n]),
+        .m_arlen(m_arlen[n]),
+        .m_arsize(m_arsize[n]),
+        .m_arburst(m_arburst[n]),
+        .m_arlock(m_arlock[n]),
+        .m_arcache(m_arcache[n]),
+        .m_arprot(m_arprot[n]),
+        .m_arqos(m_arqos[n]),
+        .m_rvalid(m_rvalid[n]),
+        .m_rready(m_rready[n]),
+        .m_rid(m_rid[n]),
+        .m_rdata(m_rdata[n]),
+        .m_rresp(m_rresp[n]),
+        .m_rlast(m_rlast[n])
     );
   end
 

@@ -62,10 +62,12 @@ package bn_ref_pkg;
     bit                dropped;
     bit                completed;
     bit                partial;
+    int unsigned       issue_gen;
+    int unsigned       pre_reset_gen;
     time               t_done;
     bn_axi_txn         slice_match;
-    data_t             r_data      [$];
-    logic        [1:0] r_resp      [$];
+    data_t             r_data        [$];
+    logic        [1:0] r_resp        [$];
   endclass
 
   class bn_ref_sb extends bn_axi_observer;
@@ -73,6 +75,7 @@ package bn_ref_pkg;
     bn_ref_rec       wr_open           [NUM_NODES] [NUM_IDS] [$];
     bn_ref_rec       rd_open           [NUM_NODES] [NUM_IDS] [$];
     bn_ref_rec       wr_candidates     [NUM_NODES] [      $];
+    int unsigned     newest_gen_done   [NUM_NODES];
     bn_axi_txn       rd_unclaimed      [NUM_NODES] [      $];
     data_t           shadow            [   addr_t];
     int unsigned     resets_active;
@@ -126,6 +129,7 @@ package bn_ref_pkg;
       r.kind = model.classify(t, r.either);
       r.target = model.target(t.addr);
       r.exposed = resets_active != 0;
+      r.issue_gen = reset_events;
       if (t.write) begin
         wr_open[t.node][t.id].push_back(r);
         if (r.kind == EXPECT_NETWORK) wr_candidates[r.target].push_back(r);
@@ -384,6 +388,16 @@ package bn_ref_pkg;
       if (partial && !r.exposed && !r.dropped)
         error($sformatf("%s: performed in part with no reset event", r.txn.describe()));
 
+      // A write open at a reset event lands before any write issued after that reset
+      if (r.pre_reset_gen != 0 && newest_gen_done[s.node] >= r.pre_reset_gen)
+        error($sformatf(
+              "%s: open at reset event %0d but performed after a write issued once it ended",
+              r.txn.describe(),
+              r.pre_reset_gen
+              ));
+      if (!r.exposed && r.issue_gen > newest_gen_done[s.node])
+        newest_gen_done[s.node] = r.issue_gen;
+
       // Same-ID writes of one initiator to one target land in AW order
       foreach (wr_candidates[s.node][i]) begin
         bn_ref_rec e;
@@ -409,7 +423,11 @@ package bn_ref_pkg;
           foreach (wr_open[n][i][k]) wr_open[n][i][k].exposed = 1'b1;
           foreach (rd_open[n][i][k]) rd_open[n][i][k].exposed = 1'b1;
         end
-        foreach (wr_candidates[n][k]) wr_candidates[n][k].exposed = 1'b1;
+        foreach (wr_candidates[n][k]) begin
+          wr_candidates[n][k].exposed = 1'b1;
+          if (wr_candidates[n][k].pre_reset_gen == 0)
+            wr_candidates[n][k].pre_reset_gen = reset_events;
+        end
       end
       for (int n = int'(first_node); n < int'(first_node + count); n++) begin
         for (int i = 0; i < NUM_IDS; i++) begin

@@ -315,8 +315,8 @@ module bn_axi_init
           axi.arvalid <= 1'b0;
         end
       end
-      axi.bready <= !rng.percent(ready_stall_pct);
-      axi.rready <= !rng.percent(ready_stall_pct);
+      axi.bready <= !rng.percent(ready_stall_pct) && !init_hold_b[node];
+      axi.rready <= !rng.percent(ready_stall_pct) && !init_hold_r[node];
     end
   end
 

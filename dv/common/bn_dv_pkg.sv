@@ -119,6 +119,10 @@ package bn_dv_pkg;
   bit slice_hold_req[NUM_NODES];
   bit slice_hold_rsp[NUM_NODES];
 
+  // Response holds per initiator node; a held initiator keeps BREADY or RREADY low
+  bit init_hold_b[NUM_NODES];
+  bit init_hold_r[NUM_NODES];
+
   // Slice knobs
   typedef struct {
     int unsigned rd_lat_min;

@@ -287,6 +287,10 @@ module tb_mesh
   logic [NUM_NODES-1:0] gen_target[N];
   int unsigned gen_issued[N];
   int unsigned gen_open[N];
+  int unsigned gen_reads_open[N];
+  int unsigned gen_writes_open[N];
+  int unsigned gen_reads_peak[N];
+  int unsigned gen_writes_peak[N];
 
   // Port timestamps for the latency test
   time s_ar_hs[N];
@@ -301,205 +305,96 @@ module tb_mesh
   for (genvar n = 0; n < N; n++) begin : g_node
     localparam int unsigned Z = n / T;
 
-    bn_axi_if s_axi ();
-    bn_axi_if m_axi ();
-
-    // Initiator side
-    assign s_awvalid[n] = s_axi.awvalid;
-    assign s_axi.awready = s_awready[n];
-    assign s_awid[n] = s_axi.awid;
-    assign s_awaddr[n] = s_axi.awaddr;
-    assign s_awlen[n] = s_axi.awlen;
-    assign s_awsize[n] = s_axi.awsize;
-    assign s_awburst[n] = s_axi.awburst;
-    assign s_awlock[n] = s_axi.awlock;
-    assign s_awcache[n] = s_axi.awcache;
-    assign s_awprot[n] = s_axi.awprot;
-    assign s_awqos[n] = s_axi.awqos;
-    assign s_wvalid[n] = s_axi.wvalid;
-    assign s_axi.wready = s_wready[n];
-    assign s_wdata[n] = s_axi.wdata;
-    assign s_wstrb[n] = s_axi.wstrb;
-    assign s_wlast[n] = s_axi.wlast;
-    assign s_axi.bvalid = s_bvalid[n];
-    assign s_bready[n] = s_axi.bready;
-    assign s_axi.bid = s_bid[n];
-    assign s_axi.bresp = s_bresp[n];
-    assign s_arvalid[n] = s_axi.arvalid;
-    assign s_axi.arready = s_arready[n];
-    assign s_arid[n] = s_axi.arid;
-    assign s_araddr[n] = s_axi.araddr;
-    assign s_arlen[n] = s_axi.arlen;
-    assign s_arsize[n] = s_axi.arsize;
-    assign s_arburst[n] = s_axi.arburst;
-    assign s_arlock[n] = s_axi.arlock;
-    assign s_arcache[n] = s_axi.arcache;
-    assign s_arprot[n] = s_axi.arprot;
-    assign s_arqos[n] = s_axi.arqos;
-    assign s_axi.rvalid = s_rvalid[n];
-    assign s_rready[n] = s_axi.rready;
-    assign s_axi.rid = s_rid[n];
-    assign s_axi.rdata = s_rdata[n];
-    assign s_axi.rresp = s_rresp[n];
-    assign s_axi.rlast = s_rlast[n];
-
-    // Slice side
-    assign m_axi.awvalid = m_awvalid[n];
-    assign m_awready[n] = m_axi.awready;
-    assign m_axi.awid = m_awid[n];
-    assign m_axi.awaddr = m_awaddr[n];
-    assign m_axi.awlen = m_awlen[n];
-    assign m_axi.awsize = m_awsize[n];
-    assign m_axi.awburst = m_awburst[n];
-    assign m_axi.awlock = m_awlock[n];
-    assign m_axi.awcache = m_awcache[n];
-    assign m_axi.awprot = m_awprot[n];
-    assign m_axi.awqos = m_awqos[n];
-    assign m_axi.wvalid = m_wvalid[n];
-    assign m_wready[n] = m_axi.wready;
-    assign m_axi.wdata = m_wdata[n];
-    assign m_axi.wstrb = m_wstrb[n];
-    assign m_axi.wlast = m_wlast[n];
-    assign m_bvalid[n] = m_axi.bvalid;
-    assign m_axi.bready = m_bready[n];
-    assign m_bid[n] = m_axi.bid;
-    assign m_bresp[n] = m_axi.bresp;
-    assign m_axi.arvalid = m_arvalid[n];
-    assign m_arready[n] = m_axi.arready;
-    assign m_axi.arid = m_arid[n];
-    assign m_axi.araddr = m_araddr[n];
-    assign m_axi.arlen = m_arlen[n];
-    assign m_axi.arsize = m_arsize[n];
-    assign m_axi.arburst = m_arburst[n];
-    assign m_axi.arlock = m_arlock[n];
-    assign m_axi.arcache = m_arcache[n];
-    assign m_axi.arprot = m_arprot[n];
-    assign m_axi.arqos = m_arqos[n];
-    assign m_rvalid[n] = m_axi.rvalid;
-    assign m_axi.rready = m_rready[n];
-    assign m_rid[n] = m_axi.rid;
-    assign m_rdata[n] = m_axi.rdata;
-    assign m_rresp[n] = m_axi.rresp;
-    assign m_rlast[n] = m_axi.rlast;
-
-    bn_axi_init #(
-        .ID_FROM_PORT(1'b1)
-    ) u_init (
-        .node_i(node_id(n)),
-        .seed_i(n + 1),
+    bn_node_harness u_node (
         .clk(clk[Z]),
         .rst_n(dev_rst_n[Z]),
+        .node_i(node_id(n)),
+        .init_seed_i(n + 1),
+        .slice_seed_i(n + 101),
+        .index_i(n),
         .enable(gen_enable[n]),
         .quota(gen_quota[n]),
         .target_mask(gen_target[n]),
         .issued(gen_issued[n]),
         .open_count(gen_open[n]),
-        .axi(s_axi.manager)
-    );
-
-    bn_axi_slice #(
-        .ID_FROM_PORT(1'b1)
-    ) u_slice (
-        .slice_id_i(node_id(n)),
-        .seed_i(n + 101),
-        .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
-        .axi(m_axi.subordinate)
-    );
-
-    bn_axi_if_chk #(
-        .NAME("initiator port"),
-        .ID_FROM_PORT(1'b1),
-        .RESET_IDLE_LAG(2)
-    ) u_s_chk (
-        .index_i(n),
-        .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
-        .awvalid(s_awvalid[n]),
-        .awready(s_awready[n]),
-        .awid(s_awid[n]),
-        .awaddr(s_awaddr[n]),
-        .awlen(s_awlen[n]),
-        .awsize(s_awsize[n]),
-        .awburst(s_awburst[n]),
-        .awlock(s_awlock[n]),
-        .awcache(s_awcache[n]),
-        .awprot(s_awprot[n]),
-        .awqos(s_awqos[n]),
-        .wvalid(s_wvalid[n]),
-        .wready(s_wready[n]),
-        .wdata(s_wdata[n]),
-        .wstrb(s_wstrb[n]),
-        .wlast(s_wlast[n]),
-        .bvalid(s_bvalid[n]),
-        .bready(s_bready[n]),
-        .bid(s_bid[n]),
-        .bresp(s_bresp[n]),
-        .arvalid(s_arvalid[n]),
-        .arready(s_arready[n]),
-        .arid(s_arid[n]),
-        .araddr(s_araddr[n]),
-        .arlen(s_arlen[n]),
-        .arsize(s_arsize[n]),
-        .arburst(s_arburst[n]),
-        .arlock(s_arlock[n]),
-        .arcache(s_arcache[n]),
-        .arprot(s_arprot[n]),
-        .arqos(s_arqos[n]),
-        .rvalid(s_rvalid[n]),
-        .rready(s_rready[n]),
-        .rid(s_rid[n]),
-        .rdata(s_rdata[n]),
-        .rresp(s_rresp[n]),
-        .rlast(s_rlast[n])
-    );
-
-    bn_axi_if_chk #(
-        .NAME("slice port"),
-        .ID_FROM_PORT(1'b1),
-        .CHECK_ZERO_ID_LOCK(1'b1),
-        .RESET_IDLE_LAG(2)
-    ) u_m_chk (
-        .index_i(n),
-        .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
-        .awvalid(m_awvalid[n]),
-        .awready(m_awready[n]),
-        .awid(m_awid[n]),
-        .awaddr(m_awaddr[n]),
-        .awlen(m_awlen[n]),
-        .awsize(m_awsize[n]),
-        .awburst(m_awburst[n]),
-        .awlock(m_awlock[n]),
-        .awcache(m_awcache[n]),
-        .awprot(m_awprot[n]),
-        .awqos(m_awqos[n]),
-        .wvalid(m_wvalid[n]),
-        .wready(m_wready[n]),
-        .wdata(m_wdata[n]),
-        .wstrb(m_wstrb[n]),
-        .wlast(m_wlast[n]),
-        .bvalid(m_bvalid[n]),
-        .bready(m_bready[n]),
-        .bid(m_bid[n]),
-        .bresp(m_bresp[n]),
-        .arvalid(m_arvalid[n]),
-        .arready(m_arready[n]),
-        .arid(m_arid[n]),
-        .araddr(m_araddr[n]),
-        .arlen(m_arlen[n]),
-        .arsize(m_arsize[n]),
-        .arburst(m_arburst[n]),
-        .arlock(m_arlock[n]),
-        .arcache(m_arcache[n]),
-        .arprot(m_arprot[n]),
-        .arqos(m_arqos[n]),
-        .rvalid(m_rvalid[n]),
-        .rready(m_rready[n]),
-        .rid(m_rid[n]),
-        .rdata(m_rdata[n]),
-        .rresp(m_rresp[n]),
-        .rlast(m_rlast[n])
+        .reads_open(gen_reads_open[n]),
+        .writes_open(gen_writes_open[n]),
+        .reads_peak(gen_reads_peak[n]),
+        .writes_peak(gen_writes_peak[n]),
+        .s_awvalid(s_awvalid[n]),
+        .s_awready(s_awready[n]),
+        .s_awid(s_awid[n]),
+        .s_awaddr(s_awaddr[n]),
+        .s_awlen(s_awlen[n]),
+        .s_awsize(s_awsize[n]),
+        .s_awburst(s_awburst[n]),
+        .s_awlock(s_awlock[n]),
+        .s_awcache(s_awcache[n]),
+        .s_awprot(s_awprot[n]),
+        .s_awqos(s_awqos[n]),
+        .s_wvalid(s_wvalid[n]),
+        .s_wready(s_wready[n]),
+        .s_wdata(s_wdata[n]),
+        .s_wstrb(s_wstrb[n]),
+        .s_wlast(s_wlast[n]),
+        .s_bvalid(s_bvalid[n]),
+        .s_bready(s_bready[n]),
+        .s_bid(s_bid[n]),
+        .s_bresp(s_bresp[n]),
+        .s_arvalid(s_arvalid[n]),
+        .s_arready(s_arready[n]),
+        .s_arid(s_arid[n]),
+        .s_araddr(s_araddr[n]),
+        .s_arlen(s_arlen[n]),
+        .s_arsize(s_arsize[n]),
+        .s_arburst(s_arburst[n]),
+        .s_arlock(s_arlock[n]),
+        .s_arcache(s_arcache[n]),
+        .s_arprot(s_arprot[n]),
+        .s_arqos(s_arqos[n]),
+        .s_rvalid(s_rvalid[n]),
+        .s_rready(s_rready[n]),
+        .s_rid(s_rid[n]),
+        .s_rdata(s_rdata[n]),
+        .s_rresp(s_rresp[n]),
+        .s_rlast(s_rlast[n]),
+        .m_awvalid(m_awvalid[n]),
+        .m_awready(m_awready[n]),
+        .m_awid(m_awid[n]),
+        .m_awaddr(m_awaddr[n]),
+        .m_awlen(m_awlen[n]),
+        .m_awsize(m_awsize[n]),
+        .m_awburst(m_awburst[n]),
+        .m_awlock(m_awlock[n]),
+        .m_awcache(m_awcache[n]),
+        .m_awprot(m_awprot[n]),
+        .m_awqos(m_awqos[n]),
+        .m_wvalid(m_wvalid[n]),
+        .m_wready(m_wready[n]),
+        .m_wdata(m_wdata[n]),
+        .m_wstrb(m_wstrb[n]),
+        .m_wlast(m_wlast[n]),
+        .m_bvalid(m_bvalid[n]),
+        .m_bready(m_bready[n]),
+        .m_bid(m_bid[n]),
+        .m_bresp(m_bresp[n]),
+        .m_arvalid(m_arvalid[n]),
+        .m_arready(m_arready[n]),
+        .m_arid(m_arid[n]),
+        .m_araddr(m_araddr[n]),
+        .m_arlen(m_arlen[n]),
+        .m_arsize(m_arsize[n]),
+        .m_arburst(m_arburst[n]),
+        .m_arlock(m_arlock[n]),
+        .m_arcache(m_arcache[n]),
+        .m_arprot(m_arprot[n]),
+        .m_arqos(m_arqos[n]),
+        .m_rvalid(m_rvalid[n]),
+        .m_rready(m_rready[n]),
+        .m_rid(m_rid[n]),
+        .m_rdata(m_rdata[n]),
+        .m_rresp(m_rresp[n]),
+        .m_rlast(m_rlast[n])
     );
 
     // Stamp the first cycle of each new request or response
@@ -871,11 +766,203 @@ module tb_mesh
     end
   endtask
 
+  // Hold responses until every selected initiator has filled its read and write slots
+  task automatic fill_slots(logic [N-1:0] nodes);
+    int unsigned limit;
+    int unsigned waited;
+    int unsigned remaining;
+    limit = plusarg_uint("fill_limit", 6000);
+    for (int n = 0; n < N; n++) begin
+      init_hold_r[node_id(n)] = nodes[n];
+      init_hold_b[node_id(n)] = nodes[n];
+    end
+    $display(
+        "%0t cycle %0d: responses held until every initiator has %0d reads and %0d writes open",
+        $time, cycle, READ_SLOTS, WRITE_SLOTS);
+    waited = 0;
+    do begin
+      @(posedge clk[0]);
+      waited++;
+      remaining = 0;
+      for (int n = 0; n < N; n++) begin
+        if (!init_hold_r[node_id(n)]) continue;
+        if (gen_reads_open[n] >= READ_SLOTS && gen_writes_open[n] >= WRITE_SLOTS) begin
+          init_hold_r[node_id(n)] = 1'b0;
+          init_hold_b[node_id(n)] = 1'b0;
+        end else begin
+          remaining++;
+        end
+      end
+    end while (remaining != 0 && waited < limit);
+
+    // Release whatever is still held so the test can drain
+    for (int n = 0; n < N; n++) begin
+      init_hold_r[node_id(n)] = 1'b0;
+      init_hold_b[node_id(n)] = 1'b0;
+    end
+    $display("%0t cycle %0d: slot fill ended after %0d cycles, %0d initiators short", $time, cycle,
+             waited, remaining);
+  endtask
+
+  // Count the initiators that filled their slots and any that went past them
+  function automatic void check_slot_peaks(bit require_full);
+    int unsigned full;
+    int unsigned over;
+    full = 0;
+    over = 0;
+    for (int n = 0; n < N; n++) begin
+      if (gen_reads_peak[n] == READ_SLOTS && gen_writes_peak[n] == WRITE_SLOTS) full++;
+      if (gen_reads_peak[n] > READ_SLOTS || gen_writes_peak[n] > WRITE_SLOTS) begin
+        over++;
+        $display("node %0d: %0d reads and %0d writes open at once", node_id(n), gen_reads_peak[n],
+                 gen_writes_peak[n]);
+      end
+    end
+    $display("slot peaks: %0d of %0d initiators had all %0d read and %0d write slots in use", full,
+             N, READ_SLOTS, WRITE_SLOTS);
+    check(over == 0, $sformatf("no initiator went past its slots (%0d did)", over));
+    if (require_full)
+      check(full == N, $sformatf("every initiator filled its slots (%0d of %0d)", full, N));
+  endfunction
+
+  // Random traffic that also fills every initiator's slots once
+  task automatic run_random_fill();
+    int unsigned quota;
+    quota = plusarg_uint("quota", 100);
+    wait_cycles(plusarg_uint("start_delay", 200));
+    start_traffic(quota, '1);
+    fill_slots('1);
+    wait_done();
+  endtask
+
+  // A 9-flit write on its fixed path behind saturating reads, with the source's read slots full
+  task automatic run_write_behind_reads();
+    int unsigned src;
+    int unsigned dst;
+    int unsigned limit;
+    logic [N-1:0] readers;
+    bn_axi_txn reads[$];
+    bn_axi_txn write;
+    bn_axi_txn check_read;
+    bit arready_seen;
+    int unsigned answered;
+    src   = node_id(0);
+    dst   = node_id(MESH_X - 1);
+    limit = plusarg_uint("write_limit", 4000);
+    wait_cycles(plusarg_uint("start_delay", 200));
+
+    // Load the row with reads both ways: toward dst from the middle, back from dst to the source
+    readers = '0;
+    for (int x = 1; x < int'(MESH_X); x++) begin
+      readers[x] = 1'b1;
+      gen_target[x] = '0;
+      if (x == int'(MESH_X) - 1) gen_target[x][src] = 1'b1;
+      else gen_target[x][dst] = 1'b1;
+    end
+    start_traffic(plusarg_uint("quota", 200), readers);
+    wait_cycles(100);
+
+    // Fill every read slot of the source with 8-beat reads whose data stays in the NI
+    init_hold_r[src] = 1'b1;
+    for (int k = 0; k < int'(READ_SLOTS); k++) begin
+      bn_axi_txn t;
+      t = make_read(node_addr(dst, addr_t'(32'h0000_4000 + k * 256)), k % 4, 7);
+      reads.push_back(t);
+      directed_q[src].push_back(t);
+    end
+    while (gen_reads_open[0] < READ_SLOTS) @(posedge clk[0]);
+    wait_cycles(200);
+    arready_seen = 1'b0;
+    repeat (20) begin
+      @(posedge clk[0]);
+      if (s_arready[0]) arready_seen = 1'b1;
+    end
+    check(gen_reads_open[0] == READ_SLOTS && !arready_seen, $sformatf(
+          "source holds %0d reads with s_arready low", gen_reads_open[0]));
+
+    // Send the write and wait for it while the read data is still held
+    write = make_write(node_addr(dst, 32'h0000_6000), 0, 7);
+    directed_q[src].push_back(write);
+    for (int c = 0; c < int'(limit) && write.t_end == 0; c++) @(posedge clk[0]);
+    check(write.t_end != 0, $sformatf("9-flit write answered within %0d cycles", limit));
+    if (write.t_end != 0)
+      check(write.resp[0] == RESP_OKAY, $sformatf("9-flit write answered %0d", write.resp[0]));
+    check(gen_reads_open[0] == READ_SLOTS, $sformatf(
+          "read slots still full when the write completed (%0d open)", gen_reads_open[0]));
+
+    // Let the reads drain, then read the write back
+    init_hold_r[src] = 1'b0;
+    wait_done();
+    answered = 0;
+    foreach (reads[k]) if (reads[k].t_end != 0) answered++;
+    check(answered == READ_SLOTS, $sformatf("%0d of the held reads answered", answered));
+    check_read = make_read(node_addr(dst, 32'h0000_6000), 1, 7);
+    run_txn(src, check_read);
+    check(same_data(check_read, write), "read after the write returns its data");
+  endtask
+
+  // A write from a tier that resets must not land after traffic issued once it recovers
+  task automatic run_local_recovery();
+    int unsigned src_tier;
+    int unsigned dst_tier;
+    int unsigned other_tier;
+    int unsigned src;
+    int unsigned dst;
+    int unsigned other;
+    addr_t addr;
+    bn_axi_txn old_write;
+    bn_axi_txn new_write;
+    bn_axi_txn other_write;
+    bn_axi_txn read;
+    src_tier = plusarg_uint("src_tier", 0);
+    dst_tier = plusarg_uint("dst_tier", 2);
+    other_tier = (src_tier + 1) % MESH_Z == dst_tier ? (src_tier + 2) % MESH_Z : (src_tier + 1) % MESH_Z;
+    src = node_id(src_tier * T);
+    dst = node_id(dst_tier * T + T - 1);
+    other = node_id(other_tier * T + 1);
+    addr = node_addr(dst, 32'h0000_3000);
+    wait_cycles(plusarg_uint("start_delay", 200));
+
+    // Park the old write at the target slice
+    slice_hold_req[dst] = 1'b1;
+    old_write = make_write(addr, 2, 7);
+    directed_q[src].push_back(old_write);
+    wait_cycles(300);
+
+    // Reset the source tier and queue a same-ID write for its first cycle after reset
+    new_write   = make_write(addr, 2, 7);
+    other_write = make_write(addr, 5, 7);
+    fork
+      pulse_reset(MESH_Z'(1) << src_tier, plusarg_uint("use_por", 0) != 0, 30);
+      begin
+        wait_cycles(10);
+        directed_q[src].push_back(new_write);
+      end
+    join
+    directed_q[other].push_back(other_write);
+    wait_cycles(plusarg_uint("hold_after", 200));
+    slice_hold_req[dst] = 1'b0;
+
+    // Both new writes complete, and the old one never overwrites them
+    while (new_write.t_end == 0 || other_write.t_end == 0) @(posedge clk[0]);
+    check(new_write.resp[0] == RESP_OKAY, $sformatf(
+          "write issued after the reset answered %0d", new_write.resp[0]));
+    check(other_write.resp[0] == RESP_OKAY, $sformatf(
+          "write from tier %0d answered %0d", other_tier, other_write.resp[0]));
+    wait_cycles(300);
+    read = make_read(addr, 7, 7);
+    run_txn(node_id(dst_tier * T), read);
+    check(!same_data(read, old_write), "read does not return the write cut by the reset");
+    check(same_data(read, new_write) || same_data(read, other_write),
+          "read returns one of the writes issued after the reset");
+  endtask
+
   // Drain, then judge
   task automatic finish_test();
     wait_cycles(plusarg_uint("drain", 300));
     sb.final_check();
     sb.summary();
+    check_slot_peaks(plusarg_uint("require_fill", 0) != 0);
     finished = 1'b1;
     if (sb.errors != 0)
       fail($sformatf("%0d scoreboard errors, first: %s", sb.errors, sb.first_error));
@@ -927,6 +1014,9 @@ module tb_mesh
       "reset_stale_read": run_reset_stale_read();
       "reset_heavy_reads": run_reset_heavy_reads();
       "latency": run_latency();
+      "random_fill": run_random_fill();
+      "write_behind_reads": run_write_behind_reads();
+      "local_recovery": run_local_recovery();
       default: begin
         bit found;
         found = 1'b0;

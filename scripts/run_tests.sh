@@ -13,15 +13,17 @@ build_dir=${BUILD_DIR:-build}/test
 jobs=${JOBS:-4}
 test_timeout=${TEST_TIMEOUT:-600}
 known_file=dv/known_failing.txt
+mesh_lock=/tmp/bn_mesh444.lock
 verilator_flags=(--binary --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
-# Build one testbench
+# Build one testbench; hierarchical builds of the full mesh share the machine one at a time
 build_one() {
-  local dir=$1 name
+  local dir=$1 name lock=()
   name=$(basename "$dir")
   mkdir -p "$build_dir/$name"
+  [ -f "$dir/hier.vlt" ] && lock=(flock "$mesh_lock")
   echo "build  $name"
-  if verilator "${verilator_flags[@]}" -f "$dir/tb.f" --top-module "tb_$name" \
+  if "${lock[@]}" verilator "${verilator_flags[@]}" -f "$dir/tb.f" --top-module "tb_$name" \
       -Mdir "$build_dir/$name/obj" -o "../sim" >"$build_dir/$name/build.log" 2>&1 \
       && [ -x "$build_dir/$name/sim" ]; then
     echo "built  $name"
@@ -126,11 +128,37 @@ if [ -f "$known_file" ]; then
   done <"$known_file"
 fi
 
-# Build in parallel, then run in parallel
-echo "== building ${#dirs[@]} testbenches"
-printf '%s\n' "${dirs[@]}" | xargs -P "$jobs" -I{} "$0" --build {}
-echo "== running ${#runs[@]} tests"
-printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$((jobs * 2))" -I{} "$0" --run {}
+# Start the hierarchical builds first, because they take longest
+slow_dirs=()
+fast_dirs=()
+for dir in "${dirs[@]}"; do
+  if [ -f "$dir/hier.vlt" ]; then slow_dirs+=("$dir"); else fast_dirs+=("$dir"); fi
+done
+slow_runs=()
+fast_runs=()
+for run in "${runs[@]}"; do
+  name=${run%% *}
+  if [ -f "${seen[$name]}/hier.vlt" ]; then slow_runs+=("$run"); else fast_runs+=("$run"); fi
+done
+slow_pid=
+if [ "${#slow_dirs[@]}" -ne 0 ]; then
+  echo "== building ${#slow_dirs[@]} hierarchical testbenches in the background"
+  printf '%s\n' "${slow_dirs[@]}" | xargs -P 1 -I{} "$0" --build {} &
+  slow_pid=$!
+fi
+
+# Build and run the rest in parallel meanwhile
+if [ "${#fast_dirs[@]}" -ne 0 ]; then
+  echo "== building ${#fast_dirs[@]} testbenches"
+  printf '%s\n' "${fast_dirs[@]}" | xargs -P "$jobs" -I{} "$0" --build {}
+  echo "== running ${#fast_runs[@]} tests"
+  printf '%s\n' "${fast_runs[@]}" | xargs -d '\n' -P "$((jobs * 2))" -I{} "$0" --run {}
+fi
+if [ -n "$slow_pid" ]; then
+  wait "$slow_pid"
+  echo "== running ${#slow_runs[@]} tests on hierarchical testbenches"
+  printf '%s\n' "${slow_runs[@]}" | xargs -d '\n' -P "$((jobs * 2))" -I{} "$0" --run {}
+fi
 
 # Summarize
 pass=0

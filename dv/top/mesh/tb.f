@@ -1,4 +1,6 @@
 +incdir+dv/top/mesh
+--hierarchical
+dv/top/mesh/hier.vlt
 -fno-inline
 -MAKEFLAGS OPT_FAST=-O1
 -MAKEFLAGS OPT_SLOW=-O0
@@ -11,4 +13,5 @@ dv/common/bn_bond_model.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_node_harness.sv
 dv/top/mesh/tb_mesh.sv

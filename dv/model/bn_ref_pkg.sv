@@ -64,6 +64,7 @@ package bn_ref_pkg;
     bit                partial;
     int unsigned       issue_gen;
     int unsigned       pre_reset_gen;
+    bit                landed_late;
     time               t_done;
     bn_axi_txn         slice_match;
     data_t             r_data        [$];
@@ -178,6 +179,11 @@ package bn_ref_pkg;
       end
       if (r.exposed && resp == RESP_SLVERR) begin
         aborted_seen++;
+        if (r.landed_late)
+          error($sformatf(
+                "%s: aborted, but performed after a write issued once its reset ended",
+                r.txn.describe()
+                ));
         return;
       end
       if (r.slice_match == null)
@@ -388,13 +394,17 @@ package bn_ref_pkg;
       if (partial && !r.exposed && !r.dropped)
         error($sformatf("%s: performed in part with no reset event", r.txn.describe()));
 
-      // A write open at a reset event lands before any write issued after that reset
-      if (r.pre_reset_gen != 0 && newest_gen_done[s.node] >= r.pre_reset_gen)
-        error($sformatf(
-              "%s: open at reset event %0d but performed after a write issued once it ended",
-              r.txn.describe(),
-              r.pre_reset_gen
-              ));
+      // A dropped or aborted write lands before any write issued after its reset event. One
+      // that was still waiting in its NI is injected after recovery, in any order.
+      if (r.pre_reset_gen != 0 && newest_gen_done[s.node] >= r.pre_reset_gen) begin
+        r.landed_late = 1'b1;
+        if (r.dropped)
+          error($sformatf(
+                "%s: dropped at reset event %0d but performed after a write issued once it ended",
+                r.txn.describe(),
+                r.pre_reset_gen
+                ));
+      end
       if (!r.exposed && r.issue_gen > newest_gen_done[s.node])
         newest_gen_done[s.node] = r.issue_gen;
 

@@ -46,14 +46,16 @@ Missed targets
        test runs and 20 mutants). The 2x2x4 and 2x2x2 top-level testbench
        builds and the mutant run take most of it.
    * - All 64 initiators under random traffic (4x4x4)
-     - Not run. The 4x4x4 testbench build needs over 20 minutes and was
-       stopped by memory exhaustion while other builds shared the machine.
-       Its runs are in ``dv/top/mesh/tests_full.txt`` (``make test-full``).
-       Per-landing top-level runs use a 2x2x4 mesh.
+     - The ``mesh`` runs (``dv/top/mesh/tests.txt``) are in ``make test``
+       with the tile built as a hierarchical block, but no 4x4x4 run has
+       finished yet. The first hierarchical build waited behind other
+       4x4x4 builds on an overloaded machine. Their results, build time and
+       memory are not measured.
    * - Multi-hop horizontal latency
-     - The 2x2x4 mesh gives one horizontal hop and up to three vertical
-       hops, so horizontal latency is measured over one hop only. Longer
-       horizontal distances need the 4x4x4 run.
+     - ``mesh/latency`` measures three hops in x, y and z, but it has not
+       run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
+       horizontal hop only. Only the tier's reset mode is measured, because
+       the mode cannot be changed until the register block is merged.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
@@ -101,17 +103,15 @@ Weaknesses found and not yet fixed
      - A first top-level run at 4x4x4 answered requests issued in the first
        cycle after power-on with SLVERR and left some unanswered. The same
        stimulus passes at 2x2x2 and 2x2x4 (``noc_elab`` first-cycle tests,
-       ``mesh_small/poweron_first_access``). It has not been re-run at
-       4x4x4.
+       ``mesh_small/poweron_first_access``). ``mesh/poweron_first_access``
+       repeats it on every landing, but it has not run yet.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
-   * - Directed mesh test for the ``LOCAL_RECOVERY`` model counterexample
-     - Not written. A write from a reset tier landing after newer traffic is
-       checked only in the Murphi model and, less directly, by the
-       ``mesh_small`` reset runs.
+   * - Late-write check after a reset
+     - The scoreboard flags a dropped or aborted write performed after a
+       write issued once the reset ended. An aborted write is judged only
+       when its response arrives, and a write whose slice answered SLVERR
+       is not judged.
    * - Power-controller model and APB driver in the testbench
      - Not written. They wait for the power and register blocks.
-   * - Repeated testbench code
-     - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
-       three macro views in ``dv/unit/lib`` differ only in size.

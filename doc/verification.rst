@@ -334,10 +334,24 @@ Mesh (dv/top/mesh and dv/top/mesh_small)
 The mesh testbench runs every node with per-tile AXI traffic generators,
 memory slices with random latency and ready backpressure, a bond model with
 a phase per tier, and a shadow-memory scoreboard that accepts every outcome
-the Interface Specification allows. ``mesh`` builds it at 4x4x4 for the runs
-that need all 64 initiators or the longest distances. ``mesh_small`` builds
-the same testbench at 2x2x4, which keeps the four tiers at a fraction of the
-build and run time, for the per-tier reset and phase runs.
+the Interface Specification allows. Each node's generator, slice and two
+port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
+the network testbench shares.
+
+``mesh`` builds the testbench at 4x4x4 and runs in ``make test`` on every
+landing. Its ``hier.vlt`` makes Verilator build ``bn_tile`` once as a
+hierarchical block for all 64 nodes, because the flat 4x4x4 build does not
+fit CI's time or memory. The test runner starts this build first, in the
+background and under the lock ``/tmp/bn_mesh444.lock``, so that only one
+4x4x4 build runs on a machine at a time. ``mesh_small`` builds the same
+testbench flat at 2x2x4 for the per-tier reset and phase runs.
+
+The scoreboard checks every transaction exactly once and in AXI ID order.
+It also checks that a write open at a reset event is never performed at
+its slice after a write that was issued once that reset had ended, which is
+the property of the ``LOCAL_RECOVERY`` model fault. The harness counts the
+reads and writes open at each initiator port, and every mesh run fails if
+any initiator has more than 32 of either kind open at once.
 
 .. list-table::
    :header-rows: 1
@@ -346,22 +360,45 @@ build and run time, for the per-tier reset and phase runs.
    * - Test
      - Checks
      - Items
-   * - mesh ``random_s1``, ``random_s3_busy``
-     - Random mixes on all initiators, the busy one at full outstanding
-       counts with 16 IDs
+   * - mesh ``random_fill``
+     - Random mixes on all 64 initiators with slice errors, DECERR, over-long
+       bursts and ready backpressure. Responses are held at every initiator
+       until it has all 32 read and 32 write slots in use, and the test fails
+       unless all 64 initiators got there.
      - A1
-   * - mesh ``random_s2_errors``
-     - Slice errors and slices that hold AWREADY until WVALID
+   * - mesh ``random_busy``
+     - Random mixes at full outstanding counts with 16 IDs, no gaps, half the
+       ready cycles stalled and slices that hold AWREADY until WVALID
      - A1
+   * - mesh ``full_reset``
+     - Full-network reset in mid-traffic, then traffic from the first cycle
+       after reset
+     - A1, R
+   * - mesh ``tier_reset_0`` to ``tier_reset_3``
+     - Each tier's ``rst_n`` alone in mid-traffic on all 64 initiators, then
+       traffic from the first cycle after reset
+     - A1, R
    * - mesh ``poweron_first_access``
      - Traffic that starts in the first cycle after power-on reset
      - R
-   * - mesh ``full_reset``
-     - Full-network reset in mid-traffic
-     - A1, R
    * - mesh ``latency``
-     - Zero-load latency at several distances, up to three hops in x and y
+     - Zero-load latency with one packet in flight, over three hops in x, in
+       y and in z
      - A3
+   * - mesh ``write_behind_reads``
+     - An 8-beat (9-flit) write from node 0 to node 3 while node 0 has all 32
+       read slots in use with its read data held, and nodes 1 to 3 keep the
+       row saturated with 8-beat reads in both directions. The write must
+       complete with OKAY while the 32 reads stay open, then the reads drain
+       in ID order.
+     - C2
+   * - mesh ``local_recovery``, ``local_recovery_por``
+     - A write held at its slice while its own tier resets (``rst_n`` of
+       tier 0, ``por_n`` of tier 1), then a same-ID write from the reset
+       initiator in its first cycle after reset and a write from another
+       tier to the same address. Both new writes complete with OKAY, and a
+       later read returns one of them, never the old write.
+     - R
    * - mesh_small ``tier_reset_0`` to ``tier_reset_3``, ``tier_por_2``
      - Each tier's ``rst_n`` alone and one tier's ``por_n`` in mid-traffic
      - R
@@ -380,6 +417,23 @@ build and run time, for the per-tier reset and phase runs.
    * - mesh_small ``phase_half``, ``phase_sweep``, ``phase_drift``
      - Traffic at half a cycle, at swept phases and drifting
      - A5
+
+``make test-full`` adds three soak runs at 4x4x4 (``random_soak``,
+``random_soak_errors`` and ``full_reset_soak``) with quotas four to ten
+times longer.
+
+Latency method
+~~~~~~~~~~~~~~
+
+The ``latency`` run sends one read and one write at a time from node 0 to
+each node along x, then y, then z, with zero-latency slices and no ready
+stalls. It measures each one-way path in cycles, from the handshake that
+completes at one port to the first valid cycle at the other. The figure per
+hop is the largest rise for one added hop, and the figure per NI is half of
+the distance-0 figure less one hop. The run prints every figure and fails if
+one exceeds 3 cycles per horizontal hop, 6 per vertical hop or 4 per NI.
+Until the register block can change the routing mode, the run covers the
+tier's reset mode (XYZ) only.
 
 Other top-level testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,8 +459,9 @@ Other top-level testbenches
        tier's ``rst_n``, at several tier phases
      - R
    * - noc_elab_full ``noc_elab_4x4x4``
-     - The network at full size. It is listed for ``make test-full`` only,
-       because its build takes too long for every landing.
+     - The network at full size with directed writes and reads. It is listed
+       for ``make test-full`` only, because ``mesh`` covers the full size on
+       every landing.
      - A1
    * - axi_chk ``reset_idle``
      - Self-test of the AXI port checker: readies in the first cycle after
@@ -430,10 +485,9 @@ Each fault that a protocol model finds in an earlier rule has a test.
      - Exists
    * - ``LOCAL_RECOVERY``: a dropped write from a reset tier lands after
        newer traffic
-     - mesh_small: a tier-1 initiator's write held at a tier-0 slice across a
-       ``por_n`` of tier 1, then a newer write from another initiator to the
-       same address, then a read that must see the newer data
-     - Not written yet
+     - mesh ``local_recovery`` and ``local_recovery_por``, and the
+       scoreboard's check on every reset run
+     - Exists
    * - ``KEEP_SLICE``: an old slice answer paired with a new request
      - mesh_small ``reset_stale_read_dst``; ni_tgt ``ni_tgt_reset``
      - Exists
@@ -466,7 +520,7 @@ testbench counter that the named test prints and requires to be non-zero.
      - Test
    * - CP-AX-01
      - A same-ID read response arrives out of order and is held
-     - ni_init ``ni_init_basic``, mesh ``random_s1``
+     - ni_init ``ni_init_basic``, mesh ``random_fill``
    * - CP-AX-02
      - AR or AW stalled with every slot of its kind in use
      - ni_init ``ni_init_full``
@@ -524,7 +578,7 @@ testbench counter that the named test prints and requires to be non-zero.
    * - CP-C2
      - A 9-flit write waits behind saturated reads while the initiator's
        reorder buffer is full
-     - no test yet
+     - mesh ``write_behind_reads``
 
 Not built yet
 -------------

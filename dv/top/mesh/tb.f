@@ -1,7 +1,6 @@
 +incdir+dv/top/mesh
 --hierarchical
 dv/top/mesh/hier.vlt
--fno-inline
 -MAKEFLAGS OPT_FAST=-O1
 -MAKEFLAGS OPT_SLOW=-O0
 -f rtl/bn_tier.f

@@ -104,7 +104,8 @@ Weaknesses found and not yet fixed
        cycle after power-on with SLVERR and left some unanswered. The same
        stimulus passes at 2x2x2 and 2x2x4 (``noc_elab`` first-cycle tests,
        ``mesh_small/poweron_first_access``). ``mesh/poweron_first_access``
-       repeats it on every landing, but it has not run yet.
+       repeats it on every landing and is listed as known failing until it
+       has been re-run.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.

@@ -110,9 +110,10 @@ Weaknesses found and not yet fixed
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
    * - Late-write check after a reset
-     - The scoreboard flags a dropped or aborted write performed after a
-       write issued once the reset ended. An aborted write is judged only
-       when its response arrives, and a write whose slice answered SLVERR
-       is not judged.
+     - ``+check_late_writes`` is set only in the 4x4x4 mesh runs, which have
+       not run yet. An earlier form that also judged writes still waiting in
+       their NI flagged such writes in the ``mesh_small`` tier reset runs,
+       and the narrowed form has not been run at 2x2x4. A write whose slice
+       answered SLVERR is not judged.
    * - Power-controller model and APB driver in the testbench
      - Not written. They wait for the power and register blocks.

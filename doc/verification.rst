@@ -347,9 +347,12 @@ background and under the lock ``/tmp/bn_mesh444.lock``, so that only one
 testbench flat at 2x2x4 for the per-tier reset and phase runs.
 
 The scoreboard checks every transaction exactly once and in AXI ID order.
-It also checks that a write open at a reset event is never performed at
-its slice after a write that was issued once that reset had ended, which is
-the property of the ``LOCAL_RECOVERY`` model fault. The harness counts the
+With ``+check_late_writes=1`` it also checks that a write dropped or aborted
+by a reset event is never performed at its slice after a write that was
+issued once that reset had ended, which is the property of the
+``LOCAL_RECOVERY`` model fault. A write that was still waiting in its NI at
+the event is injected after recovery, and its order is free. The mesh reset
+and local-recovery runs set this option. The harness counts the
 reads and writes open at each initiator port, and every mesh run fails if
 any initiator has more than 32 of either kind open at once.
 

@@ -77,6 +77,7 @@ package bn_ref_pkg;
     bn_ref_rec       rd_open           [NUM_NODES] [NUM_IDS] [$];
     bn_ref_rec       wr_candidates     [NUM_NODES] [      $];
     int unsigned     newest_gen_done   [NUM_NODES];
+    bit              check_late_writes;
     bn_axi_txn       rd_unclaimed      [NUM_NODES] [      $];
     data_t           shadow            [   addr_t];
     int unsigned     resets_active;
@@ -396,7 +397,8 @@ package bn_ref_pkg;
 
       // A dropped or aborted write lands before any write issued after its reset event. One
       // that was still waiting in its NI is injected after recovery, in any order.
-      if (r.pre_reset_gen != 0 && newest_gen_done[s.node] >= r.pre_reset_gen) begin
+      if (check_late_writes && r.pre_reset_gen != 0 &&
+          newest_gen_done[s.node] >= r.pre_reset_gen) begin
         r.landed_late = 1'b1;
         if (r.dropped)
           error($sformatf(

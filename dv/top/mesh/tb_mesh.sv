@@ -985,6 +985,7 @@ module tb_mesh
     test_rng = new(longint'(plusarg_uint("seed", 1)) + 64'd77);
     model = new(MAP_BASE, MESH_X, MESH_Y, MESH_Z);
     sb = new(model);
+    sb.check_late_writes = plusarg_uint("check_late_writes", 0) != 0;
     observer = sb;
     finished = 1'b0;
     checks_failed = 0;

@@ -43,14 +43,16 @@ Missed targets
        test runs and 20 mutants). The 2x2x4 and 2x2x2 top-level testbench
        builds and the mutant run take most of it.
    * - All 64 initiators under random traffic (4x4x4)
-     - Not run. The 4x4x4 testbench build needs over 20 minutes and was
-       stopped by memory exhaustion while other builds shared the machine.
-       Its runs are in ``dv/top/mesh/tests_full.txt`` (``make test-full``).
-       Per-landing top-level runs use a 2x2x4 mesh.
+     - The ``mesh`` runs (``dv/top/mesh/tests.txt``) are in ``make test``
+       with the tile built as a hierarchical block, but no 4x4x4 run has
+       finished yet. The first hierarchical build waited behind other
+       4x4x4 builds on an overloaded machine. Their results, build time and
+       memory are not measured.
    * - Multi-hop horizontal latency
-     - The 2x2x4 mesh gives one horizontal hop and up to three vertical
-       hops, so horizontal latency is measured over one hop only. Longer
-       horizontal distances need the 4x4x4 run.
+     - ``mesh/latency`` measures three hops in x, y and z, but it has not
+       run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
+       horizontal hop only. Only the tier's reset mode is measured, because
+       the mode cannot be changed until the register block is merged.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
@@ -104,7 +106,8 @@ Weaknesses found and not yet fixed
        ``mesh_small/poweron_first_access``). It has not been reproduced,
        because no 4x4x4 testbench build completed on the shared machine.
        The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
-       (``make test-full``, not run). The recovery exit, the mode merge and
+       (``make test-full``), and ``mesh/poweron_first_access`` repeats it
+       on every landing. The recovery exit, the mode merge and
        short power-on pulses were checked at four tiers in the ``recover``
        testbench, and the reset sequencer now holds the link reset for
        2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.
@@ -126,13 +129,9 @@ Weaknesses found and not yet fixed
      - The per-VC, S2 and crossbar clock enables are decoded from the
        allocator's grant, the S1 critical path, so the clock gate's setup
        time adds to it. Not timed yet.
-   * - Directed mesh test for the ``LOCAL_RECOVERY`` model counterexample
-     - Not written. A write from a reset tier landing after newer traffic is
-       checked only in the Murphi model and, less directly, by the
-       ``mesh_small`` reset runs.
-   * - Power-controller model and APB driver in the testbench
-     - Not written. They wait for the power block and the register
-       verification.
-   * - Repeated testbench code
-     - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
-       three macro views in ``dv/unit/lib`` differ only in size.
+   * - Late-write check after a reset
+     - ``+check_late_writes`` is set only in the 4x4x4 mesh runs, which have
+       not run yet. An earlier form that also judged writes still waiting in
+       their NI flagged such writes in the ``mesh_small`` tier reset runs,
+       and the narrowed form has not been run at 2x2x4. A write whose slice
+       answered SLVERR is not judged.

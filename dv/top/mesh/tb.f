@@ -1,5 +1,6 @@
 +incdir+dv/top/mesh
--fno-inline
+--hierarchical
+dv/top/mesh/hier.vlt
 -MAKEFLAGS OPT_FAST=-O1
 -MAKEFLAGS OPT_SLOW=-O0
 -f rtl/bn_tier.f
@@ -14,4 +15,5 @@ dv/common/bn_bond_model.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_node_harness.sv
 dv/top/mesh/tb_mesh.sv

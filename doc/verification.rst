@@ -381,6 +381,91 @@ build and run time, for the per-tier reset and phase runs.
      - Traffic at half a cycle, at swept phases and drifting
      - A5
 
+Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register tests drive each tier's APB port through ``bn_apb_driver``, and
+``bn_apb_chk`` checks the handshake on every tier in every mesh run: setup
+before access, control stable through the transfer, no wait state, PSLVERR
+with 0 for every read that fails and for every transfer while the tier's
+reset pin has been low for four cycles, and ``prdata`` and ``pslverr`` at 0
+outside an access phase. Expected register values come from the register
+map package ``bn_csr_map_pkg``, which is written from the Interface
+Specification. Expected counts come from the testbench. It accounts every
+request accepted at an initiator port: an unmapped request adds one DECERR
+to its tier, and a mapped one adds its request and response flits to every
+router of both minimal paths (request flits are 1 for a read and len+2 for
+a write, response flits the reverse). Every minimal path visits the same
+number of routers, so the sum of ``ROUTED_FLITS`` over the network is exact
+in every mode, and in XYZ mode each router's own count is exact.
+
+Scenario tasks for other groups are in ``tb_mesh_apb.svh``: ``apb_write``,
+``apb_write_strb``, ``apb_read``, ``apb_write_ok``, ``apb_read_ok``,
+``wait_all_held_idle`` and ``set_mode_all(route, sel)``, which runs the
+mode-change procedure of the Interface Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test
+     - Checks
+     - Items
+   * - regs ``regs_header``
+     - Compiles ``include/bn_noc_regs.h`` with gcc as C99 with warnings as
+       errors, dumps every offset, field, mask and reset value, and compares
+       them with ``bn_csr_map_pkg``. A missing, extra or moved value fails.
+     - Registers
+   * - mesh_small ``csr_access``
+     - Reset values in every tier, every undefined offset (including the
+       per-router offsets beyond the tier's routers), misaligned and
+       partial-strobe transfers, writes to read-only registers, every field
+       of the writable registers with four patterns, ``HOLD`` and
+       ``STATUS`` in one and in every tier, every legal ``MODE`` value,
+       ``ROUTE`` = 3, a ``MODE`` write with no tier, all but one tier, and
+       every tier held while a write waits at a slice. Counters after XYZ
+       traffic and directed unmapped requests, refused partial clears, and
+       clears. Then ``rst_n`` and ``por_n`` of one tier and of every tier,
+       each with transfers in reset, ``STATUS.RECOVER`` in the other
+       tiers, back-to-back writes from the first edge after the reset, and
+       the sticky and plain registers afterwards.
+     - R, DR-06, DR-07
+   * - mesh_small ``csr_counters_<mode>_<sel>``
+     - Random traffic in each of the six combinations of routing and
+       selection mode, set by the mode-change procedure. ``ROUTED_FLITS``
+       (per router in XYZ, the sum in every mode), ``DECERR_COUNT``,
+       ``POISON_COUNT`` and ``STALE_COUNT`` at 0, ``SLEEP_CYCLES`` within
+       the cycles since its clear.
+     - A1
+   * - mesh_small ``csr_mode_change``
+     - A ``MODE`` write under traffic without the hold is refused and
+       changes nothing. Then six mode changes under traffic, one for every
+       ordered pair of routing modes with alternating selection, and the
+       scoreboard checks every transaction.
+     - DR-07
+   * - mesh_small ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``,
+       ``csr_mode_merge_rst_2``
+     - A lone ``por_n`` (or ``rst_n``) of one tier in mid-traffic while the
+       others run a mode other than the reset value. The reset tier sends
+       only 3 or the running route over the bond, takes the running route
+       (and cost selection after ``por_n``), and traffic stays correct.
+     - R, DR-06
+   * - mesh_small ``csr_mode_reset_mid``
+     - ``rst_n`` of one tier after ``MODE`` is written in the tiers below it
+       but not in it. ``HOLD`` clears, ``MODE`` is kept, ``STATUS.MODE_HOLD``
+       is set, and repeating the procedure completes the change.
+     - R, DR-07
+   * - mesh_small ``csr_stale_src``, ``csr_stale_mid``
+     - A read response held at its slice across ``rst_n`` of the source
+       tier or of a tier on the path adds exactly 1 to the source tier's
+       ``STALE_COUNT``, and no ``POISON_COUNT`` changes.
+     - R
+
+Counter wrap at 2^32 is not reached in simulation, because a write can only
+clear a counter and no run lasts long enough. ``POISON_COUNT`` is checked to
+be 0 only in runs without a reset, because the testbench cannot see which
+packets a link cut.
+
 Other top-level testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -547,5 +632,3 @@ the known-issues list:
 * Throughput (A2): the saturation test needs balanced mode and cost
   selection, which the tier cannot select until the register block and the
   cost network are built.
-* Registers: ``bn_csr`` is not built. There is no register test beyond the
-  PSLVERR that every APB transfer gets.

@@ -95,6 +95,17 @@ module bn_apb_chk #(
   ))
   else flag($sformatf("tier %0d APB: PRDATA unknown at the end of a read", index_i));
 
+  a_quiet_outside_access :
+  assert property (@(posedge clk) disable iff (!started) !(psel && penable) |->
+      prdata == 32'h0 && !pslverr)
+  else flag($sformatf("tier %0d APB: PRDATA or PSLVERR not 0 outside an access phase", index_i));
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!started) psel && penable && pready && pslverr &&
+      !pwrite |-> prdata == 32'h0)
+  else flag($sformatf("tier %0d APB: read at %03h answered PSLVERR with data %08h", index_i,
+                      paddr, prdata));
+
   // A transfer well inside a reset answers PSLVERR and reads 0
   a_reset_error :
   assert property (@(posedge clk) disable iff (!started) psel && penable && pready &&

@@ -35,38 +35,40 @@ module bn_apb_driver #(
     timeouts = 0;
   end
 
-  // One transfer: setup phase, then access until pready. A transfer that follows another
-  // starts its setup on the edge that ended the last one, so a sequence runs back to back.
+  // One transfer: setup phase, then access until pready. Outputs change on the falling edge
+  // and inputs are sampled just after it, so nothing races the subordinate's rising edge. A
+  // transfer that follows another starts its setup on the edge that ended the last one, so a
+  // sequence runs back to back.
   task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] data,
                         input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     bit done;
     int unsigned waited;
-    while (busy) @(posedge clk);
+    while (busy) @(negedge clk);
     busy = 1'b1;
-    if (!(last_end == $time && $time != 0)) @(posedge clk);
+    if (!(last_end == $time && $time != 0)) @(negedge clk);
 
     // Setup phase
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? data : 32'h0;
-    pstrb <= write ? strb : 4'h0;
-    pprot <= 3'b000;
-    @(posedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'(transfers);
+    @(negedge clk);
 
-    // Access phase, sampled before each edge
-    penable <= 1'b1;
+    // Access phase
+    penable = 1'b1;
     done = 1'b0;
     waited = 0;
     rdata = '0;
     err = 1'b1;
     while (!done) begin
-      @(negedge clk);
+      #1;
       done  = pready === 1'b1;
       rdata = prdata;
       err   = pslverr !== 1'b0;
-      @(posedge clk);
+      @(negedge clk);
       if (!done) begin
         waited++;
         if (waited > MAX_WAIT) begin
@@ -80,8 +82,8 @@ module bn_apb_driver #(
     end
 
     // Back to idle
-    psel <= 1'b0;
-    penable <= 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
     transfers++;
     last_end = $time;
     busy = 1'b0;

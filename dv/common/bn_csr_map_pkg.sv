@@ -38,7 +38,7 @@ package bn_csr_map_pkg;
   // Values and fields
   localparam logic [31:0] ID_VALUE = 32'h424E_4F43;
   localparam logic [31:0] VERSION_RESET = 32'h0001_0000;
-  localparam logic [31:0] MODE_RESET = 32'h0000_0012;
+  localparam logic [31:0] MODE_RESET = 32'h0000_0000;
   localparam logic [31:0] COST_CFG_RESET = 32'h0001_1004;
   localparam logic [31:0] GATE_THRESHOLD_RESET = 32'h0000_0010;
   localparam logic [31:0] OFF_THRESHOLD_RESET = 32'h0001_0000;
@@ -71,6 +71,7 @@ package bn_csr_map_pkg;
   localparam logic [31:0] STATUS_IDLE_MASK = 32'h0000_0002;
   localparam logic [31:0] STATUS_ALL_HELD_IDLE_MASK = 32'h0000_0004;
   localparam logic [31:0] STATUS_RECOVER_MASK = 32'h0000_0008;
+  localparam logic [31:0] STATUS_MODE_HOLD_MASK = 32'h0000_0010;
 
   localparam int unsigned ROUTE_BALANCED = 0;
   localparam int unsigned ROUTE_CONVENTIONAL = 1;

@@ -27,8 +27,8 @@
     by = int'((b / MESH_X) % MESH_Y);
     bz = int'(b / T);
     forever begin
-      csr_routed[z*T+y*MESH_X+x] += flits;
-      csr_routed_total += flits;
+      csr_routed[z*T+y*MESH_X+x] += 64'(flits);
+      csr_routed_total += 64'(flits);
       if (x != bx) x += (bx > x) ? 1 : -1;
       else if (y != by) y += (by > y) ? 1 : -1;
       else if (z != bz) z += (bz > z) ? 1 : -1;
@@ -125,7 +125,7 @@
       for (int t = 0; t < int'(T); t++) begin
         logic [31:0] value;
         csr_read_value(z, bn_csr_map_pkg::routed_flits(t), value);
-        sum += value;
+        sum += 64'(value);
         if (per_router)
           check(64'(value) == csr_routed[z*T+t], $sformatf(
                 "tier %0d ROUTED_FLITS[%0d] %0d, %0d expected from the XYZ paths", z, t, value,
@@ -236,10 +236,11 @@
     logic [31:0] running;
     int k;
     k = int'(plusarg_uint("reset_tier", 1));
-    running = bn_csr_map_pkg::mode_value(bn_csr_map_pkg::ROUTE_BALANCED, bn_csr_map_pkg::SEL_COST);
+    running = bn_csr_map_pkg::mode_value(bn_csr_map_pkg::ROUTE_CONVENTIONAL,
+                                         bn_csr_map_pkg::SEL_BUFFER);
 
     // Give every tier its own sticky values
-    set_mode_all(bn_csr_map_pkg::ROUTE_BALANCED, bn_csr_map_pkg::SEL_COST);
+    set_mode_all(bn_csr_map_pkg::ROUTE_CONVENTIONAL, bn_csr_map_pkg::SEL_BUFFER);
     for (int z = 0; z < int'(MESH_Z); z++) begin
       cost[z] = 32'h0002_2003 + 32'(z);
       gate[z] = 32'h0000_0020 + 32'(z);
@@ -263,14 +264,16 @@
       csr_expect(k, bn_csr_map_pkg::routed_flits(t), 32'h0, "ROUTED_FLITS after rst_n");
     csr_expect(k, bn_csr_map_pkg::REG_DECERR_COUNT, 32'h0, "DECERR_COUNT after rst_n");
 
-    // por_n of one tier returns its own sticky registers and adopts the running mode
+    // por_n of one tier returns its own sticky registers and adopts the running route, not SEL
     $display("%0t: por_n of tier %0d alone", $time, k);
     csr_reset_with_access(MESH_Z'(1) << k, 1'b1, 1, k);
     cost[k] = bn_csr_map_pkg::COST_CFG_RESET;
     gate[k] = bn_csr_map_pkg::GATE_THRESHOLD_RESET;
     off[k]  = bn_csr_map_pkg::OFF_THRESHOLD_RESET;
     for (int z = 0; z < int'(MESH_Z); z++) begin
-      csr_expect(z, bn_csr_map_pkg::REG_MODE, running, "MODE after por_n of one tier");
+      csr_expect(z, bn_csr_map_pkg::REG_MODE,
+                 z == k ? running & bn_csr_map_pkg::MODE_ROUTE_MASK : running,
+                 "MODE after por_n of one tier");
       csr_expect(z, bn_csr_map_pkg::REG_COST_CFG, cost[z], "COST_CFG after por_n of one tier");
       csr_expect(z, bn_csr_map_pkg::REG_GATE_THRESHOLD, gate[z], "GATE_THRESHOLD after por_n");
       csr_expect(z, bn_csr_map_pkg::REG_OFF_THRESHOLD, off[z], "OFF_THRESHOLD after por_n");
@@ -280,7 +283,9 @@
     $display("%0t: rst_n of every tier", $time);
     csr_reset_with_access('1, 1'b0, 0, 0);
     for (int z = 0; z < int'(MESH_Z); z++) begin
-      csr_expect(z, bn_csr_map_pkg::REG_MODE, running, "MODE after rst_n of every tier");
+      csr_expect(z, bn_csr_map_pkg::REG_MODE,
+                 z == k ? running & bn_csr_map_pkg::MODE_ROUTE_MASK : running,
+                 "MODE after rst_n of every tier");
       csr_expect(z, bn_csr_map_pkg::REG_COST_CFG, cost[z], "COST_CFG after rst_n of every tier");
       csr_expect(z, bn_csr_map_pkg::REG_GATE_THRESHOLD, gate[z], "GATE_THRESHOLD after rst_n");
       csr_expect(z, bn_csr_map_pkg::REG_OFF_THRESHOLD, off[z], "OFF_THRESHOLD after rst_n");
@@ -319,6 +324,10 @@
     $display("%0t: undefined addresses", $time);
     undefined = '{12'h00C, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h04C, 12'h0FC,
                   12'h200, 12'h7FC, 12'hFFC};
+    for (int t = int'(T); t < int'(bn_csr_map_pkg::ROUTERS_PER_TIER); t++) begin
+      undefined.push_back(bn_csr_map_pkg::routed_flits(t));
+      undefined.push_back(bn_csr_map_pkg::sleep_cycles(t));
+    end
     foreach (undefined[i]) begin
       logic [31:0] rdata;
       bit err;
@@ -332,7 +341,13 @@
     // Misaligned addresses and partial strobes change nothing
     $display("%0t: misaligned and partial writes", $time);
     for (int b = 1; b < 4; b++) begin
-      csr_expect_error(0, 1'b0, bn_csr_map_pkg::REG_ID + 12'(b), 32'h0, 4'h0, "misaligned read");
+      begin
+        logic [31:0] rdata;
+        bit err;
+        apb_read(0, bn_csr_map_pkg::REG_ID + 12'(b), rdata, err);
+        check(err && rdata == 32'h0, $sformatf("misaligned read at %03h answers PSLVERR with 0",
+                                               bn_csr_map_pkg::REG_ID + 12'(b)));
+      end
       csr_expect_error(0, 1'b1, bn_csr_map_pkg::REG_HOLD + 12'(b), 32'h1, 4'hF,
                        "misaligned write");
       csr_expect_error(1, 1'b1, bn_csr_map_pkg::REG_COST_CFG + 12'(b), 32'h0, 4'hF,
@@ -411,7 +426,8 @@
                      "MODE write with ROUTE = 3");
     csr_expect_error(1, 1'b1, bn_csr_map_pkg::REG_MODE, 32'h0000_0000, 4'h7,
                      "MODE write with a partial strobe");
-    csr_expect(1, bn_csr_map_pkg::REG_MODE, 32'h0000_0012, "MODE after refused writes");
+    csr_expect(1, bn_csr_map_pkg::REG_MODE, bn_csr_map_pkg::mode_value(2, 1),
+               "MODE after refused writes");
     for (int z = 0; z < int'(MESH_Z); z++)
       apb_write_ok(z, bn_csr_map_pkg::REG_MODE, 32'hFFFF_FFEE);
     for (int z = 0; z < int'(MESH_Z); z++)
@@ -453,6 +469,7 @@
 
     // Counters against the testbench's own counts, XYZ paths per router
     $display("%0t: counters", $time);
+    set_mode_all(bn_csr_map_pkg::ROUTE_XYZ, bn_csr_map_pkg::SEL_BUFFER);
     sleep_since = cycle;
     for (int z = 0; z < int'(MESH_Z); z++) csr_clear_counters(z);
     csr_counted_traffic(plusarg_uint("quota", 10));
@@ -484,7 +501,7 @@
 
     // Traffic still runs after every reset
     csr_counted_traffic(5);
-    csr_check_routed(1'b1);
+    csr_check_routed(1'b0);
   endtask
 
   // Random traffic in one mode, with every counter checked
@@ -510,7 +527,7 @@
   task automatic run_csr_mode_change();
     int unsigned routes[7];
     int unsigned quota;
-    routes = '{2, 0, 1, 2, 1, 0, 2};
+    routes = '{0, 2, 1, 0, 1, 2, 0};
     quota  = plusarg_uint("quota", 8);
     wait_cycles(plusarg_uint("start_delay", 300));
 
@@ -572,10 +589,10 @@
           bond_tier_t down;
           up   = bond_tier_t'(up_tier_o[k]);
           down = bond_tier_t'(down_tier_o[k]);
-          if (!wrong_mode && ((32'(up.mode) != running[1:0] && up.mode != 2'd3)
-              || (32'(down.mode) != running[1:0] && down.mode != 2'd3))) begin
+          if (!wrong_mode && ((up.mode != running[1:0] && up.mode != 2'd3)
+              || (down.mode != running[1:0] && down.mode != 2'd3))) begin
             wrong_mode = 1'b1;
-            seen_mode  = (32'(up.mode) != running[1:0]) ? up.mode : down.mode;
+            seen_mode  = (up.mode != running[1:0]) ? up.mode : down.mode;
           end
           @(posedge clk[k]);
         end
@@ -585,7 +602,9 @@
           "tier %0d sent only ROUTE 3 or the running route %0d over the bond after its reset (saw %0d)",
           k, running[1:0], seen_mode));
     for (int z = 0; z < int'(MESH_Z); z++)
-      csr_expect(z, bn_csr_map_pkg::REG_MODE, running, "MODE after the lone reset");
+      csr_expect(z, bn_csr_map_pkg::REG_MODE,
+                 (use_por && z == int'(k)) ? running & bn_csr_map_pkg::MODE_ROUTE_MASK : running,
+                 "MODE after the lone reset");
     begin
       bond_tier_t sent;
       sent = bond_tier_t'(up_tier_o[k]);
@@ -593,23 +612,30 @@
     end
   endtask
 
-  // A tier reset in the middle of a mode change; the change is then run again
+  // A tier reset in the middle of a mode change stays held until the change is run again
   task automatic run_csr_mode_reset_mid();
     int unsigned k;
+    logic [31:0] status;
     k = plusarg_uint("reset_tier", 2);
     wait_cycles(plusarg_uint("start_delay", 300));
+    set_mode_all(bn_csr_map_pkg::ROUTE_XYZ, bn_csr_map_pkg::SEL_BUFFER);
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_cycles(100);
     for (int z = 0; z < int'(MESH_Z); z++) apb_write_ok(z, bn_csr_map_pkg::REG_HOLD, 32'h1);
     wait_all_held_idle(2000);
     for (int z = 0; z < int'(k); z++)
-      apb_write_ok(z, bn_csr_map_pkg::REG_MODE, bn_csr_map_pkg::mode_value(0, 0));
+      apb_write_ok(z, bn_csr_map_pkg::REG_MODE, bn_csr_map_pkg::mode_value(1, 0));
     pulse_reset(MESH_Z'(1) << k, 1'b0, 30);
-    wait_cycles(10);
+    wait_cycles(plusarg_uint("recover_wait", 600));
     csr_expect(k, bn_csr_map_pkg::REG_HOLD, 32'h0, "HOLD after rst_n in a mode change");
-    set_mode_all(0, 0);
+    csr_expect(k, bn_csr_map_pkg::REG_MODE, bn_csr_map_pkg::mode_value(2, 1),
+               "MODE kept by rst_n in a mode change");
+    apb_read_ok(k, bn_csr_map_pkg::REG_STATUS, status);
+    check((status & bn_csr_map_pkg::STATUS_MODE_HOLD_MASK) != 0, $sformatf(
+          "tier %0d STATUS %08h shows MODE_HOLD while the stack disagrees", k, status));
+    set_mode_all(1, 0);
     for (int z = 0; z < int'(MESH_Z); z++)
-      csr_expect(z, bn_csr_map_pkg::REG_MODE, bn_csr_map_pkg::mode_value(0, 0),
+      csr_expect(z, bn_csr_map_pkg::REG_MODE, bn_csr_map_pkg::mode_value(1, 0),
                  "MODE after the repeated change");
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_done();

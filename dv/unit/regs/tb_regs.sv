@@ -66,6 +66,7 @@ module tb_regs;
     expect_value("BN_NOC_STATUS_IDLE_MASK", STATUS_IDLE_MASK);
     expect_value("BN_NOC_STATUS_ALL_HELD_IDLE_MASK", STATUS_ALL_HELD_IDLE_MASK);
     expect_value("BN_NOC_STATUS_RECOVER_MASK", STATUS_RECOVER_MASK);
+    expect_value("BN_NOC_STATUS_MODE_HOLD_MASK", STATUS_MODE_HOLD_MASK);
     expect_value("BN_NOC_PWR_STATE", REG_PWR_STATE);
     expect_value("BN_NOC_PWR_ACTIVE", 0);
     expect_value("BN_NOC_PWR_GATED", 1);

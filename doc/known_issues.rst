@@ -94,9 +94,19 @@ Weaknesses found and not yet fixed
      - Not written. A write from a reset tier landing after newer traffic is
        checked only in the Murphi model and, less directly, by the
        ``mesh_small`` reset runs.
-   * - Power-controller model and APB driver in the testbench
-     - Not written. They wait for the power block and the register
-       verification.
+   * - Power-controller model in the testbench
+     - Not written. It waits for the power block.
+   * - Register counter checks
+     - Counter wrap at 2^32 is not reached in simulation, because software
+       can only clear a counter. ``POISON_COUNT`` is checked only to be 0 in
+       runs without a reset, because the testbench cannot see which packets
+       a link cut. Per-router ``ROUTED_FLITS`` is exact only in XYZ mode,
+       and adaptive modes check the sum over the network.
+   * - First APB transfer after a reset
+     - The register tests write back to back from the first edge after each
+       reset at two phase offsets. The spec gives only the earliest cycle
+       (the third rising edge after the pin), so the test checks that the
+       first accepted write is kept, not the cycle in which it is accepted.
    * - Repeated testbench code
      - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
        three macro views in ``dv/unit/lib`` differ only in size.

@@ -103,14 +103,16 @@ module bn_apb_chk #(
   a_error_reads_zero :
   assert property (@(posedge clk) disable iff (!started) psel && penable && pready && pslverr &&
       !pwrite |-> prdata == 32'h0)
-  else flag($sformatf("tier %0d APB: read at %03h answered PSLVERR with data %08h", index_i,
-                      paddr, prdata));
+  else
+    flag($sformatf(
+         "tier %0d APB: read at %03h answered PSLVERR with data %08h", index_i, paddr, prdata));
 
   // A transfer well inside a reset answers PSLVERR and reads 0
   a_reset_error :
   assert property (@(posedge clk) disable iff (!started) psel && penable && pready &&
       reset_age >= RESET_SETTLE |-> pslverr && (pwrite || prdata == 32'h0))
-  else flag($sformatf("tier %0d APB: transfer in reset at %03h not answered PSLVERR with 0",
-                      index_i, paddr));
+  else
+    flag($sformatf(
+         "tier %0d APB: transfer in reset at %03h not answered PSLVERR with 0", index_i, paddr));
 
 endmodule

@@ -16,7 +16,7 @@ module bn_apb_driver #(
     input  logic        pslverr
 );
 
-  bit  busy;
+  bit busy;
   time last_end;
   int unsigned transfers;
   int unsigned timeouts;
@@ -39,8 +39,8 @@ module bn_apb_driver #(
   // and inputs are sampled just after it, so nothing races the subordinate's rising edge. A
   // transfer that follows another starts its setup on the edge that ended the last one, so a
   // sequence runs back to back.
-  task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                        input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     bit done;
     int unsigned waited;
     while (busy) @(negedge clk);
@@ -92,11 +92,11 @@ module bn_apb_driver #(
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output bit err);
     logic [31:0] unused;
-    access(1'b1, addr, data, strb, unused, err);
+    transfer(1'b1, addr, data, strb, unused, err);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output bit err);
-    access(1'b0, addr, 32'h0, 4'h0, data, err);
+    transfer(1'b0, addr, 32'h0, 4'h0, data, err);
   endtask
 
 endmodule

@@ -9,12 +9,12 @@ package bn_csr_map_pkg;
   } access_e;
 
   typedef struct {
-    string       name;
-    logic [11:0] offset;
-    access_e     access;
-    bit          sticky;
-    logic [31:0] reset;
-    logic [31:0] mask;
+    string           name;
+    logic [11:0]     offset;
+    access_e access;
+    bit              sticky;
+    logic [31:0]     reset;
+    logic [31:0]     mask;
   } reg_t;
 
   // Offsets
@@ -106,11 +106,11 @@ package bn_csr_map_pkg;
     regs.push_back('{"MODE", REG_MODE, ACC_RW, 1'b1, MODE_RESET, MODE_ROUTE_MASK | MODE_SEL_MASK});
     regs.push_back('{"HOLD", REG_HOLD, ACC_RW, 1'b0, 32'h0, HOLD_INJECT_MASK});
     regs.push_back('{"COST_CFG", REG_COST_CFG, ACC_RW, 1'b1, COST_CFG_RESET,
-                     COST_CFG_DECAY_SHIFT_MASK | COST_CFG_CLAMP_MASK | COST_CFG_HYST_MASK});
+                   COST_CFG_DECAY_SHIFT_MASK | COST_CFG_CLAMP_MASK | COST_CFG_HYST_MASK});
     regs.push_back('{"GATE_THRESHOLD", REG_GATE_THRESHOLD, ACC_RW, 1'b1, GATE_THRESHOLD_RESET,
-                     GATE_THRESHOLD_MASK});
+                   GATE_THRESHOLD_MASK});
     regs.push_back('{"OFF_THRESHOLD", REG_OFF_THRESHOLD, ACC_RW, 1'b1, OFF_THRESHOLD_RESET,
-                     OFF_THRESHOLD_MASK});
+                   OFF_THRESHOLD_MASK});
     regs.push_back('{"STATUS", REG_STATUS, ACC_RO, 1'b0, 32'h0, 32'h0});
     regs.push_back('{"PWR_STATE", REG_PWR_STATE, ACC_RO, 1'b0, 32'h0, 32'h0});
     regs.push_back('{"DECERR_COUNT", REG_DECERR_COUNT, ACC_COUNT, 1'b0, 32'h0, 32'h0});

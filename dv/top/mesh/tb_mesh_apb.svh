@@ -49,7 +49,7 @@
         logic [31:0] data;
         bit err;
         wait (apb_go[z]);
-        u_drv.access(apb_req_write[z], apb_req_addr[z], apb_req_data[z], apb_req_strb[z], data,
+        u_drv.transfer(apb_req_write[z], apb_req_addr[z], apb_req_data[z], apb_req_strb[z], data,
                      err);
         apb_rsp_data[z] = data;
         apb_rsp_err[z] = err;

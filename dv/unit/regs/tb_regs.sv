@@ -100,10 +100,12 @@ module tb_regs;
     $display("test %s: %0d header values expected", test_name, expected.size());
 
     // Compile the header as C and dump every macro
-    cmd = {"d=$PWD; while [ ! -f \"$d/include/bn_noc_regs.h\" ] && [ \"$d\" != / ]; ",
-           "do d=$(dirname \"$d\"); done; ",
-           "gcc -std=c99 -Wall -Wextra -Werror -pedantic -o regs_dump \"$d/dv/unit/regs/regs_dump.c\" ",
-           "&& ./regs_dump > regs_dump.txt"};
+    cmd = {
+      "d=$PWD; while [ ! -f \"$d/include/bn_noc_regs.h\" ] && [ \"$d\" != / ]; ",
+      "do d=$(dirname \"$d\"); done; ",
+      "gcc -std=c99 -Wall -Wextra -Werror -pedantic -o regs_dump \"$d/dv/unit/regs/regs_dump.c\" ",
+      "&& ./regs_dump > regs_dump.txt"
+    };
     $display("compiling the header with gcc");
     status = $system(cmd);
     if (status != 0) begin
@@ -117,7 +119,9 @@ module tb_regs;
       error("regs_dump.txt not written");
       $finish;
     end
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       string name;
       longint unsigned value;
       if ($fscanf(fd, "%s %d\n", name, value) != 2) break;
@@ -128,7 +132,8 @@ module tb_regs;
     foreach (expected[name]) begin
       if (!seen.exists(name)) error($sformatf("%s missing from the dump", name));
       else if (seen[name] != expected[name])
-        error($sformatf("%s is %0h in the header, %0h in the map", name, seen[name], expected[name]));
+        error($sformatf("%s is %0h in the header, %0h in the map", name, seen[name], expected[name]
+              ));
     end
     foreach (seen[name]) if (!expected.exists(name)) error($sformatf("%s not in the map", name));
     if (errors == 0) $display("TEST PASSED %s", test_name);

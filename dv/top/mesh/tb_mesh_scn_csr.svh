@@ -37,7 +37,8 @@
   endfunction
 
   // Account one accepted request: NI errors stay local, the rest cross the network both ways
-  function automatic void csr_note_request(int unsigned n, bit write, addr_t addr, int unsigned len);
+  function automatic void csr_note_request(int unsigned n, bit write, addr_t addr,
+                                           int unsigned len);
     int unsigned dst;
     if (!model.mapped(addr)) begin
       csr_decerr[n/T]++;
@@ -599,8 +600,8 @@
       end
     join
     check(!wrong_mode, $sformatf(
-          "tier %0d sent only ROUTE 3 or the running route %0d over the bond after its reset (saw %0d)",
-          k, running[1:0], seen_mode));
+          "tier %0d sent only ROUTE 3 or the running route %0d after its reset (saw %0d)", k,
+          running[1:0], seen_mode));
     for (int z = 0; z < int'(MESH_Z); z++)
       csr_expect(z, bn_csr_map_pkg::REG_MODE,
                  (use_por && z == int'(k)) ? running & bn_csr_map_pkg::MODE_ROUTE_MASK : running,

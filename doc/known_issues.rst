@@ -135,3 +135,14 @@ Weaknesses found and not yet fixed
        their NI flagged such writes in the ``mesh_small`` tier reset runs,
        and the narrowed form has not been run at 2x2x4. A write whose slice
        answered SLVERR is not judged.
+   * - Register counter checks
+     - Counter wrap at 2^32 is not reached in simulation, because software
+       can only clear a counter. ``POISON_COUNT`` is checked only to be 0 in
+       runs without a reset, because the testbench cannot see which packets
+       a link cut. Per-router ``ROUTED_FLITS`` is exact only in XYZ mode,
+       and adaptive modes check the sum over the network.
+   * - First APB transfer after a reset
+     - The register tests write back to back from the first edge after each
+       reset at two phase offsets. The spec gives only the earliest cycle
+       (the third rising edge after the pin), so the test checks that the
+       first accepted write is kept, not the cycle in which it is accepted.

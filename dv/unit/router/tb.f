@@ -15,4 +15,5 @@ rtl/chk/bn_alloc_chk.sv
 rtl/chk/bn_xbar_out_chk.sv
 dv/common/bn_dv_pkg.sv
 dv/model/bn_route_model_pkg.sv
+dv/model/bn_cost_model_pkg.sv
 dv/unit/router/tb_router.sv

@@ -4,6 +4,7 @@ module tb_router;
   import bn_pkg::*;
   import bn_router_pkg::*;
   import bn_route_model_pkg::*;
+  import bn_cost_model_pkg::*;
   import bn_dv_pkg::*;
 
   localparam int NUM_LINKS = 8;
@@ -14,6 +15,10 @@ module tb_router;
 
   // A real downstream router frees a slot in S1 and registers the credit once.
   localparam int RETURN_DELAY = 2;
+
+  // A neighbor entry reaches the rank five cycles after it is driven; allow some margin
+  localparam int COST_GUARD = 12;
+  localparam int COST_QUIET = 300;
 
   // Packet record
   class packet;
@@ -32,6 +37,8 @@ module tb_router;
     int          next_flit;
     longint      head_in;
     longint      head_out;
+    bit          cost_judged;
+    port_e       cost_expect;
   endclass
 
   // Link numbering: 0 and 1 are the Local halves, then one link per mesh direction
@@ -119,12 +126,15 @@ module tb_router;
   logic  [NUM_LINKS-1:0][NUM_VCS-1:0]               drv_credit;
   logic  [NUM_LINKS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] rx_unreturned;
   logic  [NUM_LINKS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] in_occupancy;
+  cost_msg_t [NUM_LINKS-1:0]                        drv_cost;
+  cost_msg_t [NUM_LINKS-1:0]                        mon_cost;
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
     assign in_if[l].valid   = drv_valid[l];
     assign in_if[l].vc      = drv_vc[l];
     assign in_if[l].flit    = drv_flit[l];
-    assign in_if[l].cost    = '0;
+    assign in_if[l].cost    = drv_cost[l];
+    assign mon_cost[l]      = out_if[l].cost;
     assign in_if[l].wake    = 1'b0;
     assign in_if[l].alive   = 1'b1;
     assign in_credit[l]     = in_if[l].credit;
@@ -227,6 +237,20 @@ module tb_router;
   int          credit_hist        [longint];
   int          sent_hist          [longint];
   int unsigned selections_checked;
+
+  // Neighbor cost tables, the router's copies of them, and the table the router sends
+  bn_cost_table cost_model;
+  bit           drive_costs;
+  int unsigned  neighbor_cost [NUM_PORTS][NUM_NODES];
+  int unsigned  cost_queue    [NUM_PORTS][$];
+  longint       cost_changed;
+  longint       cost_start;
+  int           cost_received [NUM_NODES];
+  int unsigned  cost_sends;
+  int unsigned  cost_quiet;
+  int unsigned  cost_checked;
+  int unsigned  cost_off_pick;
+  int unsigned  cost_skipped;
   longint      stream_first;
   longint      stream_last;
   int unsigned stream_flits;
@@ -286,6 +310,99 @@ module tb_router;
                    ));
     end
   endfunction
+
+  // Cost selection against the rank of the copies in force when the head arrived
+  function automatic void check_cost_selection(input packet p, input port_e out_port);
+    if (!p.cost_judged) begin
+      cost_skipped++;
+      return;
+    end
+    cost_checked++;
+    if (out_port != p.pick) cost_off_pick++;
+    if (out_port != p.cost_expect) begin
+      report_error($sformatf(
+                   "packet %0d to %s took %s of %s, cost selection expects %s (pick %s)",
+                   p.serial, node_name(p.dst), port_name(out_port), mask_name(p.adm),
+                   port_name(p.cost_expect), port_name(p.pick)));
+    end
+  endfunction
+
+  // New neighbor tables: toward most destinations one minimal axis is clearly cheaper
+  function automatic void shuffle_costs();
+    for (int d = 0; d < NUM_NODES; d++) begin
+      int unsigned favored;
+      bit          level;
+      favored = rng.range(0, 2);
+      level   = rng.percent(20);
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        int unsigned base;
+        base = hop_count(node_step(node, port_e'(p)), node_t'(d));
+        neighbor_cost[p][d] = (level || dim_of(port_e'(p)) == favored) ? base : base + 40;
+        cost_queue[p].push_back(d);
+      end
+    end
+  endfunction
+
+  // Neighbors send one entry a cycle on each link, and the router's own entries are collected
+  task automatic exchange_costs();
+    bit busy;
+    busy = 1'b0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      cost_msg_t entry;
+      port_e     port;
+      entry = '0;
+      port  = link_port(l);
+      if (drive_costs && l >= 2 && cycle >= cost_start && cost_queue[port].size() != 0) begin
+        int unsigned dst;
+        dst         = cost_queue[port].pop_front();
+        entry.valid = 1'b1;
+        entry.dst   = node_t'(dst);
+        entry.value = COST_W'(neighbor_cost[port][dst]);
+        cost_model.neighbor_entry(port, dst, neighbor_cost[port][dst]);
+        busy = 1'b1;
+      end
+      drv_cost[l] <= entry;
+    end
+    if (busy) cost_changed = cycle;
+
+    if (mon_cost[2].valid) begin
+      cost_sends++;
+      cost_quiet = 0;
+      cost_received[mon_cost[2].dst] = mon_cost[2].value;
+      if (mon_cost[2].value == COST_NONE) report_error("router sent a cost of 255");
+    end else begin
+      cost_quiet++;
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (mon_cost[l].valid) report_error($sformatf("%s carries a cost entry", link_name(l)));
+    end
+    for (int l = 3; l < NUM_LINKS; l++) begin
+      if (mon_cost[l] !== mon_cost[2]) begin
+        report_error($sformatf("%s and E carry different cost entries", link_name(l)));
+      end
+    end
+  endtask
+
+  // Once traffic and the count have died down, the router's table follows its copies
+  task automatic check_cost_table();
+    int unsigned waited;
+    int unsigned wrong;
+    waited = 0;
+    while (cost_quiet < COST_QUIET && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wrong = 0;
+    for (int d = 0; d < NUM_NODES; d++) begin
+      if (cost_received[d] != int'(cost_model.value(d))) begin
+        wrong++;
+        report_error($sformatf("router table entry %s is %0d, expected %0d", node_name(node_t'(d)),
+                               cost_received[d], cost_model.value(d)));
+      end
+    end
+    $display("[%0d] router cost table: %0d entries sent, %0d of %0d wrong at rest", cycle,
+             cost_sends, wrong, NUM_NODES);
+  endtask
 
   // Manhattan distance
   function automatic int hops(input node_t from_node, input node_t to_node);
@@ -448,7 +565,7 @@ module tb_router;
                   "packet %0d took %s outside %s", p.serial, port_name(out_port), mask_name(p.adm)
                   ));
             end
-            if ((p.ordered || mode == MODE_XYZ || sel == SEL_COST) && out_port != p.pick) begin
+            if ((p.ordered || mode == MODE_XYZ) && out_port != p.pick) begin
               report_error($sformatf(
                            "packet %0d took %s, fixed pick %s",
                            p.serial,
@@ -467,6 +584,9 @@ module tb_router;
             end
             if (!p.ordered && mode != MODE_XYZ && sel == SEL_BUFFER) begin
               check_selection(p, out_port);
+            end
+            if (!p.ordered && mode != MODE_XYZ && sel == SEL_COST) begin
+              check_cost_selection(p, out_port);
             end
             if ($countones(p.adm) > 1 && !p.ordered) begin
               adaptive_heads++;
@@ -555,7 +675,15 @@ module tb_router;
         if (drv_flit[l].head) begin
           hdr_t hdr;
           hdr = hdr_t'(drv_flit[l].payload);
-          if (pkts.exists(hdr.addr)) pkts[hdr.addr].head_in = cycle;
+          if (pkts.exists(hdr.addr)) begin
+            packet p;
+            p = pkts[hdr.addr];
+            p.head_in = cycle;
+
+            // Judge cost selection with the copies in force when the head arrives
+            p.cost_judged = drive_costs && cycle > cost_changed + COST_GUARD;
+            if (p.cost_judged) p.cost_expect = cost_select(p.adm, p.pick, cost_model.rank(p.dst));
+          end
         end
       end
     end
@@ -666,6 +794,13 @@ module tb_router;
         sent_total[o][v]   = 0;
       end
     end
+    for (int p = 0; p < NUM_PORTS; p++) cost_queue[p].delete();
+    for (int l = 0; l < NUM_LINKS; l++) drv_cost[l] <= '0;
+    foreach (cost_received[d]) cost_received[d] = -1;
+    if (cost_model != null) cost_model.reset();
+    if (drive_costs) shuffle_costs();
+    cost_changed = cycle + 8;
+    cost_start = cycle + 8;
     credit_hist.delete();
     sent_hist.delete();
     pkts.delete();
@@ -688,6 +823,7 @@ module tb_router;
       return_credits();
       record_credits();
       send_flits();
+      exchange_costs();
     end
     cycle++;
     if (cycle > longint'(max_cycles)) finish(1'b0, "watchdog expired");
@@ -718,8 +854,9 @@ module tb_router;
       report_error($sformatf("%0d packets still inside, %0d not sent", pkts.size(), left));
       return;
     end
+    // The cost unit keeps the router busy until its count has decayed and its table is sent
     waited = 0;
-    while (!idle && waited < 64) begin
+    while (!idle && waited < (drive_costs ? 1000 : 64)) begin
       @(posedge clk);
       waited++;
     end
@@ -832,6 +969,7 @@ module tb_router;
     end
     while (delivered < total && errors == 0) begin
       @(posedge clk);
+      if (drive_costs && cycle % 1500 == 0) shuffle_costs();
       if (delivered >= reported + total / 10) begin
         reported = delivered;
         $display("[%0d] %0d of %0d packets delivered", cycle, delivered, total);
@@ -844,6 +982,12 @@ module tb_router;
              adaptive_heads, off_pick_heads, selections_checked);
     if (mode != MODE_XYZ && sel == SEL_BUFFER && adaptive_heads >= 100 && off_pick_heads == 0) begin
       report_error("buffer selection never left the fixed pick");
+    end
+    if (drive_costs) begin
+      $display("[%0d] cost selection: %0d heads checked, %0d off the fixed pick, %0d skipped",
+               cycle, cost_checked, cost_off_pick, cost_skipped);
+      if (cost_checked < 100 || cost_off_pick == 0) report_error("cost selection barely exercised");
+      check_cost_table();
     end
   endtask
 
@@ -862,6 +1006,13 @@ module tb_router;
     cfg = '0;
     cfg.route_mode = mode;
     cfg.sel_mode = sel;
+    drive_costs = sel == SEL_COST && mode != MODE_XYZ;
+    cost_model = new(node, mode);
+    if (drive_costs) begin
+      cfg.cost_decay_shift = 4'd4;
+      cfg.cost_clamp = 8'd16;
+      cfg.cost_hyst = 8'd1;
+    end
     cycle = 0;
     errors = 0;
     stream_link = -1;

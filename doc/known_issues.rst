@@ -30,7 +30,14 @@ Features not yet built
    * - Coverage (``make coverage``)
      - Not collected. No line, branch or cover-point figure is claimed.
    * - Saturation and throughput tests
-     - Need balanced mode and cost selection at the tier. Not measured.
+     - The open-loop load generator and the load sweep over the uniform,
+       transpose and hotspot patterns are not written. No saturation figure
+       exists, and the comparison against conventional mode with buffer-level
+       selection is not made.
+   * - Cost convergence on the 4x4x4 mesh
+     - ``mesh/cost_convergence`` is in the slow list and has not been run,
+       because the 4x4x4 testbench build does not fit yet. The 2x2x4 run
+       (``mesh_small/cost_convergence``) covers the rule at a diameter of 5.
 
 Missed targets
 --------------

@@ -136,11 +136,20 @@ Router (dv/unit/router)
      - I2
    * - ``router_xyz``, ``router_balanced_buffer``,
        ``router_balanced_buffer_odd``, ``router_conventional_buffer``,
-       ``router_conventional_buffer_even``, ``router_balanced_cost``
+       ``router_conventional_buffer_even``
      - Random traffic in each mode and selection, at odd and even nodes.
        Every output is a member of the admissible set, ordered packets take
        the pick, buffer selection takes the most credits, next-hop route
        fields match the routing model, no flit lost or duplicated.
+     - I1, I2
+   * - ``router_balanced_cost``
+     - Random traffic in balanced mode with cost selection. The testbench
+       plays the six neighbors and sends them tables in which one minimal
+       axis is 40 cheaper toward most destinations, and changes them every
+       1,500 cycles. Each adaptive head must take the port that the rank
+       rule gives for the copies in force when it arrives, ordered heads
+       keep the pick, every link carries the same cost entry, and once
+       traffic stops the router's sent table equals the cost model's.
      - I1, I2
    * - ``router_saturated``
      - Full offered load with downstream stalls, no loss, no interleaving
@@ -150,6 +159,67 @@ Router (dv/unit/router)
      - Reset under traffic, every credit counter restarts at zero and is
        refilled
      - I2, R
+
+Cost unit (dv/unit/cost)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench plays the six neighbors of one ``bn_cost``. It sends each
+neighbor's table one entry a cycle per link, resends it whole on every
+bring-up, and keeps the last value the unit sent for every destination. The
+cost model (``dv/model/bn_cost_model_pkg.sv``) gives the expected entry from
+the copies the testbench has sent, the routing model's admissible set from
+Local, and the routed-flit count run through the decay rule. Because the
+specification fixes settled values rather than cycle timing, a table is
+compared once the unit has been quiet for 300 cycles, and a test fails if it
+does not settle within 20,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``cost_recompute``, ``cost_recompute_odd``,
+       ``cost_recompute_conventional``, ``cost_recompute_xyz``
+     - Bursts of random neighbor entries, then every entry against the model,
+       in each mode
+     - I3
+   * - ``cost_saturate``
+     - Neighbor values of 240 to 254 with c at 112 and at zero, entries
+       saturate at 254 and 255 is never sent
+     - C3
+   * - ``cost_edge_low``, ``cost_edge_high``
+     - Corner routers with three links, edge copies never chosen
+     - I3
+   * - ``cost_decay``
+     - Steady routed counts for several shifts and clamps (including clamp
+       0 and shift 0) give c from the decay rule, then decay to zero, then
+       random pulses
+     - I3
+   * - ``cost_hyst_1``, ``cost_hyst_4``, ``cost_hyst_16``
+     - While the unit is kept busy, no sent entry moves by less than the
+       threshold and an entry moved by exactly the threshold is sent. Held
+       entries are flushed once the updates stop, and the table is exact.
+     - I3
+   * - ``cost_resend``
+     - Each of the six links goes down and up. The whole table is resent,
+       and the copy of a neighbor that changed while its link was down is
+       refreshed.
+     - I3, R
+   * - ``cost_rank``, ``cost_rank_edge``
+     - ``rank_o`` for eight random lookups a cycle against the model, with
+       many ties and random sleeping neighbors
+     - I3
+   * - ``cost_reset_mid``
+     - Reset in the middle of neighbor updates and routed pulses. No entry is
+       sent in reset, the rank in the first cycle after reset follows the
+       hop-count copies, and bring-up resends the whole table.
+     - R
+   * - ``cost_idle``
+     - After bring-up the unit sends nothing for 3,000 cycles and
+       ``idle_o`` stays high
+     - I3
 
 Vertical link (dv/unit/vlink)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -380,6 +450,35 @@ build and run time, for the per-tier reset and phase runs.
    * - mesh_small ``phase_half``, ``phase_sweep``, ``phase_drift``
      - Traffic at half a cycle, at swept phases and drifting
      - A5
+   * - mesh ``cost_convergence``, mesh_small ``cost_convergence``
+     - A hotspot burst to the central tiles of the top tier raises the
+       tables. The testbench rebuilds every router's count from its
+       ``routed_i`` and watches every ``cost_o``. From the cycle every count
+       is zero, each table must reach the legal hop count (found by a
+       breadth-first search over legal moves and checked against the
+       model's fixed point) within 64 times the diameter.
+     - I3, C3
+
+.. list-table:: Cost network figures
+   :header-rows: 1
+   :widths: 34 18 22 26
+
+   * - Measure
+     - Requirement
+     - Measured
+     - Measured by
+   * - Convergence after a hotspot burst, 2x2x4 (diameter 5)
+     - 320 cycles or fewer
+     - 40 cycles, peak table value 75 during the burst
+     - ``make test``, mesh_small ``cost_convergence``
+   * - Convergence after a hotspot burst, 4x4x4
+     - 576 cycles or fewer
+     - not run
+     - ``make test-full``, mesh ``cost_convergence``
+   * - Saturation under uniform traffic, balanced mode with cost selection
+     - 0.30 flits/cycle/node or more
+     - not measured
+     - no test yet
 
 Other top-level testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -542,10 +641,10 @@ the known-issues list:
   This plan records no mutant score.
 * Power (A4 and C1): ``bn_pwr`` is not built, so there are no gating, wake or
   enable-ratio tests.
-* Cost network (I3 and C3): ``bn_cost`` is not built, so there is no
-  convergence test, and cost selection falls back to the pick.
-* Throughput (A2): the saturation test needs balanced mode and cost
-  selection, which the tier cannot select until the register block and the
-  cost network are built.
+* Cost convergence on the 4x4x4 mesh: the ``cost_convergence`` line is in
+  ``dv/top/mesh/tests_full.txt`` and has not been run. Only the 2x2x4 run
+  has a result.
+* Throughput (A2): the open-loop load generator and the saturation sweep are
+  not written, so no saturation figure exists.
 * Registers: ``bn_csr`` is not built. There is no register test beyond the
   PSLVERR that every APB transfer gets.

@@ -19,4 +19,5 @@ rtl/chk/bn_xbar_out_chk.sv
 rtl/chk/bn_cost_chk.sv
 dv/common/bn_dv_pkg.sv
 dv/model/bn_route_model_pkg.sv
+dv/model/bn_cost_model_pkg.sv
 dv/unit/router/tb_router.sv

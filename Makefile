@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw clean
+.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw enable-count power clean
 
 ci: lint elab test mutants-ci
 
@@ -37,6 +37,12 @@ mutants-ci:
 
 mutants-draw:
 	scripts/mutants_draw.sh
+
+enable-count:
+	scripts/enable_count.sh
+
+power:
+	scripts/power.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

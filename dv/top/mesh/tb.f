@@ -11,4 +11,5 @@ dv/common/bn_bond_model.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_pctl_model.sv
 dv/top/mesh/tb_mesh.sv

@@ -11,5 +11,6 @@ dv/common/bn_bond_model.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_pctl_model.sv
 dv/top/mesh/tb_mesh.sv
 dv/top/mesh_small/tb_mesh_small.sv

@@ -1,0 +1,20 @@
+# Tile power at the slow corner from simulated activity
+
+set nldm $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach lib [lsort [glob $nldm/asap7sc7p5t_*_RVT_SS_nldm_*]] {
+  read_liberty $lib
+}
+foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
+  read_liberty $nldm/$macro.lib
+}
+
+read_verilog $::env(NETLIST)
+link_design bn_tile
+read_sdc $::env(SDC)
+
+# Annotate the activity, then report what was matched and the power
+read_vcd -scope $::env(SCOPE) $::env(VCD)
+puts "annotated pins:"
+report_activity_annotation
+report_power -digits 4
+puts BN_POWER_DONE

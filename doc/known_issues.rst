@@ -115,3 +115,27 @@ Weaknesses found and not yet fixed
    * - Repeated testbench code
      - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
        three macro views in ``dv/unit/lib`` differ only in size.
+   * - ``bn_pwr`` against the power protocol
+     - The eight ``pwr`` unit tests fail. After ``rst_n`` the controller
+       skips the router-domain reset, ISOLATE reports Clock-gated instead
+       of Off, the reset after power-off lasts 4 cycles instead of 8, and
+       ``sleep_o`` stays high through BRING_UP. With these four taken as
+       the design has them, all eight pass. Which text is right is still
+       to be settled.
+   * - Power scenarios on the mesh
+     - The ``mesh_small`` power runs fail because ``bn_pwr`` is not yet in
+       the tile. Wake from Off, power-off under random traffic, the
+       power-off commit sweep and a reset while off need 65,536 idle
+       cycles per step at the reset value of ``OFF_THRESHOLD``, so they
+       are not in any test list until the register block can lower it.
+   * - Commit-cycle cover at the top level
+     - The mesh sweep sees the commit only through ``pwr_state_o``, so its
+       cover counts a handshake in the cycle the state changes or the
+       first delay at which the router sleeps. The exact colliding cycle
+       is covered in the ``pwr`` unit tests.
+   * - Flop-cycles under enable and tile power
+     - ``make enable-count`` and ``make power`` are written but have not
+       produced a figure, because no router gates yet.
+   * - ``bn_pwr`` mutants
+     - Not drawn, because ``bn_pwr`` is not in main and its unit tests do
+       not pass yet.

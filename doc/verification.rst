@@ -413,6 +413,174 @@ Other top-level testbenches
        reset pass, a ready held high in reset is flagged
      - R
 
+Power management
+----------------
+
+Power management is checked at two levels. The ``bn_pwr`` testbench drives
+the controller's published ports and compares every output in every cycle
+with a model of the power states written from the specification and the
+neighbor handshake. The mesh scenarios then check what is seen at the tier
+ports: each tile's ``pwr_state_o``, ``pctl_off_req`` and ``pctl_off_ack``,
+and the bond fields of every vertical link.
+
+Power controller model
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/common/bn_pctl_model.sv`` stands in for the tile's power controller.
+The mesh testbench places one per node. It raises ``pctl_off_ack`` a random
+number of cycles after ``pctl_off_req`` rises and lowers it the same way
+after the request falls. You set the range with ``+pctl_lat_min`` and
+``+pctl_lat_max`` (20 and 80 by default, the ramp of a real power switch).
+The latencies come from ``+seed`` and the node number, so a run repeats
+exactly.
+
+The model carries the handshake rules as concurrent assertions: the
+request never falls before the acknowledge rises, it never rises while the
+acknowledge is high, and it is never unknown out of reset. A request that a
+tile reset takes down before the acknowledge is counted as an abort, not an
+error, because the protocol allows it. The mesh testbench adds that a tile
+never reports Active or Clock-gated while its request or acknowledge is
+high.
+
+Unit testbench (dv/unit/pwr)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model in ``tb_pwr.sv`` follows the protocol's nine internal states and
+checks ``state_o``, ``pctl_off_req_o``, ``iso_o``, ``sleep_o``,
+``router_rst_n_o``, ``warm_o`` and ``router_en_o`` in the middle of every
+cycle. Neighbors raise ``quiet_i`` a few cycles after ``sleep_o``, and the
+router domain reports ``router_up_i`` a few cycles after its reset ends.
+Add ``+trace`` to a run to print every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``pwr_sleep_wake``
+     - Idle count to gating, arrival, wake and busy while gated, abort from
+       DRAIN and ISOLATE, the power-off handshake, wake from Off with a held
+       wake, then random inputs. Fails unless every arc of the state diagram
+       was taken. This is the test that the mutant table names for
+       ``bn_pwr``.
+     - A4
+   * - ``pwr_thresholds``
+     - Both thresholds 0, a gate threshold of 1 and of 65,535, an off
+       threshold of 0, adjacent thresholds, and a threshold lowered while
+       counting
+     - A4
+   * - ``pwr_commit_gate``
+     - Wake, arrival and busy in the cycle that would end with gating, and a
+       wake in the first gated cycle (three cover counts, each must be
+       non-zero)
+     - C1
+   * - ``pwr_commit_off``
+     - Wake and arrival in the power-off commit cycle, wake in ISOLATE and a
+       wake held from OFF_REQ (four cover counts)
+     - C1
+   * - ``pwr_off_handshake``
+     - Twelve power cycles with controller latencies of 20 to 80 cycles
+     - A4
+   * - ``pwr_reset_states``
+     - Reset in each of the nine states, then a wake in the first cycle after
+       it (fails unless a reset was seen in every state)
+     - R
+   * - ``pwr_random_1``, ``pwr_random_2``
+     - Random inputs within the neighbor rules, with resets, at a slow and a
+       fast pace
+     - A4, R
+
+Mesh scenarios
+~~~~~~~~~~~~~~
+
+The scenarios are in ``dv/top/mesh/tb_mesh_scn_pwr.svh``. ``mesh_small``
+runs them on the 2x2x4 mesh in every landing, and ``mesh`` lists the 4x4x4
+runs in ``tests_full.txt``. The wake penalty is the latency of a request
+from its port handshake to the slice port (the first flit) through sleeping
+routers, less the latency of the same request sent 12 cycles behind a warm
+request on the same path, which keeps every router on the path awake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``pwr_idle_gate``
+     - After traffic and 2,000 idle cycles every tile reports Clock-gated or
+       Off, the bond of every vertical link is still, and no power-off is
+       requested. Traffic then completes.
+     - A4
+   * - ``pwr_wake_gated``
+     - Wake penalty of 10 cycles or fewer for reads and writes on the local
+       path, one hop in x, y, up and down, and corner to corner
+     - A4
+   * - ``pwr_random_gate``, ``pwr_random_off``
+     - Random traffic in rounds with idle gaps long enough to gate, and for
+       ``pwr_random_off`` to switch off, scoreboard running. Prints the gate,
+       wake and power-cycle counts and requires them to be non-zero.
+     - A4, I2
+   * - ``pwr_commit_gate``, ``pwr_commit_off``
+     - A node reads its own slice, then again after a delay swept across the
+       commit cycle. Every read completes within the wake bound, and the
+       cover count (a handshake in the cycle the state changes, or the delay
+       at which the router first sleeps) must be non-zero.
+     - C1
+   * - ``pwr_wake_off``
+     - After ``OFF_THRESHOLD`` idle cycles every tile is Off with its
+       request acknowledged. A corner-to-corner read wakes only the routers
+       on its XYZ path, and its added latency is reported.
+     - A4
+   * - ``pwr_reset_gated``, ``pwr_reset_off``
+     - A tier reset while every router sleeps, traffic from the first cycle
+       after it, then gating again
+     - R
+   * - ``pwr_load``
+     - Uniform traffic at 5 % offered load, 3:1 reads to writes, for the
+       enable count below
+     - A4
+
+Offered load counts every flit that the NIs inject, requests and
+responses, per node and cycle. Reads and writes of AxLEN 0 to 7 both carry
+AxLEN + 3 flits, so 5 % is one transaction per node every 130 cycles on
+average.
+
+Flop-cycles under enable
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make enable-count`` measures the router's flop-cycles under clock enable
+against the ungated count, in three steps:
+
+1. Yosys reads ``rtl/bn_tile.f`` as synthesis does (``BN_ASAP7``, so every
+   ``bn_clk_gate`` is a PDK clock gate), lowers it to single-bit flops and
+   counts the flops on each gate's output and on the ungated clock
+   (``scripts/enable_flops.tcl`` and ``scripts/enable_flops.py``). A flop
+   belongs to the router when its output is named under ``u_router``.
+2. The 2x2x4 mesh is built with a counter bound to every ``bn_clk_gate``
+   (``dv/common/bn_clk_gate_count.sv``) and runs ``pwr_load`` for 20,000
+   cycles after a warm-up. Each counter counts the cycles in which its
+   input clock ticks with the enable high, so a gate behind another gate
+   counts only the cycles that reach it.
+3. The ratio is the sum over gates of flops times enabled cycles, plus the
+   ungated router flops times all cycles, divided by all router flops times
+   all cycles, over every tile of the mesh.
+
+The target prints beside the figures and fails when a figure cannot be
+obtained or the router ratio is above 15 %. ``make power`` then reads the
+tile netlist of ``make synth`` and the VCD of one tile (tier 1, tile 0) from
+the same run into OpenSTA at the slow corner and reports the power. The
+power is reported, not targeted, and both targets run outside CI.
+
+Results
+~~~~~~~
+
+No power figure has been measured yet. ``bn_pwr`` is not in the tile on
+this branch, so the routers never gate, and the unit tests fail on the
+four differences listed in the known issues.
+
 Protocol model counterexamples
 ------------------------------
 
@@ -540,8 +708,8 @@ the known-issues list:
 * Mutants: ``make mutants-draw`` has drawn the table in
   ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
   This plan records no mutant score.
-* Power (A4 and C1): ``bn_pwr`` is not built, so there are no gating, wake or
-  enable-ratio tests.
+* Power (A4 and C1): the tests and targets above exist, but ``bn_pwr`` is not
+  yet in the tile, so they fail and no power figure is claimed.
 * Cost network (I3 and C3): ``bn_cost`` is not built, so there is no
   convergence test, and cost selection falls back to the pick.
 * Throughput (A2): the saturation test needs balanced mode and cost

@@ -43,26 +43,47 @@
                      pwr_count(PWR_GATED), pwr_count(PWR_OFF), pwr_count(PWR_WAKING));
   endfunction
 
-  // Check each vertical link between two tiers from its bond fields, both directions
+  // Last change of each vertical link's pointers and credit counts, per tier and tile
+  localparam int unsigned STILL_CYCLES = 100;
+  time bond_changed[MESH_Z][T];
+
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_bond_watch
+    for (genvar t = 0; t < T; t++) begin : g_tile
+      logic [2*VLINK_PTR_W-1:0] pointers;
+      logic [2*NUM_VCS*CREDIT_W-1:0] credits;
+
+      always @(posedge clk[z]) begin
+        bond_fwd_t up_fwd;
+        bond_fwd_t down_fwd;
+        bond_bwd_t up_bwd;
+        bond_bwd_t down_bwd;
+        up_fwd = bond_fwd_t'(up_fwd_o[z][t]);
+        down_fwd = bond_fwd_t'(down_fwd_o[z][t]);
+        up_bwd = bond_bwd_t'(up_bwd_o[z][t]);
+        down_bwd = bond_bwd_t'(down_bwd_o[z][t]);
+        pointers <= {up_fwd.wptr_gray, down_fwd.wptr_gray};
+        credits <= {up_bwd.credit_gray, down_bwd.credit_gray};
+        if (pointers != {up_fwd.wptr_gray, down_fwd.wptr_gray}
+            || credits != {up_bwd.credit_gray, down_bwd.credit_gray}
+            || up_fwd.wake || down_fwd.wake)
+          bond_changed[z][t] = $time;
+      end
+    end
+  end
+
+  // Count vertical links between two tiers that moved or asked for a wake lately
   function automatic int unsigned pwr_links_awake(bit report);
     int unsigned awake;
     awake = 0;
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
-        bond_fwd_t lower_fwd;
-        bond_bwd_t lower_bwd;
-        bond_fwd_t upper_fwd;
-        bond_bwd_t upper_bwd;
-        lower_fwd = bond_fwd_t'(up_fwd_o[z][t]);
-        lower_bwd = bond_bwd_t'(up_bwd_o[z][t]);
-        upper_fwd = bond_fwd_t'(down_fwd_o[z+1][t]);
-        upper_bwd = bond_bwd_t'(down_bwd_o[z+1][t]);
-        if (!lower_fwd.sleep || lower_bwd.awake || !upper_fwd.sleep || upper_bwd.awake) begin
+        time last;
+        last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t] : bond_changed[z+1][t];
+        if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
           awake++;
           if (report)
-            $display(
-                "link tier %0d-%0d tile %0d: up sleep %0d awake %0d, down sleep %0d awake %0d", z,
-                z + 1, t, lower_fwd.sleep, lower_bwd.awake, upper_fwd.sleep, upper_bwd.awake);
+            $display("link tier %0d-%0d tile %0d: bond active %0d cycles ago", z, z + 1, t,
+                     pwr_cycles(last, $time));
         end
       end
     end
@@ -80,7 +101,7 @@
       end
     end
     check(awake_routers == 0, $sformatf("every router gated or off %s (%s)", when, pwr_census()));
-    check(pwr_links_awake(1'b1) == 0, $sformatf("every vertical link asleep %s", when));
+    check(pwr_links_awake(1'b1) == 0, $sformatf("every vertical link still %s", when));
   endfunction
 
   // Walk XYZ from one port index to another, marking each router passed
@@ -225,11 +246,9 @@
   task automatic run_pwr_wake_off();
     int unsigned far;
     int unsigned off_wait;
-    int worst;
     logic [N-1:0] path;
     far = N - 1;
     off_wait = plusarg_uint("off_wait", 65536 + 400);
-    worst = 0;
     wait_cycles(plusarg_uint("start_delay", 200));
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_done();
@@ -237,7 +256,15 @@
     wait_cycles(off_wait);
     check(pwr_count(PWR_OFF) == N, $sformatf("every router off (%s)", pwr_census()));
     check(&pctl_off_req && &pctl_off_ack, "every tile requested power-off and was acknowledged");
-    check(pwr_links_awake(1'b1) == 0, "every vertical link asleep with power off");
+    check(pwr_links_awake(1'b1) == 0, "every vertical link still with power off");
+    for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
+      for (int t = 0; t < int'(T); t++) begin
+        bond_fwd_t up_fwd;
+        up_fwd = bond_fwd_t'(up_fwd_o[z][t]);
+        check(up_fwd.sleep && !up_fwd.alive, $sformatf(
+              "tier %0d tile %0d reports sleep and no link toward the tier above", z, t));
+      end
+    end
     path = pwr_xyz_path(0, far) | pwr_xyz_path(far, 0);
 
     // Time a read from Off, then the same read behind a warm one
@@ -411,7 +438,7 @@
       end
     join_none
 `endif
-    while (cycle < longint'(count_start + count_cycles)) begin
+    while (cycle < 64'(count_start) + 64'(count_cycles)) begin
       for (int n = 0; n < int'(N); n++) begin
         if (64'(test_rng.next() % 1_000_000) < per_million) begin
           int unsigned dst;

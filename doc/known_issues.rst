@@ -127,7 +127,8 @@ Weaknesses found and not yet fixed
        the tile. Wake from Off, power-off under random traffic, the
        power-off commit sweep and a reset while off need 65,536 idle
        cycles per step at the reset value of ``OFF_THRESHOLD``, so they
-       are not in any test list until the register block can lower it.
+       run only in ``make test-full`` (4x4x4) until the register block can
+       lower it, and their commit sweep covers four delays.
    * - Commit-cycle cover at the top level
      - The mesh sweep sees the commit only through ``pwr_state_o``, so its
        cover counts a handshake in the cycle the state changes or the

@@ -51,12 +51,12 @@ awk -v cycles="$count_cycles" -v target="$target_pct" '
   {
     path = $2; sub(/\.u_enable_count$/, "", path)
     tile = path; sub(/\.u_tile\..*/, "", tile); sub(/.*\.u_tile\./, "", path)
-    tiles[tile] = 1; seen[tile, path] = 1
+    if (!(tile in tiles)) { tiles[tile] = 1; n++ }
+    seen[tile, path] = 1
     if (!(path in flops)) { unknown++; print "no flop count for gate " path; next }
     on_all += flops[path] * $3; on_router += router[path] * $3
   }
   END {
-    n = length(tiles)
     for (g in flops) if (g !~ /^ungated:/ && flops[g] > 0) for (t in tiles) if (!((t, g) in seen)) {
       missing++; print "no enable count for gate " g " in " t }
     if (n == 0 || gated_router + free_router == 0 || unknown || missing) { print "ERROR"; exit 1 }

@@ -7,12 +7,11 @@ import sys
 with open(sys.argv[1]) as handle:
     module = json.load(handle)["modules"]["bn_tile"]
 
-# Name every bit, preferring names that are not generated
+# Collect every name of every bit
 names = {}
 for name, net in module["netnames"].items():
     for bit in net["bits"]:
-        if bit not in names or (names[bit].startswith("$") and not name.startswith("$")):
-            names[bit] = name
+        names.setdefault(bit, []).append(name)
 
 # Map each gated clock bit to its gate instance
 gates = {}
@@ -26,8 +25,8 @@ for cell in module["cells"].values():
     if "FF" not in cell["type"]:
         continue
     clock = cell["connections"]["C"][0]
-    source = gates.get(clock, "ungated:" + names.get(clock, str(clock)))
-    router = names.get(cell["connections"]["Q"][0], "").startswith("u_router.")
+    source = gates.get(clock, "ungated:" + min(names.get(clock, [str(clock)]), key=len))
+    router = any(n.startswith("u_router.") for n in names.get(cell["connections"]["Q"][0], []))
     total, in_router = counts.get(source, (0, 0))
     counts[source] = (total + 1, in_router + int(router))
 

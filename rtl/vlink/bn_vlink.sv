@@ -6,6 +6,8 @@ module bn_vlink
     input  logic         clk,
     input  logic         rst_n,
     input  logic         rst_link_n,
+    input  pwr_state_e   router_state_i,
+    input  logic         router_en_i,
            bn_link_if.rx from_router,
            bn_link_if.tx to_router,
     output bond_fwd_t    fwd_o,
@@ -25,6 +27,23 @@ module bn_vlink
   logic primed;
   logic tx_idle;
   logic rx_idle;
+  logic tx_quiet;
+  logic rx_quiet;
+  logic far_wake;
+  logic link_en;
+  logic link_clk;
+
+  // Stop the data path clock while the router is stopped and the link has nothing to do
+  // The link state, the synchronizers and the wake flags stay on the tier clock, so a far write
+  // pointer, credit or session change turns the clock back on.
+  assign link_en = !rst_n || router_en_i || !tx_quiet || !rx_quiet;
+
+  bn_clk_gate u_cg (
+      .clk    (clk),
+      .en     (link_en),
+      .test_en(1'b0),
+      .gclk   (link_clk)
+  );
 
   // An all-zero bond input is a tie-off at the stack end
   // The entry is left out because it is not reset, so an unwritten far FIFO cannot make the
@@ -50,7 +69,8 @@ module bn_vlink
   // Toward the router each side is up whenever this tier is out of link reset, so the router
   // never sees a bond session end. Credits stay consistent across it here.
   bn_vlink_tx u_tx (
-      .clk          (clk),
+      .clk          (link_clk),
+      .aon_clk      (clk),
       .rst_n        (rst_n),
       .tier_up_i    (rst_link_n),
       .up_i         (link_up),
@@ -61,36 +81,69 @@ module bn_vlink
       .wptr_gray_o  (fwd_o.wptr_gray),
       .rptr_gray_i  (bwd_i.rptr_gray),
       .credit_gray_i(bwd_i.credit_gray),
-      .idle_o       (tx_idle)
+      .idle_o       (tx_idle),
+      .quiet_o      (tx_quiet)
   );
 
   // Receiver from the far tier
   bn_vlink_rx u_rx (
-      .clk          (clk),
+      .clk          (link_clk),
+      .aon_clk      (clk),
       .rst_n        (rst_n),
       .tier_up_i    (rst_link_n),
       .up_i         (link_up),
       .clear_i      (clear),
+      .edge_i       (far_edge),
+      .wake_i       (far_wake),
       .to_router    (to_router),
       .entry_i      (fwd_i.entry),
       .wptr_gray_i  (fwd_i.wptr_gray),
       .rptr_gray_o  (bwd_o.rptr_gray),
       .credit_gray_o(bwd_o.credit_gray),
       .primed_o     (primed),
-      .idle_o       (rx_idle)
+      .idle_o       (rx_idle),
+      .quiet_o      (rx_quiet)
   );
 
-  // Drive the bond flags; sleep and wake are not used yet
-  assign fwd_o.alive = alive;
-  assign fwd_o.wake  = 1'b0;
-  assign fwd_o.sleep = 1'b0;
-  assign bwd_o.alive = alive;
-  assign bwd_o.awake = 1'b0;
+  // Stretch the router's wake over the bond
+  // The wake is a one-cycle pulse, and the far clock may sample it at either edge, so it is held
+  // for WAKE_HOLD cycles from a register.
+  localparam int unsigned WAKE_HOLD = 3;
+  localparam int unsigned WAKE_W = $clog2(WAKE_HOLD + 1);
 
-  // The router's alive and wake and the router input's ready carry nothing the link needs
+  logic [WAKE_W-1:0] wake_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_count <= '0;
+    end else if (from_router.wake) begin
+      wake_count <= WAKE_W'(WAKE_HOLD);
+    end else if (wake_count != '0) begin
+      wake_count <= wake_count - 1'b1;
+    end
+  end
+
+  // Synchronize the far wake
+  bn_sync2 #(
+      .WIDTH(1)
+  ) u_wake_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (fwd_i.wake),
+      .q    (far_wake)
+  );
+
+  // Drive the bond flags
+  assign fwd_o.alive = alive;
+  assign fwd_o.wake  = wake_count != '0;
+  assign fwd_o.sleep = (router_state_i == PWR_GATED) || (router_state_i == PWR_OFF);
+  assign bwd_o.alive = alive;
+  assign bwd_o.awake = router_state_i == PWR_ACTIVE;
+
+  // The router's alive and the router input's ready carry nothing the link needs
   logic unused_flags;
 
-  assign unused_flags = from_router.alive ^ from_router.wake ^ to_router.ready;
+  assign unused_flags = from_router.alive ^ to_router.ready ^ fwd_i.sleep ^ bwd_i.awake;
 
   // Report status
   assign link_up_o = link_up;

@@ -71,19 +71,30 @@
     end
   end
 
-  // Count vertical links between two tiers that moved or asked for a wake lately
+  // Count vertical links between two tiers that moved, asked for a wake or report an awake end
   function automatic int unsigned pwr_links_awake(bit report);
     int unsigned awake;
     awake = 0;
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
         time last;
+        bond_fwd_t lower_fwd;
+        bond_bwd_t lower_bwd;
+        bond_fwd_t upper_fwd;
+        bond_bwd_t upper_bwd;
+        lower_fwd = bond_fwd_t'(up_fwd_o[z][t]);
+        lower_bwd = bond_bwd_t'(up_bwd_o[z][t]);
+        upper_fwd = bond_fwd_t'(down_fwd_o[z+1][t]);
+        upper_bwd = bond_bwd_t'(down_bwd_o[z+1][t]);
         last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t] : bond_changed[z+1][t];
-        if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
+        if ($time - last < time'(STILL_CYCLES * PERIOD) || !lower_fwd.sleep || !upper_fwd.sleep
+            || lower_bwd.awake || upper_bwd.awake) begin
           awake++;
           if (report)
-            $display("link tier %0d-%0d tile %0d: bond active %0d cycles ago", z, z + 1, t,
-                     pwr_cycles(last, $time));
+            $display(
+                "link tier %0d-%0d tile %0d: active %0d cycles ago, sleep %0d %0d, awake %0d %0d",
+                z, z + 1, t, pwr_cycles(last, $time), lower_fwd.sleep, upper_fwd.sleep,
+                lower_bwd.awake, upper_bwd.awake);
         end
       end
     end

@@ -577,9 +577,29 @@ power is reported, not targeted, and both targets run outside CI.
 Results
 ~~~~~~~
 
-No power figure has been measured yet. ``bn_pwr`` is not in the tile on
-this branch, so the routers never gate, and the unit tests fail on the
-four differences listed in the known issues.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Measure
+     - Requirement
+     - Result
+   * - ``bn_pwr`` against the protocol model (``make test``, eight ``pwr``
+       tests)
+     - every output, every cycle
+     - All eight fail on four differences (known issues). With those four
+       taken as the design has them (``+rst_skips_reset
+       +isolate_reports_gated +reset_cycles=4 +bring_up_sleep``), all
+       eight pass and every cover point is hit.
+   * - Gating after 2,000 idle cycles, wake penalty
+     - gated, 10 cycles or fewer
+     - Not measured yet
+   * - Router flop-cycles under enable at 5 % load (``make enable-count``)
+     - 15 % or less
+     - Not measured yet
+   * - Tile power at the slow corner (``make power``)
+     - reported
+     - Not measured yet
 
 Protocol model counterexamples
 ------------------------------

@@ -171,11 +171,12 @@
     else check(first.resp[0] == RESP_OKAY, "timed write answered OKAY");
   endtask
 
-  // Wait until every router reports asleep, up to a limit
+  // Wait until every router reports asleep and every vertical link has been still for a while
   task automatic pwr_wait_asleep(int unsigned limit, string when);
     int unsigned waited;
     waited = 0;
-    while (waited < limit && (pwr_count(PWR_GATED) + pwr_count(PWR_OFF) != N)) begin
+    while (waited < limit + STILL_CYCLES
+           && (pwr_count(PWR_GATED) + pwr_count(PWR_OFF) != N || pwr_links_awake(1'b0) != 0)) begin
       wait_cycles(1);
       waited++;
     end

@@ -137,13 +137,16 @@ Weaknesses found and not yet fixed
        ``sleep_o`` stays high through BRING_UP. With these four taken as
        the design has them, all eight pass. Which text is right is still
        to be settled.
-   * - Power scenarios on the mesh
-     - The ``mesh_small`` power runs fail because ``bn_pwr`` is not yet in
-       the tile. Wake from Off, power-off under random traffic, the
-       power-off commit sweep and a reset while off need 65,536 idle
-       cycles per step at the reset value of ``OFF_THRESHOLD``, so they
-       run only in ``make test-full`` (4x4x4) until the register block can
-       lower it, and their commit sweep covers four delays.
+   * - Power-off runs on the mesh
+     - Power-off cannot be entered yet. Wake from Off, power-off under
+       random traffic, the power-off commit sweep and a reset while off
+       also need 65,536 idle cycles per step at the reset value of
+       ``OFF_THRESHOLD``, so they run only in ``make test-full`` (4x4x4)
+       and are listed as known failing.
+   * - Power checks at 4x4x4
+     - ``tb_mesh_pctl.svh`` reads each tile's ``pwr_state_o`` through the
+       tile instance. A Verilator hierarchical build of ``bn_tile`` cannot
+       be reached that way, so the 4x4x4 power runs have not been built.
    * - Commit-cycle cover at the top level
      - The mesh sweep sees the commit only through ``pwr_state_o``, so its
        cover counts a handshake in the cycle the state changes or the

@@ -591,9 +591,23 @@ Results
        taken as the design has them (``+rst_skips_reset
        +isolate_reports_gated +reset_cycles=4 +bring_up_sleep``), all
        eight pass and every cover point is hit.
-   * - Gating after 2,000 idle cycles, wake penalty
-     - gated, 10 cycles or fewer
-     - Not measured yet
+   * - Gating after 2,000 idle cycles (``mesh_small/pwr_idle_gate``)
+     - every router and vertical link gated
+     - All 16 routers Clock-gated and every vertical link still with
+       ``sleep`` set and ``awake`` clear. The last router gated 15 cycles
+       after the last transaction ended.
+   * - Wake penalty from Clock-gated (``mesh_small/pwr_wake_gated``)
+     - 10 cycles or fewer
+     - 0 cycles for reads and writes on every path: local 7 cycles, one
+       hop in x or y 10, one hop up or down 12, corner to corner 28, the
+       same as through awake routers
+   * - Commit-cycle sweep (``mesh_small/pwr_commit_gate``)
+     - cover count non-zero, no loss
+     - 1 same-cycle hit and 1 awake-to-asleep boundary over 40 delays,
+       every read answered
+   * - Random traffic with gating (``mesh_small/pwr_random_gate``)
+     - no loss, gating seen
+     - Scoreboard clean, 117 gate and 101 wake events
    * - Router flop-cycles under enable at 5 % load (``make enable-count``)
      - 15 % or less
      - Not measured yet

@@ -152,9 +152,11 @@ Weaknesses found and not yet fixed
        cover counts a handshake in the cycle the state changes or the
        first delay at which the router sleeps. The exact colliding cycle
        is covered in the ``pwr`` unit tests.
-   * - Flop-cycles under enable and tile power
-     - ``make enable-count`` and ``make power`` are written but have not
-       produced a figure, because no router gates yet.
+   * - Tile power
+     - ``make power`` has not been run, because it needs the tile netlist
+       of ``make synth``. The load run's VCD holds the whole testbench
+       (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
+       to ``$dumpvars``.
    * - ``bn_pwr`` mutants
      - Not drawn, because ``bn_pwr`` is not in main and its unit tests do
        not pass yet.

@@ -610,10 +610,13 @@ Results
      - Scoreboard clean, 117 gate and 101 wake events
    * - Router flop-cycles under enable at 5 % load (``make enable-count``)
      - 15 % or less
-     - Not measured yet
+     - 3.44 % (155.7 million of 4,521 million router flop-cycles, 16 tiles,
+       20,000 cycles at a measured 0.050 flits/cycle/node). The router has
+       14,128 flops, 14,119 of them behind 121 clock gates. The whole tile,
+       NIs included, is at 53.89 %.
    * - Tile power at the slow corner (``make power``)
      - reported
-     - Not measured yet
+     - Not run yet, because it needs the netlist of ``make synth``
 
 Protocol model counterexamples
 ------------------------------

@@ -30,7 +30,7 @@ fi
 # Report power at the slow corner with the activity of tier 1, tile 0
 echo "sta    power of bn_tile from $vcd (log $work/power.log)"
 NETLIST=$netlist VCD=$vcd SDC=$root/syn/bn_tile.sdc \
-  SCOPE=${VCD_SCOPE:-TOP/tb_mesh_small/u_mesh/g_tier[1]/u_tier/g_tile[0]/u_tile} \
+  SCOPE=${VCD_SCOPE:-tb_mesh_small/u_mesh/g_tier[1]/u_tier/g_tile[0]/u_tile} \
   sta -no_init -exit scripts/power.tcl >"$work/power.log" 2>&1
 grep -q "^BN_POWER_DONE" "$work/power.log" || fail "OpenSTA did not finish (see $work/power.log)"
 grep -E "^(Group|Sequential|Combinational|Clock|Macro|Pad|Total|annotated|-)" "$work/power.log" \

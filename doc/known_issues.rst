@@ -135,13 +135,6 @@ Weaknesses found and not yet fixed
    * - Repeated testbench code
      - ``tb_mesh`` and ``tb_noc`` repeat the per-node model wiring, and the
        three macro views in ``dv/unit/lib`` differ only in size.
-   * - ``bn_pwr`` against the power protocol
-     - The eight ``pwr`` unit tests fail. After ``rst_n`` the controller
-       skips the router-domain reset, ISOLATE reports Clock-gated instead
-       of Off, the reset after power-off lasts 4 cycles instead of 8, and
-       ``sleep_o`` stays high through BRING_UP. With these four taken as
-       the design has them, all eight pass. Which text is right is still
-       to be settled.
    * - Power-off runs on the mesh
      - Power-off cannot be entered yet. Wake from Off, power-off under
        random traffic, the power-off commit sweep and a reset while off
@@ -163,5 +156,4 @@ Weaknesses found and not yet fixed
        (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
        to ``$dumpvars``.
    * - ``bn_pwr`` mutants
-     - Not drawn, because ``bn_pwr`` is not in main and its unit tests do
-       not pass yet.
+     - Not drawn, because ``bn_pwr`` is not in main yet.

@@ -587,10 +587,8 @@ Results
    * - ``bn_pwr`` against the protocol model (``make test``, eight ``pwr``
        tests)
      - every output, every cycle
-     - All eight fail on four differences (known issues). With those four
-       taken as the design has them (``+rst_skips_reset
-       +isolate_reports_gated +reset_cycles=4 +bring_up_sleep``), all
-       eight pass and every cover point is hit.
+     - All eight pass, every arc of the state diagram is taken and every
+       commit-cycle cover point is hit
    * - Gating after 2,000 idle cycles (``mesh_small/pwr_idle_gate``)
      - every router and vertical link gated
      - All 16 routers Clock-gated and every vertical link still with
@@ -648,6 +646,15 @@ Each fault that a protocol model finds in an earlier rule has a test.
        the cycle the next same-ID AR or AW is accepted (cover point CP-NI-02,
        the test fails if it is never hit)
      - Exists
+   * - ``PWR-10``: a stale ``hold`` at DRAIN entry
+     - mesh: a router drains again while a neighbor's ``hold`` from the last
+       power cycle is still high, and must wait in Clock-gated
+     - Not written yet, because the hold flags are not built
+   * - ``PWR-11``: reset during the power controller handshake
+     - pwr ``pwr_reset_states`` (reset in OFF_REQ, in OFF and while the
+       acknowledge falls, then bring-up through POWER_UP, RESET and
+       BRING_UP). The mesh version needs power-off.
+     - Exists at unit level
    * - ``NO_PICK_STALL``: one slot released twice
      - ni_init ``ni_init_release_pick``: one ID, single-beat bursts and RREADY
        and BREADY low half the time, so releases of one ID fall in
@@ -745,8 +752,9 @@ the known-issues list:
 * Mutants: ``make mutants-draw`` has drawn the table in
   ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
   This plan records no mutant score.
-* Power (A4 and C1): the tests and targets above exist, but ``bn_pwr`` is not
-  yet in the tile, so they fail and no power figure is claimed.
+* Power-off (A4 and C1): the power-off runs and the neighbor handshake
+  counterexample ``PWR-10`` wait for the neighbor handshake, and ``make
+  power`` has not been run.
 * Cost network (I3 and C3): ``bn_cost`` is not built, so there is no
   convergence test, and cost selection falls back to the pick.
 * Throughput (A2): the saturation test needs balanced mode and cost

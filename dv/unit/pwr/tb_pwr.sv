@@ -96,11 +96,7 @@ module tb_pwr;
   int unsigned transitions[M_NUM][M_NUM];
   int unsigned resets_in[M_NUM];
 
-  // Protocol variants, off by default, to reproduce the differences under discussion
-  int unsigned reset_cycles;
-  bit isolate_reports_gated;
-  bit bring_up_sleep;
-  bit rst_skips_reset;
+  localparam int unsigned RESET_CYCLES = 8;
 
   // Environment knobs
   bit auto_quiet;
@@ -144,8 +140,7 @@ module tb_pwr;
     case (m)
       M_ACTIVE: return PWR_ACTIVE;
       M_GATED, M_DRAIN: return PWR_GATED;
-      M_ISOLATE: return isolate_reports_gated ? PWR_GATED : PWR_OFF;
-      M_OFF_REQ, M_OFF: return PWR_OFF;
+      M_ISOLATE, M_OFF_REQ, M_OFF: return PWR_OFF;
       default: return PWR_WAKING;
     endcase
   endfunction
@@ -173,7 +168,7 @@ module tb_pwr;
     if (!rst_n) begin
       if (checking) resets_in[model]++;
       warm_known = !(model inside {M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET});
-      next = rst_skips_reset && !pctl_off_ack ? M_BRING_UP : M_POWER_UP;
+      next = M_POWER_UP;
       idle_count = 0;
       after_off = 1'b0;
     end else begin
@@ -226,7 +221,7 @@ module tb_pwr;
         end
         M_RESET: begin
           reset_count++;
-          if (reset_count >= reset_cycles) next = M_BRING_UP;
+          if (reset_count >= RESET_CYCLES) next = M_BRING_UP;
         end
         default: begin
           if (router_up) begin
@@ -290,8 +285,7 @@ module tb_pwr;
         error($sformatf("pctl_off_req_o %b in %s", pctl_off_req, model_name(model)));
       if (iso !== (model inside {M_ISOLATE, M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET}))
         error($sformatf("iso_o %b in %s", iso, model_name(model)));
-      if (sleep !== (model inside {M_DRAIN, M_ISOLATE, M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET} ||
-                     (bring_up_sleep && model == M_BRING_UP))
+      if (sleep !== (model inside {M_DRAIN, M_ISOLATE, M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET})
           && !(model == M_ACTIVE && abort_lag && sleep === 1'b1))
         error($sformatf("sleep_o %b in %s", sleep, model_name(model)));
       if (model inside {M_ACTIVE, M_GATED, M_DRAIN, M_ISOLATE, M_BRING_UP} && router_rst_n !== 1'b1)
@@ -695,10 +689,6 @@ module tb_pwr;
     checking = 1'b0;
     auto_quiet = 1'b1;
     quiet_delay = plusarg_uint("quiet_delay", 3);
-    reset_cycles = plusarg_uint("reset_cycles", 8);
-    isolate_reports_gated = $test$plusargs("isolate_reports_gated");
-    bring_up_sleep = $test$plusargs("bring_up_sleep");
-    rst_skips_reset = $test$plusargs("rst_skips_reset");
     up_delay = plusarg_uint("up_delay", 3);
     quiet = 1'b0;
     rst_n = 1'b0;

@@ -616,12 +616,11 @@ Results
      - reported
      - Not run yet, because it needs the netlist of ``make synth``
 
-The mesh figures come from the 2x2x4 testbench built for ``make
-enable-count``, which adds only the enable counters, before the last change
-to ``bn_pwr``'s power-up sequence. In that run ``pwr_wake_gated`` measured
-the figures above but failed its own precondition, because it checked the
-vertical links for stillness too soon after the previous request. The
-check now waits for them. The 4x4x4 power runs have not been built.
+The mesh figures were measured before the last change to ``bn_pwr``'s
+power-up sequence. ``pwr_idle_gate`` and ``pwr_wake_gated`` were run with
+``make test``, the others in the 2x2x4 testbench built for ``make
+enable-count``, which adds only the enable counters. The 4x4x4 power runs
+have not been built.
 
 Protocol model counterexamples
 ------------------------------

@@ -152,3 +152,25 @@ Weaknesses found and not yet fixed
        reset at two phase offsets. The spec gives only the earliest cycle
        (the third rising edge after the pin), so the test checks that the
        first accepted write is kept, not the cycle in which it is accepted.
+   * - Power-off runs on the mesh
+     - Power-off cannot be entered yet. Wake from Off, power-off under
+       random traffic, the power-off commit sweep and a reset while off
+       also need 65,536 idle cycles per step at the reset value of
+       ``OFF_THRESHOLD``, so they run only in ``make test-full`` (4x4x4)
+       and are listed as known failing.
+   * - Power checks at 4x4x4
+     - ``tb_mesh_pctl.svh`` reads each tile's ``pwr_state_o`` through the
+       tile instance. A Verilator hierarchical build of ``bn_tile`` cannot
+       be reached that way, so the 4x4x4 power runs have not been built.
+   * - Commit-cycle cover at the top level
+     - The mesh sweep sees the commit only through ``pwr_state_o``, so its
+       cover counts a handshake in the cycle the state changes or the
+       first delay at which the router sleeps. The exact colliding cycle
+       is covered in the ``pwr`` unit tests.
+   * - Tile power
+     - ``make power`` has not been run, because it needs the tile netlist
+       of ``make synth``. The load run's VCD holds the whole testbench
+       (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
+       to ``$dumpvars``.
+   * - ``bn_pwr`` mutants
+     - Not drawn, because ``bn_pwr`` is not in main yet.

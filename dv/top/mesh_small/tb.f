@@ -19,5 +19,6 @@ dv/common/bn_csr_map_pkg.sv
 dv/common/bn_apb_driver.sv
 dv/common/bn_apb_chk.sv
 dv/model/bn_cost_model_pkg.sv
+dv/common/bn_pctl_model.sv
 dv/top/mesh/tb_mesh.sv
 dv/top/mesh_small/tb_mesh_small.sv

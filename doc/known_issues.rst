@@ -92,6 +92,15 @@ Weaknesses found and not yet fixed
        short power-on pulses were checked at four tiers in the ``recover``
        testbench, and the reset sequencer now holds the link reset for
        2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.
+   * - Top-level runs with the register block
+     - The tier now starts in balanced odd-even routing and holds injection
+       until the stack agrees on a mode. The ``mesh_small`` and ``noc_elab``
+       runs have not been repeated with these changes, because no top-level
+       build slot came free. The ``recover`` and ``ni_init`` unit runs pass.
+   * - Selection mode after a lone ``por_n``
+     - Only the routing mode crosses the bond, so a tier that leaves
+       ``por_n`` alone runs cost selection until software writes ``MODE``
+       again. This is legal but differs from the running tiers.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.

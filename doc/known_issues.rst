@@ -38,6 +38,10 @@ Features not yet built
      - ``mesh/cost_convergence`` is in the slow list and has not been run,
        because the 4x4x4 testbench build does not fit yet. The 2x2x4 run
        (``mesh_small/cost_convergence``) covers the rule at a diameter of 5.
+       The scenario reads each router's cost output and routed count by
+       names inside ``bn_tile``, which the 4x4x4 build cannot reach while it
+       compiles ``bn_tile`` as a hierarchical block. The tier-level link
+       nets carry the same values and must be used there.
 
 Missed targets
 --------------

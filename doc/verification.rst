@@ -452,11 +452,11 @@ build and run time, for the per-tier reset and phase runs.
      - A5
    * - mesh ``cost_convergence``, mesh_small ``cost_convergence``
      - A hotspot burst to the central tiles of the top tier raises the
-       tables. The testbench rebuilds every router's count from its
-       ``routed_i`` and watches every ``cost_o``. From the cycle every count
-       is zero, each table must reach the legal hop count (found by a
-       breadth-first search over legal moves and checked against the
-       model's fixed point) within 64 times the diameter.
+       tables. The testbench rebuilds every router's count from the tile's
+       ``routed_o`` and watches the entries its cost unit sends. From
+       the cycle every count is zero, each table must reach the legal hop
+       count (found by a breadth-first search over legal moves and checked
+       against the model's fixed point) within 64 times the diameter.
      - I3, C3
 
 .. list-table:: Cost network figures

@@ -377,10 +377,12 @@ Bond bundles
      - Sender out of reset and its link enabled
    * - ``wake``
      - 314
-     - Wake request toward the receiver's router (power, not yet built)
+     - Sender has traffic that needs the receiver's router (section Power
+       states)
    * - ``sleep``
      - 313
-     - Sender's router is asleep (power, not yet built)
+     - Sender's router asks to power off, or is off or waking (section Power
+       states)
    * - ``wptr_gray``
      - 312:309
      - Gray-coded write pointer of the crossing FIFO
@@ -434,9 +436,11 @@ as a timing exception for this reason, in place of the usual port budgets.
    * - ``alive``
      - 21
      - Receiver out of reset and its link enabled
-   * - ``awake``
+   * - ``hold``
      - 20
-     - Receiver's router is powered and clocked (power, not yet built)
+     - Receiver answers the sender's ``sleep`` and sends nothing toward it
+       (section Power states). ``bn_pkg`` names this bit ``awake`` until the
+       power controller is built.
    * - ``rptr_gray``
      - 19:16
      - Gray-coded read pointer of the crossing FIFO
@@ -675,11 +679,15 @@ Flit transfer and credits
    * - ``wake``
      - sender
      - 1
-     - Wake request toward the receiver (power, not yet built)
+     - Sender has traffic that needs the receiver (section Power states)
    * - ``alive``
      - sender
      - 1
      - Sender out of reset and its link up
+   * - ``sleep``
+     - sender
+     - 1
+     - Sender asks to power off, or is off or waking (section Power states)
    * - ``credit``
      - receiver
      - 4
@@ -688,6 +696,10 @@ Flit transfer and credits
      - receiver
      - 1
      - Receiver out of reset and its link up
+   * - ``hold``
+     - receiver
+     - 1
+     - Receiver answers the sender's ``sleep`` (section Power states)
 
 There is no backpressure signal. A sender sends a flit on VC v only when it
 holds a credit for v, and spends the credit in the same cycle. At most one
@@ -1249,6 +1261,181 @@ brought up by the same wake sequence and the NIs hold until it is awake.
 A clock-gated router adds at most 10 cycles to the first flit that wakes it,
 and no flit is lost. The wake from Off is measured and reported, not
 targeted.
+
+Neighbor handshake
+~~~~~~~~~~~~~~~~~~
+
+Each tile has an always-on domain (``bn_pwr``, both NIs, the link flags below
+and the vertical link synchronizers) and a router domain (``bn_router`` with
+the vertical link data paths). A clock-gated router keeps all its state and
+its links stay up, so gating needs no handshake: an arriving flit, cost entry
+or credit enables its own capture and ungates the router. Power-off removes
+the router's state, so a router first asks every neighbor and both NIs to
+stop sending to it, and goes off only once all of them have answered.
+
+Four flags on every link carry the handshake. On a link from X to Y, X asks
+and Y answers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Flag
+     - Driven by
+     - Meaning
+   * - ``sleep``
+     - X
+     - X asks to power off, or is off or waking. It rises when X starts to
+       drain and falls once X is out of reset with isolation removed, or
+       after an abort, in both cases only when every answer reads 1.
+   * - ``hold``
+     - Y
+     - Y answers X's ``sleep``: nothing Y sent toward X is still in flight,
+       and Y sends nothing more toward X until it reads ``sleep`` = 0 again.
+   * - ``wake``
+     - X
+     - X has traffic that needs Y. It is a level and stays high until the
+       traffic moves.
+   * - ``alive``, ``ready``
+     - X, Y
+     - That end's router is powered and out of reset. They fall when the
+       router requests power-off and rise when it has been reset after
+       power-up.
+
+On horizontal links ``sleep`` travels with ``alive`` from X and ``hold`` with
+``ready`` from Y (fields of ``bn_link_if``). On the bond they are
+``bond_fwd_t.sleep``, ``bond_fwd_t.wake`` and bit 20 of ``bond_bwd_t``
+(``hold``), each through a two-flop synchronizer whose output resets to 0.
+The links between a router and its NIs carry the same flags, with the router
+as X. The NIs never sleep and drive ``sleep`` = 0. Tied-off edge ports, and a
+side with no tier, take no part.
+
+Sleep and hold form a four-phase handshake per link: ``sleep`` rises,
+``hold`` rises, ``sleep`` falls, ``hold`` falls. A router raises ``sleep``
+only when every ``hold`` toward it reads 0, and lowers it only when every
+``hold`` reads 1, even after an abort. This keeps an answer to an earlier
+request from being taken for an answer to the next one on the bond, where
+the flags cross in separate synchronizers.
+
+A neighbor that reads ``sleep`` = 1 starts no new packet and sends no cost
+entry toward the sleeper. It finishes a packet already partly sent. It
+raises ``hold`` once nothing it sent toward the sleeper is still in flight:
+on a horizontal link, nothing sent in that cycle (flit, cost entry or
+credit), and on the bond, an empty crossing FIFO as the sender sees it.
+Credits already returned need not be home. Head flits for the sleeper wait
+in their input VCs, and while one waits the neighbor drives ``wake``.
+
+Power-off and abort
+^^^^^^^^^^^^^^^^^^^
+
+The router is idle when its buffers, pipeline and cost work are empty,
+every output credit is home on every link that is up, every input has
+advertised its full depth on every link that is up, and both NIs have
+nothing to inject and nothing outstanding at the slice.
+
+1. After ``OFF_THRESHOLD`` idle cycles the router raises ``sleep`` (drain).
+2. It commits when, in one cycle, it is idle, every ``hold`` reads 1, no
+   ``wake`` is high and nothing arrives. It then isolates the router domain
+   (isolated outputs read ``valid`` 0, ``credit`` 0, ``cost.valid`` 0 and
+   ``wake`` 0) with the clock stopped.
+3. One cycle later it raises ``pctl_off_req`` and drops ``alive`` and
+   ``ready`` on every link. This is the point of no return. The vertical
+   link sessions end as for a reset of that end.
+4. A neighbor that sees ``ready`` fall clears its credit counters for that
+   output, and one that sees ``alive`` fall marks every slot of that input
+   as not yet advertised. Both are at their full values at this point. A
+   clock-gated neighbor ungates for this without restarting its idle count.
+
+A wake or arrival in the commit cycle, or a wake in the cycle after it,
+aborts the sequence. The router returns to Active at once and keeps
+``sleep`` high until every ``hold`` reads 1, then lowers it. Nothing is lost
+because nothing was reset and no link went down. A wake seen once
+``pctl_off_req`` is high takes effect when ``pctl_off_ack`` has risen.
+
+Wake
+^^^^
+
+``wake`` is raised by a router toward the next hop when a head flit is
+written into its input VC (one cycle), and for as long as a head flit waits
+for an output whose neighbor reads ``sleep`` = 1, holds, or is down. An
+initiator NI raises it while a request is present at its AXI port or a
+packet waits to be injected, and a target NI while a response waits. A wake
+ungates a clock-gated router and starts the power-up of one that is off.
+Only routers on a packet's path wake, because selection avoids a neighbor
+that reads asleep unless every admissible port does, or the packet takes the
+fixed pick.
+
+The power controller handshake is strictly four-phase. The controller raises
+``pctl_off_ack`` no later than it begins to remove power, begins only while
+``pctl_off_req`` is 1, and lowers ``pctl_off_ack`` only once power is good.
+``bn_pwr`` never lowers ``pctl_off_req`` before the acknowledge. A tile that
+is reset in the middle of the handshake therefore leaves reset with
+``pctl_off_req`` = 0 and waits for ``pctl_off_ack`` = 0.
+
+On power-up the router domain is held in reset for 8 cycles with isolation
+on. Isolation is then removed, and ``alive`` and ``ready`` rise on every
+link, which they do only after the far end has seen them low (the session
+rule on the bond, and the length of the off period on horizontal links).
+``sleep`` falls once every ``hold`` reads 1. Each link then comes up on its
+own:
+
+* A receiver advertises its free slots, one credit per VC per cycle, only
+  while it reads the sender's ``alive`` = 1 and ``sleep`` = 0.
+* A sender uses the link once it reads ``ready`` = 1 and the receiver's
+  ``sleep`` = 0. On the bond it also waits for its vertical link to report
+  the session up, because the vertical link drops flits sent while it is
+  down.
+* The whole cost table is resent toward that neighbor, as after every hold
+  that ends.
+
+The waking router is Active once every link to a neighbor that reads
+``sleep`` = 0 is up. It never waits for a neighbor that is off. Traffic
+toward such a neighbor waits and wakes it.
+
+Selection and the cost network
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A neighbor counts as asleep for selection when it reads ``sleep`` = 1 or its
+link is not up. It is being woken while this router drives ``wake`` toward
+it. A clock-gated neighbor is not asleep. Copies of a sleeping neighbor's
+table keep their last values, a held output sends no cost entries, and the
+full resend when the hold ends replaces what was skipped. A router that has
+just been reset starts its own table, and its copies of neighbors that are
+still asleep, at the hop-count values.
+
+Checks for a testbench
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - No.
+     - Rule
+   * - P1
+     - No flit, cost entry or credit reaches a router between its commit
+       and the end of its power-up reset.
+   * - P2
+     - No flit or cost entry is sent toward a router in a cycle in which the
+       sender's ``hold`` toward it is 1.
+   * - P3
+     - ``sleep`` rises only while every ``hold`` toward the router reads 0,
+       and falls only while every ``hold`` reads 1.
+   * - P4
+     - ``pctl_off_req`` rises only while every ``hold`` reads 1, and falls
+       only while ``pctl_off_ack`` is 1. Power is removed only while the
+       router domain is isolated.
+   * - P5
+     - After ``alive`` or ``ready`` falls, the far end's credit counters and
+       advertised slots for that link restart from zero and full depth, and
+       no credit counter exceeds the receiver's depth.
+   * - P6
+     - Every ``wake`` is followed by the router reaching Active, and the
+       waiting flit is delivered. No flit is lost, repeated or reordered on
+       its path.
+
+These rules were model-checked in Murphi. The model and what it leaves out
+are described in the Protocol Models document.
 
 Latency
 -------

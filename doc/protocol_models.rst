@@ -55,8 +55,43 @@ checks that every live slot is on the list of its ID exactly once, that
 releases keep the allocation order of each ID, and that every slot can be
 released from every state.
 
-Results
--------
+Power handshake model (bn_pwr.m)
+--------------------------------
+
+The power model has two routers with a link each way and one NI per
+router. Each NI issues one request to the other NI, and the request also
+serves as the NI's wake. Each router runs ``bn_pwr`` as the Interface
+Specification describes it (section Power states, subsection Neighbor
+handshake): Active, clock-gated, drain, isolate, off request, off, power-up,
+reset and bring-up, with a tile power controller that acknowledges in any
+order the four-phase handshake allows. The idle thresholds are left free, so
+a router may start to gate or drain in any state in which it is idle.
+
+Flits, credits, cost entries and the link-down and link-up events travel on
+ordered channels, one per direction. ``sleep``, ``hold`` and ``wake``
+between the routers are levels read through a copy that may lag by any
+amount, which covers the synchronizers on the bond and any phase between the
+tiers. A wake that arrives in the cycle a router commits is one of these
+orders: the copy changes either just before the commit, which then does not
+fire, or just after it, when the router is isolated and aborts.
+
+A message that arrives where a state does not expect it is an error. The
+model checks:
+
+* no flit, credit or cost entry reaches a router that is isolated, off or in
+  reset, and a clock-gated router captures every flit that reaches it,
+* no credit counter exceeds its depth, credits are conserved on every link
+  whose two ends are up, and every credit is home when a link goes down,
+* every flit reaches its NI exactly once and in order,
+* power is removed only from an isolated router that has asked for it,
+* from every state, all traffic can still be delivered and every router
+  that is waking can become Active (liveness). This includes a router that
+  wakes next to a neighbor that is off.
+
+Covers confirm that the run reaches a wake in the commit cycle and in the
+isolate cycle, both routers off at once, a router waking beside an off
+neighbor, and a wake that waits for the power controller.
+
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +129,68 @@ Results
      - found
      - An ID is picked again while its head is in release and the same slot
        is released twice
+   * - ``bn_pwr``
+     - 1,256,936
+     - No error, every cover reached, about four minutes on a loaded
+       machine
+   * - ``bn_pwr``, ``EARLY_WITHDRAW``
+     - found
+     - A drain aborted before the neighbor's ``hold`` arrived is followed by
+       a second drain that commits on that old ``hold``, and a cost entry
+       or flit enters the isolated router
+   * - ``bn_pwr``, ``HOLD_NEEDS_CREDITS``
+     - found
+     - With ``hold`` waiting for every credit home, two routers that abort
+       a drain toward each other wait on each other's NI credits, and an
+       off router acknowledges with a cost entry still in flight
+   * - ``bn_pwr``, ``HOLD_IGNORES_CREDIT``
+     - found
+     - A router that has just woken lends a credit to a neighbor it still
+       reads as awake, and the credit reaches it after it commits
+   * - ``bn_pwr``, ``EARLY_UP``
+     - found
+     - A router raises its links again before the far end has seen them
+       fall, and the NI injects on credits from the old session
+   * - ``bn_pwr``, ``NI_NO_HOLD``
+     - found
+     - An NI that is only checked for idle at the commit injects in the
+       commit cycle, and its flit enters the isolated router
+   * - ``bn_pwr``, ``EARLY_HOLD``
+     - found
+     - A neighbor answers with a flit still in flight
+   * - ``bn_pwr``, ``HOLD_IGNORES_COST``
+     - found
+     - A neighbor answers with a cost entry still in the crossing FIFO (run
+       with the cost sideband on)
+   * - ``bn_pwr``, ``STALE_HOLD``
+     - found
+     - A router drains again while the answer to its last request is still
+       high, and commits on it
+   * - ``bn_pwr``, ``KEEP_CREDITS``
+     - found
+     - A neighbor keeps its credits across a power-off and its count
+       exceeds the depth after the wake
+   * - ``bn_pwr``, ``GATED_MISSES_DOWN``
+     - found
+     - A clock-gated neighbor does not ungate to clear its counters when a
+       link goes down
+   * - ``bn_pwr``, ``LEND_TO_SLEEPER``
+     - found
+     - A receiver lends credits to a neighbor that reads ``sleep`` = 1, and
+       the counts no longer match when that neighbor's link goes down
+   * - ``bn_pwr``, ``WAIT_ALL_LINKS``
+     - found
+     - A waking router that waits for every link never becomes Active
+       beside an off neighbor, and the traffic for that neighbor never
+       wakes it
+   * - ``bn_pwr``, ``WAKE_PULSE``
+     - found
+     - A one-cycle wake that arrives while ``pctl_off_req`` waits for its
+       acknowledge is lost and the waiting flit is never delivered
+   * - ``bn_pwr``, ``GATE_NEEDS_WAKE``
+     - found
+     - A clock-gated router that captures only after a wake loses a flit
+       sent without one
 
 Each variant turns one earlier rule back on (a ``false`` switch at the top of
 the model is set ``true``), and ``make model`` requires that the model finds
@@ -126,6 +223,34 @@ These are now part of the specification:
   crosses a tier in about three cycles, so the event reaches the far end of
   a four-tier stack in time. A tier that is itself in reset when another
   tier resets needs no notice, because it comes out of reset in recovery.
+
+The power model's first four variants are the faults that the first runs
+found in the handshake as first proposed. The decisions they forced are in
+the Interface Specification (section Power states, subsection Neighbor
+handshake):
+
+* ``sleep`` and ``hold`` are a strict four-phase handshake. A router lowers
+  ``sleep`` only once every ``hold`` reads 1, also after an abort, and
+  raises it only once every ``hold`` reads 0. A level request that can be
+  withdrawn before it is answered lets an old answer be taken for a new one
+  on the bond.
+* ``hold`` means "nothing in flight toward you", not "every credit home".
+  Flits already in the sleeper's buffers keep it from being idle anyway,
+  and the credit condition created a circular wait between two routers and
+  their NIs.
+* Credits count as in flight: a neighbor answers only when no credit it
+  lent is still on its way, because a router that has just woken may lend
+  before it reads the neighbor's ``sleep``.
+* A router raises its links after a power-off only once the far end has
+  seen them fall. On the bond this is the existing session rule, and on
+  horizontal links it follows from the length of the off period.
+* A neighbor that reads ``sleep`` = 1 starts no new packet toward the
+  sleeper, so the answer comes in bounded time under load, and the sleeper
+  aborts only when the waiting traffic drives ``wake``.
+* Each NI answers ``sleep`` like a neighbor. Checking only that the NIs are
+  idle at the commit loses a flit injected in the commit cycle.
+* A clock-gated router is not asleep for selection, and only a power-off
+  uses ``sleep``, because the lookahead wake hides the gated wake.
 
 What the models leave out
 -------------------------
@@ -160,3 +285,24 @@ Specification, section Errors) and relies on the initiator to discard that
 answer as stale, because a link goes down only with a reset event that has
 already advanced the initiator's epoch. The model has not been run with the
 slice's answer in this case.
+
+The power model was cut down to finish within five minutes. Versions with
+two requests from one NI, or with drains not bounded, ran past five minutes
+without an error. The shipped model has:
+
+* one request per NI, one flit per packet and one VC of depth 1,
+* the cost sideband off in the clean run. It is on in the
+  ``HOLD_IGNORES_COST`` variant, and a clean run with it on and one drain
+  per router passed 2.4 million states without an error before it was
+  stopped at the time limit,
+* at most two drains and one power-off per router per run,
+* flags between a router and its own NIs read without delay, and the
+  ejection side of each NI as a sink with no credits,
+* a horizontal link with arbitrary delays in place of the bond. The
+  vertical link's own session rules (gray-coded credit counts, the crossing
+  FIFO, poisoned tails) are not modeled again and are covered by the
+  vertical link testbench,
+* no tier reset and no reset during the power controller handshake. The
+  controller rule that makes such a reset safe is in the specification and
+  has a directed test.
+

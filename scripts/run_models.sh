@@ -9,7 +9,15 @@ build_dir="${MODEL_BUILD_DIR:-$root/build/model}"
 time_limit="${MODEL_TIME_LIMIT:-300}"
 failures=0
 
-# Check the tools first, a missing tool is a failure
+# Install rumur where apt can, then check the tools; a missing tool is a failure
+if ! command -v rumur >/dev/null 2>&1 && command -v apt-get >/dev/null 2>&1; then
+  echo "model: installing rumur"
+  if [ "$(id -u)" -eq 0 ]; then
+    apt-get install -y rumur >/dev/null 2>&1
+  elif command -v sudo >/dev/null 2>&1; then
+    sudo apt-get install -y rumur >/dev/null 2>&1
+  fi
+fi
 for tool in rumur gcc timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "MODEL FAILED: $tool not found (install the rumur package)"
@@ -19,9 +27,14 @@ done
 
 mkdir -p "$build_dir"
 
-# Print the first error a checker reported
+# Print the first error a checker reported, a safety error or a liveness miss
 first_error() {
-  grep -A2 'error trace for' "$1" | tail -n 1 | sed 's/^[[:space:]]*//'
+  local line
+  line="$(grep -A2 'error trace for' "$1" | tail -n 1 | sed 's/^[[:space:]]*//')"
+  if [ -z "$line" ]; then
+    line="$(grep -m 1 -o 'liveness property .* violated' "$1")"
+  fi
+  echo "$line"
 }
 
 # Generate, compile and run one model; expect "clean" or a pattern of the error
@@ -88,10 +101,12 @@ variant() {
 
 order="$model_dir/bn_order.m"
 id_list="$model_dir/bn_id_list.m"
+pwr="$model_dir/bn_pwr.m"
 
 # Shipped models must be free of errors
 run_model bn_order "$order" "--deadlock-detection stuck" clean
 run_model bn_id_list "$id_list" "" clean
+run_model bn_pwr "$pwr" "" clean
 
 # Run the message model again with two resets and two epoch values, one
 # transaction per initiator, so that an epoch is reused within a run
@@ -126,6 +141,39 @@ if variant "$id_list" NO_PICK_STALL "$build_dir/bn_id_list_no_pick_stall.m"; the
   run_model bn_id_list_no_pick_stall "$build_dir/bn_id_list_no_pick_stall.m" "" \
     "released slot is not a complete slot of its ID"
 fi
+
+# Each rule of the power handshake must still be caught when it is undone
+pwr_variant() {
+  local switch="$1" expect="$2" source="${3:-$pwr}"
+  local name
+  name="bn_pwr_$(echo "$switch" | tr '[:upper:]' '[:lower:]')"
+  if variant "$source" "$switch" "$build_dir/$name.m"; then
+    run_model "$name" "$build_dir/$name.m" "" "$expect"
+  fi
+}
+
+# The cost sideband is off in the clean run to keep it within the time limit
+pwr_cost="$build_dir/bn_pwr_cost.m"
+sed 's/^  COST: false;/  COST: true;/' "$pwr" >"$pwr_cost"
+if cmp -s "$pwr" "$pwr_cost"; then
+  echo "MODEL FAILED: COST switch not found in bn_pwr.m"
+  failures=$((failures + 1))
+fi
+
+pwr_variant EARLY_WITHDRAW "into a router that is isolated"
+pwr_variant HOLD_NEEDS_CREDITS "all traffic is delivered|into a router that is isolated"
+pwr_variant HOLD_IGNORES_CREDIT "into a router that is isolated|credits not home"
+pwr_variant EARLY_UP "without a credit|exceeds depth|credits conserved"
+pwr_variant NI_NO_HOLD "flit sent into a router that is isolated"
+pwr_variant EARLY_HOLD "flit sent into a router that is isolated"
+pwr_variant HOLD_IGNORES_COST "cost entry sent into a router that is isolated" "$pwr_cost"
+pwr_variant STALE_HOLD "into a router that is isolated"
+pwr_variant KEEP_CREDITS "exceeds depth|credits conserved"
+pwr_variant GATED_MISSES_DOWN "exceeds depth|credits conserved"
+pwr_variant LEND_TO_SLEEPER "credit sent into a router that is isolated|credits not home"
+pwr_variant WAIT_ALL_LINKS "all traffic is delivered|every waking router"
+pwr_variant WAKE_PULSE "all traffic is delivered"
+pwr_variant GATE_NEEDS_WAKE "flit lost in a clock-gated router"
 
 if [ "$failures" -ne 0 ]; then
   echo "MODELS FAILED: $failures"

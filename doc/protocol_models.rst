@@ -1,11 +1,13 @@
 Protocol Models
 ===============
 
-The end-to-end ordering and recovery scheme and the initiator's per-ID
-release list were model-checked in Murphi before their RTL was written. Both
-models are under ``dv/model/murphi`` and ``make model`` runs them with rumur
-(``scripts/run_models.sh``). The run is outside CI. It fails if a model finds
-an error, cannot be generated or compiled, or runs past five minutes.
+The end-to-end ordering and recovery scheme, the initiator's per-ID release
+list and the power handshake between neighbors were model-checked in Murphi
+before their RTL was written. The models are under ``dv/model/murphi`` and
+``make model`` runs them with rumur (``scripts/run_models.sh``), installing
+rumur first where apt is available. The run is outside CI. It fails if a
+model finds an error, cannot be generated or compiled, or runs past five
+minutes.
 
 Message model (bn_order.m)
 --------------------------
@@ -140,9 +142,11 @@ neighbor, and a wake that waits for the power controller.
        or flit enters the isolated router
    * - ``bn_pwr``, ``HOLD_NEEDS_CREDITS``
      - found
-     - With ``hold`` waiting for every credit home, two routers that abort
-       a drain toward each other wait on each other's NI credits, and an
-       off router acknowledges with a cost entry still in flight
+     - With ``hold`` waiting for every credit home, an off router answers
+       while its cost entry is still in flight (run with the cost sideband
+       on). The deadlock form, two routers that abort a drain toward each
+       other and wait on their NIs' credits, needs NI flags with a delay and
+       was found by an earlier, larger version of the model
    * - ``bn_pwr``, ``HOLD_IGNORES_CREDIT``
      - found
      - A router that has just woken lends a credit to a neighbor it still
@@ -297,7 +301,10 @@ without an error. The shipped model has:
   stopped at the time limit,
 * at most two drains and one power-off per router per run,
 * flags between a router and its own NIs read without delay, and the
-  ejection side of each NI as a sink with no credits,
+  ejection side of each NI as a sink with no credits. An NI therefore never
+  injects in the cycle its router raises ``sleep``, which the design allows,
+* the two routers symmetric (one request each), so that rumur's symmetry
+  reduction applies,
 * a horizontal link with arbitrary delays in place of the bond. The
   vertical link's own session rules (gray-coded credit counts, the crossing
   FIFO, poisoned tails) are not modeled again and are covered by the

@@ -161,7 +161,7 @@ if cmp -s "$pwr" "$pwr_cost"; then
 fi
 
 pwr_variant EARLY_WITHDRAW "into a router that is isolated"
-pwr_variant HOLD_NEEDS_CREDITS "all traffic is delivered|into a router that is isolated"
+pwr_variant HOLD_NEEDS_CREDITS "all traffic is delivered|into a router that is isolated" "$pwr_cost"
 pwr_variant HOLD_IGNORES_CREDIT "into a router that is isolated|credits not home"
 pwr_variant EARLY_UP "without a credit|exceeds depth|credits conserved"
 pwr_variant NI_NO_HOLD "flit sent into a router that is isolated"

@@ -749,7 +749,8 @@ checks this).
 Link bring-up and link down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Only a vertical link can go down while its tier runs. Each end runs the link
+Apart from the links of a router that powers off (section Power states),
+only a vertical link can go down while its tier runs. Each end runs the link
 in sessions, and the router never sees a session end: toward the router,
 ``bn_vlink`` is a receiver and sender that are up whenever its tier is out
 of link reset. A session starts in the same way after every reset and,
@@ -1273,7 +1274,7 @@ or credit enables its own capture and ungates the router. Power-off removes
 the router's state, so a router first asks every neighbor and both NIs to
 stop sending to it, and goes off only once all of them have answered.
 
-Four flags on every link carry the handshake. On a link from X to Y, X asks
+These flags on every link carry the handshake. On a link from X to Y, X asks
 and Y answers:
 
 .. list-table::

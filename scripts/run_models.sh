@@ -106,7 +106,9 @@ pwr="$model_dir/bn_pwr.m"
 # Shipped models must be free of errors
 run_model bn_order "$order" "--deadlock-detection stuck" clean
 run_model bn_id_list "$id_list" "" clean
-run_model bn_pwr "$pwr" "" clean
+# The power model ends quiet with every router off and nothing left to do, so
+# stuck states are no error there; its liveness properties catch a real hang
+run_model bn_pwr "$pwr" "--deadlock-detection off" clean
 
 # Run the message model again with two resets and two epoch values, one
 # transaction per initiator, so that an epoch is reused within a run
@@ -148,7 +150,7 @@ pwr_variant() {
   local name
   name="bn_pwr_$(echo "$switch" | tr '[:upper:]' '[:lower:]')"
   if variant "$source" "$switch" "$build_dir/$name.m"; then
-    run_model "$name" "$build_dir/$name.m" "" "$expect"
+    run_model "$name" "$build_dir/$name.m" "--deadlock-detection off" "$expect"
   fi
 }
 

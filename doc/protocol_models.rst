@@ -133,8 +133,7 @@ neighbor, and a wake that waits for the power controller.
        is released twice
    * - ``bn_pwr``
      - 1,256,936
-     - No error, every cover reached, about four minutes on a loaded
-       machine
+     - No error, every cover reached, about two minutes
    * - ``bn_pwr``, ``EARLY_WITHDRAW``
      - found
      - A drain aborted before the neighbor's ``hold`` arrived is followed by

@@ -681,10 +681,6 @@ Flit transfer and credits
      - sender
      - 1
      - Sender out of reset and its link up
-   * - ``sleep``
-     - sender
-     - 1
-     - Sender asks to power off, or is off or waking (section Power states)
    * - ``credit``
      - receiver
      - 4
@@ -693,10 +689,6 @@ Flit transfer and credits
      - receiver
      - 1
      - Receiver out of reset and its link up
-   * - ``hold``
-     - receiver
-     - 1
-     - Receiver answers the sender's ``sleep`` (section Power states)
 
 There is no backpressure signal. A sender sends a flit on VC v only when it
 holds a credit for v, and spends the credit in the same cycle. At most one

@@ -21,9 +21,16 @@ build_one() {
   local dir=$1 name lock=()
   name=$(basename "$dir")
   mkdir -p "$build_dir/$name"
-  [ -f "$dir/hier.vlt" ] && lock=(flock "$mesh_lock")
+  local flags=("${verilator_flags[@]}")
+  # Give the hierarchical build every core, because its top level alone is several hundred C++ files
+  if [ -f "$dir/hier.vlt" ]; then
+    lock=(flock "$mesh_lock")
+    flags=("${flags[@]/#-j/-j}")
+    flags[${#flags[@]}]="-j"
+    flags[${#flags[@]}]="${HIER_JOBS:-0}"
+  fi
   echo "build  $name"
-  if "${lock[@]}" verilator "${verilator_flags[@]}" -f "$dir/tb.f" --top-module "tb_$name" \
+  if "${lock[@]}" verilator "${flags[@]}" -f "$dir/tb.f" --top-module "tb_$name" \
       -Mdir "$build_dir/$name/obj" -o "../sim" >"$build_dir/$name/build.log" 2>&1 \
       && [ -x "$build_dir/$name/sim" ]; then
     echo "built  $name"

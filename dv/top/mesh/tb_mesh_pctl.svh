@@ -12,7 +12,7 @@
     for (genvar t = 0; t < T; t++) begin : g_node
       localparam int unsigned Node = z * T + t;
 
-      assign tile_pwr[Node] = g_tier[z].u_tier.g_tile[t].u_tile.pwr_state_o;
+      assign tile_pwr[Node] = g_tier[z].u_tier.tile_pwr_state[t];
 
       bn_pctl_model u_pctl (
           .clk(clk[z]),

@@ -21,8 +21,13 @@
     cost_msg_t entry;
     logic [ROUTED_W-1:0] routed;
 
-    assign entry  = g_tier[Z].u_tier.g_tile[TILE].u_tile.u_router.u_cost.cost_o;
-    assign routed = g_tier[Z].u_tier.g_tile[TILE].u_tile.u_router.u_cost.routed_i;
+    // Read the tier's nets above the tile, which the hierarchical 4x4x4 build can reach
+    if (TILE % MESH_X < MESH_X - 1) begin : g_east
+      assign entry = g_tier[Z].u_tier.east_fwd_out[TILE].cost;
+    end else begin : g_west
+      assign entry = g_tier[Z].u_tier.west_fwd_out[TILE].cost;
+    end
+    assign routed = g_tier[Z].u_tier.tile_routed[TILE];
 
     always @(posedge clk[Z]) begin
       if (!dev_rst_n[Z]) begin

@@ -109,32 +109,42 @@ for entry in "${units[@]}"; do
     echo "skip   $unit: test $test not written yet"
     continue
   fi
-  if cut -f2 "$table" | grep -qxF "$files"; then
+  # Count the unit's rows still in the table; a unit that lost rows to rewritten lines is topped up
+  # shellcheck disable=SC2086
+  have=$(awk -F'\t' 'NR == FNR { unit[$0] = 1; next } FNR > 1 && ($2 in unit)' \
+    <(printf '%s\n' $files) "$table" | wc -l)
+  if [ "$have" -ge "$per_unit" ]; then
     echo "keep   $unit: already drawn"
     continue
   fi
+  need=$((per_unit - have))
+  seed=$unit
+  [ "$have" -gt 0 ] && seed=$unit-topup
 
   # Alternate units between two control lines and one, so half of all faults are control
   control_count=$(( index % 2 == 1 ? 2 : 1 ))
+  [ "$control_count" -gt "$need" ] && control_count=$need
   drawn=0
   for kind in control data; do
     if [ "$kind" = control ]; then
       want=$control_count
     else
-      want=$((per_unit - control_count))
+      want=$((need - control_count))
     fi
     # shellcheck disable=SC2086
     while IFS=$'\t' read -r file line text; do
       [ "$want" -eq 0 ] && break
+      awk -F'\t' -v f="$file" -v l="$line" '$2 == f && $3 == l { found = 1 } END { exit !found }' \
+        "$table" && continue
       new=$(mutate "$text") || continue
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\tdrawn\tno\t\n' "$next_id" "$file" "$line" "$text" "$new" "$test" >>"$table"
       echo "draw   M$(printf %02d "$next_id") $unit $kind $file:$line"
       next_id=$((next_id + 1))
       want=$((want - 1))
       drawn=$((drawn + 1))
-    done < <(candidates "$kind" $files | shuf --random-source=<(random_source "$unit-$kind"))
+    done < <(candidates "$kind" $files | shuf --random-source=<(random_source "$seed-$kind"))
   done
-  [ "$drawn" -lt "$per_unit" ] && echo "short  $unit: only $drawn lines could be faulted"
+  [ "$drawn" -lt "$need" ] && echo "short  $unit: only $drawn lines could be faulted"
 done
 
 echo "table  $table: $(($(wc -l <"$table") - 1)) rows"

@@ -20,7 +20,13 @@ Features not yet built
        are not built. ``bn_pwr`` therefore never leaves DRAIN, so routers
        stop at Clock-gated and ``pctl_off_req`` stays 0.
    * - Sleeping neighbor in cost selection
-     - ``bn_cost`` does not yet receive the neighbors' sleep state.
+     - ``bn_cost`` takes a neighbor as asleep only when its link is not up.
+       The neighbors' sleep flag belongs to the power-off handshake, which
+       is not built.
+   * - Cost saturating at its maximum under hotspot load
+     - No top-level run raises ``COST_CFG.CLAMP`` and drives the tables to
+       254 under hotspot traffic. Saturation at 254 and the edge value 255
+       are checked only in the ``cost`` unit testbench.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
@@ -31,13 +37,16 @@ Features not yet built
        exists, and the comparison against conventional mode with buffer-level
        selection is not made.
    * - Cost convergence on the 4x4x4 mesh
-     - ``mesh/cost_convergence`` is in the slow list and has not been run,
-       because the 4x4x4 testbench build does not fit yet. The 2x2x4 run
+     - ``mesh/cost_convergence`` is in the slow list and has not been run
+       (see the 4x4x4 entry below). The 2x2x4 run
        (``mesh_small/cost_convergence``) covers the rule at a diameter of 5.
-       The scenario reads each router's cost output and routed count by
-       names inside ``bn_tile``, which the 4x4x4 build cannot reach while it
-       compiles ``bn_tile`` as a hierarchical block. The tier-level link
-       nets carry the same values and must be used there.
+       The scenario reads each router's cost entries and routed count from
+       the tier's nets above the tile, so the hierarchical build can reach
+       them.
+   * - Zero-load latency in every routing mode
+     - ``mesh_small/latency`` and ``mesh/latency`` measure the reset mode
+       (balanced odd-even with cost selection) only. A run that changes the
+       mode with ``set_mode_all`` before measuring is not written.
 
 Missed targets
 --------------
@@ -53,16 +62,22 @@ Missed targets
        test runs and 20 mutants). The 2x2x4 and 2x2x2 top-level testbench
        builds and the mutant run take most of it.
    * - All 64 initiators under random traffic (4x4x4)
-     - The ``mesh`` runs (``dv/top/mesh/tests.txt``) are in ``make test``
-       with the tile built as a hierarchical block, but no 4x4x4 run has
-       finished yet. The first hierarchical build waited behind other
-       4x4x4 builds on an overloaded machine. Their results, build time and
-       memory are not measured.
+     - Not run. The ``mesh`` testbench builds the tile once as a
+       hierarchical block, but no 4x4x4 build has finished on the shared
+       development machine. The tile's verilation alone takes 4.4 GB, the
+       top level about 4.2 GB and 547 C++ files, and one attempt was
+       stopped by the kernel's out-of-memory killer while other builds
+       ran. Until its build time and memory are measured, its runs
+       (``random_fill``, ``random_busy``, ``full_reset``, ``tier_reset_0``
+       to ``3``, ``poweron_first_access``, ``latency``,
+       ``write_behind_reads``, ``local_recovery``, ``cost_convergence``,
+       ``pwr_idle_gate`` and the soak and power runs) are in
+       ``dv/top/mesh/tests_full.txt`` (``make test-full``). The
+       per-landing top-level runs use the 2x2x4 mesh.
    * - Multi-hop horizontal latency
      - ``mesh/latency`` measures three hops in x, y and z, but it has not
        run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
-       horizontal hop only. Only the tier's reset mode is measured, because
-       the mode cannot be changed until the register block is merged.
+       horizontal hop only.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
@@ -88,7 +103,7 @@ Missed targets
        back into the vlink credit count in one cycle. It will likely fail
        after placement. Breaking it costs a cycle of the vertical credit loop.
    * - ``make pnr``
-     - Not run. A whole tile of about 199,000 cells does not fit the
+     - Not run. A whole tile of about 238,000 cells does not fit the
        machine's memory, and a unit-by-unit run was not set up. No layout,
        routing or sign-off timing result is claimed.
    * - Gate-level run from X of the synthesized tile
@@ -116,16 +131,11 @@ Weaknesses found and not yet fixed
        ``mesh_small/poweron_first_access``). It has not been reproduced,
        because no 4x4x4 testbench build completed on the shared machine.
        The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
-       (``make test-full``), and ``mesh/poweron_first_access`` repeats it
-       on every landing. The recovery exit, the mode merge and
+       (``make test-full``), with ``mesh/poweron_first_access``, which
+       is listed as known failing until it has run. The recovery exit, the mode merge and
        short power-on pulses were checked at four tiers in the ``recover``
        testbench, and the reset sequencer now holds the link reset for
        2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.
-   * - Top-level runs with the register block
-     - The tier now starts in balanced odd-even routing and holds injection
-       until the stack agrees on a mode. The ``mesh_small`` and ``noc_elab``
-       runs have not been repeated with these changes, because no top-level
-       build slot came free. The ``recover`` and ``ni_init`` unit runs pass.
    * - Selection mode after a lone ``por_n``
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
@@ -139,18 +149,18 @@ Weaknesses found and not yet fixed
        power-up, but the NIs advertise their ejection credits at once, and
        those would be lost. The NIs must wait for the router's ``ready``
        before they advertise.
-   * - Clock-gating measurements
-     - Only the tile smoke test (``tile_pwr/tile_gate``) checks gating
-       directly. Flop-cycles under enable at 5 % load and gating of the
-       whole mesh after 2,000 idle cycles are not measured yet. The other
-       unit and mesh tests run with gating on and ``bn_pwr_chk`` armed.
+   * - Clock-gating measurements at 4x4x4
+     - Gating of every router and vertical link after 2,000 idle cycles and
+       flop-cycles under enable are measured on the 2x2x4 mesh only
+       (``mesh_small/pwr_idle_gate``, ``make enable-count``). The 4x4x4
+       run ``mesh/pwr_idle_gate`` has not run (see the 4x4x4 entry).
    * - Clock enables on the allocation path
      - The per-VC, S2 and crossbar clock enables are decoded from the
        allocator's grant, the S1 critical path, so the clock gate's setup
        time adds to it. Not timed yet.
    * - Late-write check after a reset
-     - ``+check_late_writes`` is set only in the 4x4x4 mesh runs, which have
-       not run yet. An earlier form that also judged writes still waiting in
+     - ``+check_late_writes`` is set only in the local-recovery runs and the
+       4x4x4 reset runs. An earlier form that also judged writes still waiting in
        their NI flagged such writes in the ``mesh_small`` tier reset runs,
        and the narrowed form has not been run at 2x2x4. A write whose slice
        answered SLVERR is not judged.
@@ -171,10 +181,6 @@ Weaknesses found and not yet fixed
        also need 65,536 idle cycles per step at the reset value of
        ``OFF_THRESHOLD``, so they run only in ``make test-full`` (4x4x4)
        and are listed as known failing.
-   * - Power checks at 4x4x4
-     - ``tb_mesh_pctl.svh`` reads each tile's ``pwr_state_o`` through the
-       tile instance. A Verilator hierarchical build of ``bn_tile`` cannot
-       be reached that way, so the 4x4x4 power runs have not been built.
    * - Commit-cycle cover at the top level
      - The mesh sweep sees the commit only through ``pwr_state_o``, so its
        cover counts a handshake in the cycle the state changes or the

@@ -408,8 +408,10 @@ the Interface Specification allows. Each node's generator, slice and two
 port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
-``mesh`` builds the testbench at 4x4x4 and runs in ``make test`` on every
-landing. Its ``hier.vlt`` makes Verilator build ``bn_tile`` once as a
+``mesh`` builds the testbench at 4x4x4. Its runs are in
+``dv/top/mesh/tests_full.txt`` (``make test-full``), because no build of it
+has finished on the shared development machine yet, so its time and memory
+are not known. Its ``hier.vlt`` makes Verilator build ``bn_tile`` once as a
 hierarchical block for all 64 nodes, because the flat 4x4x4 build does not
 fit CI's time or memory. The test runner starts this build first, in the
 background and under the lock ``/tmp/bn_mesh444.lock``, so that only one
@@ -646,8 +648,7 @@ Other top-level testbenches
      - R
    * - noc_elab_full ``noc_elab_4x4x4``
      - The network at full size with directed writes and reads. It is listed
-       for ``make test-full`` only, because ``mesh`` covers the full size on
-       every landing.
+       for ``make test-full`` only, with the ``mesh`` runs at full size.
      - A1
    * - axi_chk ``reset_idle``
      - Self-test of the AXI port checker: readies in the first cycle after
@@ -998,9 +999,9 @@ the known-issues list:
 * Mutants: ``make mutants-draw`` has drawn the table in
   ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
   This plan records no mutant score.
-* Cost convergence on the 4x4x4 mesh: the ``cost_convergence`` line is in
-  ``dv/top/mesh/tests.txt``. Only the 2x2x4 run
-  has a result.
+* The 4x4x4 runs in ``dv/top/mesh/tests_full.txt`` (the 64-initiator
+  acceptance, latency over three hops, cost convergence and gating of the
+  whole mesh) have not run, because no 4x4x4 build has finished.
 * Throughput (A2): the open-loop load generator and the saturation sweep are
   not written, so no saturation figure exists.
 * Power-off (A4 and C1): the power-off runs and the neighbor handshake

@@ -215,8 +215,17 @@ module tb_tile_pwr;
     rst_link_n = 1;
     rst_n = 1;
     $display("reset released, state %0d", pwr_state_o);
-    wait_cycles(60);
-    $display("after 60 idle cycles: state %0d idle %0d", pwr_state_o, idle_o);
+    // Wait out the cost tables' bring-up resend, one entry a cycle on every link, then the gate
+    // threshold; 600 cycles covers six full resends of 64 entries
+    begin
+      int waited;
+      waited = 0;
+      while (pwr_state_o != PWR_GATED && waited < 600) begin
+        wait_cycles(1);
+        waited++;
+      end
+      $display("gated %0d cycles after reset: state %0d idle %0d", waited, pwr_state_o, idle_o);
+    end
     if (pwr_state_o != PWR_GATED) begin
       errors++;
       $display("not gated");

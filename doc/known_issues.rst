@@ -185,7 +185,11 @@ Weaknesses found and not yet fixed
      - The mesh sweep sees the commit only through ``pwr_state_o``, so its
        cover counts a handshake in the cycle the state changes or the
        first delay at which the router sleeps. The exact colliding cycle
-       is covered in the ``pwr`` unit tests.
+       is covered in the ``pwr`` unit tests. Since the cost network joined
+       the tile, its bring-up resend moves the cycle at which a router
+       first goes idle, the sweep window no longer reaches the commit, and
+       ``mesh_small/pwr_commit_gate`` fails its cover check. It is listed
+       as known failing.
    * - Tile power
      - ``make power`` has not been run, because it needs the tile netlist
        of ``make synth``. The load run's VCD holds the whole testbench

@@ -50,7 +50,7 @@ run_one() {
   if [ ! -x "$sim" ]; then
     echo "FAIL testbench did not build" >"$out.result"
   else
-    (cd "$build_dir/$name" && timeout "$test_timeout" ./sim "$@") >"$out.log" 2>&1
+    (cd "$build_dir/$name" && BN_ROOT="$root" timeout "$test_timeout" ./sim "$@") >"$out.log" 2>&1
     status=$?
     local passed failed
     passed=$(grep -c "^TEST PASSED $test\$" "$out.log")

@@ -101,7 +101,7 @@ module tb_regs;
 
     // Compile the header as C and dump every macro
     cmd = {
-      "d=$PWD; while [ ! -f \"$d/include/bn_noc_regs.h\" ] && [ \"$d\" != / ]; ",
+      "d=${BN_ROOT:-$PWD}; while [ ! -f \"$d/include/bn_noc_regs.h\" ] && [ \"$d\" != / ]; ",
       "do d=$(dirname \"$d\"); done; ",
       "gcc -std=c99 -Wall -Wextra -Werror -pedantic -o regs_dump \"$d/dv/unit/regs/regs_dump.c\" ",
       "&& ./regs_dump > regs_dump.txt"

@@ -181,47 +181,31 @@ module bn_ni_init_rd
   end
 
   // Reroute every queued request after a mode change
-  // A request accepted before the change carries the old mode's first hop. The sweep rewrites one
-  // entry a cycle, in use or not, and injection stays held until it has passed them all.
-  logic [TAG_W-1:0] reroute_entry_q;
-  logic reroute_active_q;
-  route_mode_e reroute_mode_q;
+  logic [TAG_W-1:0] reroute_entry;
+  logic reroute_active;
   port_mask_t reroute_adm;
   port_e reroute_pick;
 
-  bn_route u_reroute (
-      .node   (node_i),
-      .dst    (queue_dst_q[reroute_entry_q]),
-      .in_port(PORT_LOCAL),
-      .mode   (mode_i),
-      .adm    (reroute_adm),
-      .pick   (reroute_pick)
+  bn_ni_init_reroute #(
+      .SLOTS(READ_SLOTS)
+  ) u_reroute (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .node_i  (node_i),
+      .mode_i  (mode_i),
+      .dst_i   (queue_dst_q[reroute_entry]),
+      .entry_o (reroute_entry),
+      .active_o(reroute_active),
+      .adm_o   (reroute_adm),
+      .pick_o  (reroute_pick),
+      .busy_o  (reroute_busy_o)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reroute_mode_q   <= mode_i;
-      reroute_active_q <= 1'b0;
-      reroute_entry_q  <= '0;
-    end else if (mode_i != reroute_mode_q) begin
-      reroute_mode_q   <= mode_i;
-      reroute_active_q <= 1'b1;
-      reroute_entry_q  <= '0;
-    end else if (reroute_active_q) begin
-      reroute_entry_q <= reroute_entry_q + 1'b1;
-      if (reroute_entry_q == TAG_W'(READ_SLOTS - 1)) begin
-        reroute_active_q <= 1'b0;
-      end
-    end
-  end
-
-  assign reroute_busy_o = reroute_active_q || (mode_i != reroute_mode_q);
 
   // Store requests; a new request overrides the sweep on its own entry
   always_ff @(posedge clk) begin
-    if (reroute_active_q) begin
-      queue_adm_q[reroute_entry_q]  <= reroute_adm;
-      queue_pick_q[reroute_entry_q] <= reroute_pick;
+    if (reroute_active) begin
+      queue_adm_q[reroute_entry]  <= reroute_adm;
+      queue_pick_q[reroute_entry] <= reroute_pick;
     end
     if (queue_push) begin
       queue_slot_q[queue_wr_q[TAG_W-1:0]]  <= alloc_slot;

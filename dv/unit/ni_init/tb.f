@@ -6,6 +6,7 @@ rtl/lib/bn_ram_1p.sv
 rtl/router/bn_route.sv
 rtl/ni/bn_ni_init_decode.sv
 rtl/ni/bn_ni_init_order.sv
+rtl/ni/bn_ni_init_reroute.sv
 rtl/ni/bn_ni_init_rd.sv
 rtl/ni/bn_ni_init_wr.sv
 rtl/ni/bn_ni_init_inject.sv

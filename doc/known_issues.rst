@@ -57,10 +57,15 @@ Missed targets
 
    * - Item
      - Reason and effect
-   * - CI time of ten minutes
-     - Missed. ``.ci/run`` took 17.6 minutes on 8 cores (lint, elab, 129
-       test runs and 20 mutants). The 2x2x4 and 2x2x2 top-level testbench
-       builds and the mutant run take most of it.
+   * - CI time of thirty minutes
+     - Not measured for this build. A ``.ci/run`` on a clean clone was
+       started beside other builds and had not finished when this list was
+       written. The ``mesh_small`` and ``noc_elab`` builds now take more
+       than 30 minutes each on a shared machine, because one C++ file of
+       the mesh testbench module (about 10 MB, the scenario tasks) is
+       compiled at -O1 as a whole. The last measured run took 17.6 minutes
+       on 8 cores with 129 test runs and 20 mutants, before the cost
+       network, clock gating, the register block and their tests.
    * - All 64 initiators under random traffic (4x4x4)
      - Not run. The ``mesh`` testbench builds the tile once as a
        hierarchical block, but no 4x4x4 build has finished on the shared

@@ -49,7 +49,7 @@ First review
      - ni_tgt drives AW and W on independent channels. Testbench slices can
        hold AWREADY until WVALID.
      - ni_tgt ``ni_tgt_aw_after_w_1``, ``ni_tgt_aw_after_w_2``; ni_pair
-       ``ni_pair_aw_after_w``; mesh ``random_s2_errors``.
+       ``ni_pair_aw_after_w``; mesh_small ``random_s2_errors``.
    * - DR-04
      - Tier 1 resets alone while a tier-0 read response passes through it.
        The slot never completes and later same-ID responses block behind it.
@@ -67,7 +67,8 @@ First review
      - An arriving flit enables its own capture. Power-off needs both NIs
        idle and a wake aborts it until the off request is issued.
      - ``bn_pwr_chk`` (``a_arrival_clocked``, ``a_commit_yields``) armed in
-       every mesh and noc run. No directed gating-edge test yet.
+       every mesh and noc run; pwr ``pwr_commit_gate`` and ``pwr_commit_off``
+       put a wake on the commit cycle at unit level.
    * - DR-06
      - Software writes XYZ while routers are off, and they wake with a
        retained balanced copy while the NIs route in XYZ. A packet at
@@ -105,8 +106,9 @@ First review
      - Serious
      - A packet enters the network only when all its flits are in the NI.
        NI latency is measured from the handshake that completes the burst.
-     - ni_init ``ni_init_latency``; ni_tgt ``ni_tgt_latency``; mesh
-       ``latency``.
+     - ni_init ``ni_init_latency``; ni_tgt ``ni_tgt_latency``; mesh_small
+       ``latency`` (mesh ``latency`` at 4x4x4 is in the slow list and has
+       not run).
    * - DR-10
      - A 64-cycle sweep leaves one cycle of slack in the 576-cycle cost
        convergence and loses it to pipeline and bond delay.

@@ -58,14 +58,12 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of thirty minutes
-     - Not measured for this build. A ``.ci/run`` on a clean clone was
-       started beside other builds and had not finished when this list was
-       written. The ``mesh_small`` and ``noc_elab`` builds now take more
-       than 30 minutes each on a shared machine, because one C++ file of
-       the mesh testbench module (about 10 MB, the scenario tasks) is
-       compiled at -O1 as a whole. The last measured run took 17.6 minutes
-       on 8 cores with 129 test runs and 20 mutants, before the cost
-       network, clock gating, the register block and their tests.
+     - Missed. On 8 cores shared with other builds, ``.ci/run`` on a clean
+       clone took 28.0 minutes through ``make test`` (lint, elab and 184
+       test runs), and ``make mutants-ci`` took 11 minutes for 26 rows on a
+       clean clone of the final tree, so about 39 minutes in all. The
+       ``mesh_small`` and ``noc_elab`` builds take most of it, because one
+       large C++ file of each is compiled at -O1 as a whole.
    * - All 64 initiators under random traffic (4x4x4)
      - Not run. The ``mesh`` testbench builds the tile once as a
        hierarchical block, but no 4x4x4 build has finished on the shared

@@ -77,7 +77,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mutants | 30 over ten units | 30 rows over the ten units: 23 killed, 1 proved equivalent (M24), 2 waived (M03, M14), 1 survivor (M25) and 3 register-block rows not run yet. The 26 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | not measured for this build; see doc/known_issues.rst | `.ci/run` (`make ci`) |
+| CI run time, 8 cores | aim of 30 minutes | about 39 minutes on a shared machine (28.0 through `make test`, 11 for `make mutants-ci`) | `.ci/run` (`make ci`) |
 
 Saturation throughput is not measured, because the open-loop load sweep is not written. The 64-initiator runs, zero-load latency over three hops and cost convergence at 4x4x4 are in `dv/top/mesh`; see doc/known_issues.rst for their state.
 

@@ -198,11 +198,8 @@ Weaknesses found and not yet fixed
        of ``make synth``. The load run's VCD holds the whole testbench
        (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
        to ``$dumpvars``.
-   * - Mutant survivors and rows not yet run
-     - M25 (``bn_cost``: the S4 valid flop leaving reset set) survives
-       ``router_balanced_cost`` and the ``cost`` reset and idle runs, because
-       the stage's data flops hold zero in simulation, and needs a test
-       from random initial state. The register block's
+   * - Mutant rows not yet run
+     - The register block's
        rows M32 to M34 are drawn but have not been run, because each needs
        its own ``mesh_small`` build. These rows are outside ``make
        mutants-ci`` until they are killed. The pool has 30 rows: 4 rows left

@@ -19,6 +19,15 @@ watchdog fails a run that hangs. Tests listed in ``dv/known_failing.txt`` are
 run and reported but do not fail the target, and each of them is also in the
 known-issues list.
 
+A run that ends in ``+verilator+rand+reset+2 +verilator+seed+<n>`` starts
+from random initial state: every flop and memory holds a random value until
+reset, so a reset value that is missing or wrong shows up as a wrong result.
+These runs are the ``cost`` runs ``cost_random_init`` and
+``cost_random_init_edge``, the ``vlink`` runs ``random_init`` and
+``reset_random_init``, the ``ni_tgt`` runs ``ni_tgt_reset`` and
+``ni_tgt_reset_early``, and the ``ni_pair`` runs ``ni_pair_reset`` and
+``ni_pair_reset_early``. Every other run starts with every flop at zero.
+
 ``make model`` runs the Murphi protocol models outside CI (see the Protocol
 Models document).
 
@@ -171,7 +180,9 @@ the copies the testbench has sent, the routing model's admissible set from
 Local, and the routed-flit count run through the decay rule. Because the
 specification fixes settled values rather than cycle timing, a table is
 compared once the unit has been quiet for 300 cycles, and a test fails if it
-does not settle within 20,000.
+does not settle within 20,000. After every reset the links are held down for
+100 cycles, in which the unit must send no entry, and ``idle_o`` must be high
+at the end of them.
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +231,11 @@ does not settle within 20,000.
      - After bring-up the unit sends nothing for 3,000 cycles and
        ``idle_o`` stays high
      - I3
+   * - ``cost_random_init``, ``cost_random_init_edge``
+     - From random initial state, then random neighbor bursts as in
+       ``cost_recompute``. The corner router (node 0) is the one whose
+       all-zero start hides a wrong reset value in the recompute pipeline.
+     - R
 
 Vertical link (dv/unit/vlink)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

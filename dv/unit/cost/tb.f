@@ -1,3 +1,5 @@
+--x-assign unique
+--x-initial unique
 rtl/bn_pkg.sv
 rtl/router/bn_route.sv
 rtl/router/bn_cost_pick.sv

@@ -17,6 +17,9 @@ module tb_cost;
   localparam int unsigned SETTLE_LIMIT = 20000;
   localparam int unsigned RESEND_LIMIT = 1000;
 
+  // Links stay down this long after each reset, which covers one pass over every entry
+  localparam int unsigned DOWN_CYCLES = 100;
+
   // Run settings
   string                        test_name;
   route_mode_e                  mode;
@@ -309,6 +312,18 @@ module tb_cost;
              rounds * LOOKUPS, ties, wrong);
   endtask
 
+  // With every link down after reset, V and S both hold hop counts, so nothing may leave
+  task automatic check_quiet_after_reset(input string what, input int unsigned sends_before);
+    repeat (DOWN_CYCLES) @(posedge clk);
+    $display("[%0d] %s: %0d entries sent with the links down, idle %b", cycle, what,
+             sends - sends_before, idle);
+    if (sends != sends_before) begin
+      report_error($sformatf("%s: %0d entries sent before any link came up", what,
+                             sends - sends_before));
+    end
+    if (!idle) report_error($sformatf("%s: idle_o low with the links down", what));
+  endtask
+
   // Reset the unit, bring every link up and wait for the tables to settle
   task automatic start_up();
     rst_n   <= 1'b0;
@@ -317,7 +332,7 @@ module tb_cost;
     rst_n <= 1'b1;
     model.reset();
     reset_neighbors();
-    repeat (3) @(posedge clk);
+    check_quiet_after_reset("after reset", sends);
     clear_resend();
     link_up <= link_present;
     settle("bring-up");
@@ -583,6 +598,7 @@ module tb_cost;
 
   // Reset in the middle of updates, then check the first cycle and the bring-up
   task automatic run_reset_mid();
+    int unsigned sends_at_reset;
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < int'(rng.range(50, 400)); i++) begin
         random_update(30);
@@ -596,6 +612,7 @@ module tb_cost;
       routed  = '0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
+      sends_at_reset = sends;
       model.reset();
       for (int p = 0; p < NUM_PORTS; p++) send_queue[p].delete();
 
@@ -618,7 +635,7 @@ module tb_cost;
       end
       check_ranks(20, "before bring-up after reset");
       foreach (received[d]) received[d] = -1;
-      repeat (5) @(posedge clk);
+      check_quiet_after_reset($sformatf("reset %0d", round), sends_at_reset);
       clear_resend();
       link_up <= link_present;
       settle($sformatf("bring-up after reset %0d", round));

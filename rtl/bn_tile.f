@@ -17,6 +17,7 @@ rtl/router/bn_alloc_rr.sv
 rtl/router/bn_inport.sv
 rtl/router/bn_route.sv
 rtl/router/bn_cost_pick.sv
+rtl/router/bn_cost_array.sv
 rtl/router/bn_cost.sv
 rtl/router/bn_router.sv
 rtl/router/bn_xbar_out.sv

@@ -157,28 +157,23 @@ module bn_cost
   // After reset each copy holds the neighbor's hop count, one less or one more than our own
   // depending on whether the neighbor lies toward the destination.
   for (genvar l = 0; l < LINKS; l++) begin : g_copy
-    entry_mask_t write;
+    cost_t init[NUM_NODES];
 
-    always_comb begin
-      write = '0;
-      write[rx_dst_q[l]] = rx_valid_q[l];
+    for (genvar d = 0; d < NUM_NODES; d++) begin : g_init
+      assign init[d] = !link_exists[l] ? COST_NONE : ahead[d][l] ? hops[d] - 1'b1 : hops[d] + 1'b1;
     end
 
-    for (genvar d = 0; d < NUM_NODES; d++) begin : g_entry
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          if (!link_exists[l]) begin
-            copy_q[l][d] <= COST_NONE;
-          end else if (ahead[d][l]) begin
-            copy_q[l][d] <= hops[d] - 1'b1;
-          end else begin
-            copy_q[l][d] <= hops[d] + 1'b1;
-          end
-        end else if (write[d]) begin
-          copy_q[l][d] <= rx_value_q[l];
-        end
-      end
-    end
+    bn_cost_array #(
+        .entry_t(cost_t)
+    ) u_table (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .init_i   (init),
+        .write_i  (rx_valid_q[l]),
+        .index_i  (rx_dst_q[l]),
+        .data_i   (rx_value_q[l]),
+        .entries_o(copy_q[l])
+    );
   end
 
   // Routed-flit count with decay and clamp
@@ -339,22 +334,21 @@ module bn_cost
     s2_rank.yz = order(s2_axis_cost_q[1], s2_axis_cost_q[2]);
   end
 
-  entry_mask_t rank_write;
+  rank_t rank_init[NUM_NODES];
 
-  always_comb begin
-    rank_write = '0;
-    rank_write[s2_dst_q] = s2_valid_q;
-  end
+  assign rank_init = '{default: '0};
 
-  for (genvar d = 0; d < NUM_NODES; d++) begin : g_rank
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        rank_q[d] <= '0;
-      end else if (rank_write[d]) begin
-        rank_q[d] <= s2_rank;
-      end
-    end
-  end
+  bn_cost_array #(
+      .entry_t(rank_t)
+  ) u_rank (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_i   (rank_init),
+      .write_i  (s2_valid_q),
+      .index_i  (s2_dst_q),
+      .data_i   (s2_rank),
+      .entries_o(rank_q)
+  );
 
   logic  s3_valid_q;
   node_t s3_dst_q;
@@ -393,22 +387,17 @@ module bn_cost
     end
   end
 
-  entry_mask_t v_write;
-
-  always_comb begin
-    v_write = '0;
-    v_write[s3_dst_q] = s3_valid_q;
-  end
-
-  for (genvar d = 0; d < NUM_NODES; d++) begin : g_v
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        v_q[d] <= hops[d];
-      end else if (v_write[d]) begin
-        v_q[d] <= s3_value;
-      end
-    end
-  end
+  bn_cost_array #(
+      .entry_t(cost_t)
+  ) u_v (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_i   (hops),
+      .write_i  (s3_valid_q),
+      .index_i  (s3_dst_q),
+      .data_i   (s3_value),
+      .entries_o(v_q)
+  );
 
   logic  s4_valid_q;
   node_t s4_dst_q;
@@ -558,22 +547,17 @@ module bn_cost
     end
   end
 
-  entry_mask_t sent_write;
-
-  always_comb begin
-    sent_write = '0;
-    sent_write[tx_dst_q] = tx_valid_q;
-  end
-
-  for (genvar d = 0; d < NUM_NODES; d++) begin : g_sent
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        sent_q[d] <= hops[d];
-      end else if (sent_write[d]) begin
-        sent_q[d] <= tx_value;
-      end
-    end
-  end
+  bn_cost_array #(
+      .entry_t(cost_t)
+  ) u_sent (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_i   (hops),
+      .write_i  (tx_valid_q),
+      .index_i  (tx_dst_q),
+      .data_i   (tx_value),
+      .entries_o(sent_q)
+  );
 
   assign cost_o = cost_q;
 

@@ -6,6 +6,7 @@ rtl/lib/bn_clk_gate.sv
 rtl/router/bn_router_pkg.sv
 rtl/router/bn_route.sv
 rtl/router/bn_cost_pick.sv
+rtl/router/bn_cost_array.sv
 rtl/router/bn_cost.sv
 rtl/router/bn_alloc_rr.sv
 rtl/router/bn_alloc.sv

@@ -33,6 +33,10 @@ if {[info exists ::env(PATHS)]} {
     -format summary -digits 1 >> $::env(PATHS)
 }
 
+# List endpoints that no check reaches
+check_setup -verbose -unconstrained_endpoints -no_clock -loops
+
+report_worst_slack -max -digits 1
 report_wns -digits 1
 report_tns -digits 1
 puts BN_STA_DONE

@@ -62,8 +62,14 @@ mesh_dir=$work/bn_noc
 run_flow bn_noc "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" SYNTH_BLACKBOXES=bn_tile
 
 # Check that every tile instance has the same parameters as the synthesized tile
-tile_parameters=$(grep -A5 "^ *bn_tile #(" "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" \
-  | grep -o "^ *\.[A-Z_]*([^)]*)" | sort -u)
+# The slang front end also writes the tile's module-level genvars (d) on the boxed instances.
+# They are not parameters, so the check skips them and the link below unsets them with the rest.
+mesh_netlist=$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v
+instance_parameters=$(awk '/^ *bn_tile #\(/ { inside = 1; next } inside && /^ *\)/ { inside = 0 } inside' \
+  "$mesh_netlist" | sort -u)
+tile_parameters=$(echo "$instance_parameters" | grep -o "^ *\.[A-Z_]*([^)]*)" | sort -u)
+unset_parameters=$(echo "$instance_parameters" | grep -o "^ *\.[A-Za-z_][A-Za-z_0-9]*" | tr -d ' .' \
+  | sort -u | sed 's/^/-unset /' | tr '\n' ' ')
 expected_parameters=".MAP_BASE(32'b10000000000000000000000000000000)
 .MESH_X(32'b00000000000000000000000000000100)
 .MESH_Y(32'b00000000000000000000000000000100)
@@ -80,15 +86,15 @@ libs=$(ls "$flow"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_* \
   "$flow"/platforms/asap7/lib/NLDM/fakeregfile_*.lib | sed 's/^/read_liberty -lib /; s/$/ ;/' | tr '\n' ' ')
 if ! yosys -q -l "$mesh_dir/mesh.log" -p "$libs \
     read_verilog $tile_dir/results/asap7/bn_tile/base/1_2_yosys.v; \
-    read_verilog $mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v; \
-    setparam -unset MAP_BASE -unset MESH_X -unset MESH_Y -unset MESH_Z t:bn_tile; \
+    read_verilog $mesh_netlist; \
+    setparam $unset_parameters t:bn_tile; \
     hierarchy -check -top bn_noc; tee -o $mesh_dir/mesh_stat.txt stat" \
     >/dev/null 2>&1; then
   tail -20 "$mesh_dir/mesh.log"
   echo "yosys  FAILED mesh"
   exit 1
 fi
-tile_instances=$(grep -cE "^ *bn_tile( |$)" "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v")
+tile_instances=$(grep -cE "^ *bn_tile( |$)" "$mesh_netlist")
 
 # Summarize
 tile_stat=$tile_dir/reports/asap7/bn_tile/base/synth_stat.txt
@@ -103,7 +109,10 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   printf '%-28s %s\n' "mesh cells" "$(count_cells "$mesh_dir/mesh_stat.txt" all)"
   printf '%-28s %s\n' "mesh flops" "$(count_cells "$mesh_dir/mesh_stat.txt" flop)"
   printf '%-28s %s\n' "mesh macros" "$(count_cells "$mesh_dir/mesh_stat.txt" macro)"
-  grep -E "^(wns|tns)" "$tile_dir/sta.log"
+  grep -E "^(worst slack|wns|tns)" "$tile_dir/sta.log"
+  unchecked=$(awk '/unconstrained endpoint|no clock|combinational loop/ { n = 1; print; next }
+    n && /^  / { print; next } { n = 0 }' "$tile_dir/sta.log")
+  echo "${unchecked:-every endpoint constrained, no combinational loop}"
   sed -n '/^ten worst setup paths/,/^$/p' "$tile_dir/sta.log"
   sed -n '/^ten worst register to register paths/,/^$/p' "$tile_dir/sta.log"
 } | tee "$work/summary.txt"

@@ -193,6 +193,27 @@ the LT cycle and stores the chosen port with the flit, as buffer-level
 selection does. The rules are in the Interface Specification, section
 Routing.
 
+Timing
+~~~~~~
+
+S1 is the critical stage of the router. Its paths start at the input VC
+state and the output credit counters, pass both allocator levels, and end in
+the output VC state, the credit counters, the S2 registers and the clock-gate
+enables decoded from the grants. Three choices keep it inside the period:
+
+* The routed-flit count for the cost unit and the tile's status output is
+  taken from the grants and registered in the router before it is used.
+* The winner's fields are picked with one-hot AND-OR muxes beside the output
+  arbiters, so no index is decoded after them.
+* The cost unit spreads its minimum, add and compare over four stages, and
+  its rank lookups read stored compares only.
+
+A vertical credit reaches allocation in the cycle it arrives, and the tier
+straps (``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit
+and ready. These inputs carry the full input budget and form the worst
+paths of the tile. Between registers the slack is several times larger.
+The measured figures and the constraints are in ``syn/README.rst``.
+
 Vertical links
 --------------
 

@@ -86,25 +86,20 @@ Missed targets
        alignment (target 8). One VC still streams at the slower clock's full
        rate. ``vlink/loop_drift`` is listed as known failing.
    * - Tile size
-     - 238,317 cells, 35,814 flops and 63 register-file macros after
-       ``make synth`` with the cost network, against about 60,000 cells and
-       40 to 60 macros in the plan. The 256-bit request queues in
+     - 242,024 cells, 35,892 flops, 121 clock gates and 63 register-file
+       macros after ``make synth``, against about 60,000 cells and 40 to 60
+       macros in the plan. The 256-bit request queues in
        ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
        cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
        groups.
-   * - Tile timing after the cost network
-     - The ``make synth`` run with the cost network gave a worst slack of
-       -342 ps, from ``up_absent_i`` through allocation to ``routed_o`` and
-       on into the cost unit's count and dirty mask. The routed-flit count
-       is now registered in the router, which removes those paths, but
-       synthesis has not been run again. The same run also showed
-       ``up_absent_i`` through allocation into the vertical link's credit
-       count at -77 ps, a path the cost network does not touch.
-   * - Timing margin on the vertical credit path
-     - ``make synth`` meets 400 MHz before placement, but the worst path
-       (+122 ps) runs from the vlink credit compare through allocation and
-       back into the vlink credit count in one cycle. It will likely fail
-       after placement. Breaking it costs a cycle of the vertical credit loop.
+   * - Tile timing after placement
+     - ``make synth`` meets 400 MHz with a worst slack of +155.9 ps, but
+       synthesis has no wire delay. The worst paths start at the tier
+       straps ``down_absent_i`` and ``up_absent_i``, which carry the full
+       input budget of 750 ps although they never change in operation, and
+       run through allocation into clock-gate enables and the vertical
+       links' credit state. Between registers the worst slack is +819.0 ps.
+       No placed timing exists (see ``make pnr``).
    * - ``make pnr``
      - Not run. A whole tile of about 238,000 cells does not fit the
        machine's memory, and a unit-by-unit run was not set up. No layout,
@@ -157,10 +152,6 @@ Weaknesses found and not yet fixed
        flop-cycles under enable are measured on the 2x2x4 mesh only
        (``mesh_small/pwr_idle_gate``, ``make enable-count``). The 4x4x4
        run ``mesh/pwr_idle_gate`` has not run (see the 4x4x4 entry).
-   * - Clock enables on the allocation path
-     - The per-VC, S2 and crossbar clock enables are decoded from the
-       allocator's grant, the S1 critical path, so the clock gate's setup
-       time adds to it. Not timed yet.
    * - Late-write check after a reset
      - ``+check_late_writes`` is set only in the local-recovery runs and the
        4x4x4 reset runs. An earlier form that also judged writes still waiting in

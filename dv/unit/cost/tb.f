@@ -3,6 +3,7 @@
 rtl/bn_pkg.sv
 rtl/router/bn_route.sv
 rtl/router/bn_cost_pick.sv
+rtl/lib/bn_clk_gate.sv
 rtl/router/bn_cost_array.sv
 rtl/router/bn_cost.sv
 rtl/chk/bn_cost_chk.sv

@@ -383,7 +383,8 @@ Cost network
 copy of each of the six neighbors' tables, the value last sent for every
 entry and a rank table of 64 entries of 6 bits. All of them are flops,
 because the rank table is read by eight lookups at once and the copies are
-written by six links at once. The rules it implements are in the Interface
+written by six links at once. Each table is a ``bn_cost_array``, which
+clocks a group of eight entries only in a cycle that writes one of them. The rules it implements are in the Interface
 Specification, section Cost network.
 
 Work is driven by four 64-bit masks: dirty (due for recomputation), send
@@ -568,6 +569,8 @@ still reaches the gated flops.
      - The input wins a VC or moves a flit
    * - Round-robin pointer, per arbiter
      - The arbiter grants
+   * - Cost tables (V, last sent, rank, neighbor copies), per eight entries
+     - One of the eight entries is written
    * - Vertical link data path
      - The router clock runs or the link has work
 

@@ -86,19 +86,19 @@ Missed targets
        alignment (target 8). One VC still streams at the slower clock's full
        rate. ``vlink/loop_drift`` is listed as known failing.
    * - Tile size
-     - 242,024 cells, 35,892 flops, 121 clock gates and 63 register-file
+     - 246,392 cells, 35,768 flops, 191 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
        macros in the plan. The 256-bit request queues in
        ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
        cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
        groups.
    * - Tile timing after placement
-     - ``make synth`` meets 400 MHz with a worst slack of +155.9 ps, but
+     - ``make synth`` meets 400 MHz with a worst slack of +213.7 ps, but
        synthesis has no wire delay. The worst paths start at the tier
        straps ``down_absent_i`` and ``up_absent_i``, which carry the full
        input budget of 750 ps although they never change in operation, and
-       run through allocation into clock-gate enables and the vertical
-       links' credit state. Between registers the worst slack is +819.0 ps.
+       run through allocation into the input buffers' clock-gate enables.
+       Between registers the worst slack is +782.7 ps.
        No placed timing exists (see ``make pnr``).
    * - ``make pnr``
      - Not run. A whole tile of about 238,000 cells does not fit the

@@ -67,9 +67,9 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +155.9 ps (from the tier strap `down_absent_i` through allocation to an input clock-gate enable), +819.0 ps between registers, WNS and TNS 0 | `make synth` |
-| Tile size | about 60,000 cells (plan) | 242,024 cells, 35,892 flops, 121 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 15,523,204 cells, 2,302,384 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +213.7 ps (from the tier strap `down_absent_i` through allocation to an input clock-gate enable), +782.7 ps between registers, WNS and TNS 0 | `make synth` |
+| Tile size | about 60,000 cells (plan) | 246,392 cells, 35,768 flops, 191 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 15,802,756 cells, 2,294,448 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
 | Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
 | Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |

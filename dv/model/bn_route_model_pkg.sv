@@ -14,9 +14,6 @@ package bn_route_model_pkg;
       PORT_LOCAL
   };
 
-  // Search memo per mode, destination, node and input port (0 unknown, 1 dead end, 2 reaches it)
-  byte unsigned reach_memo[4][NUM_NODES][NUM_NODES][NUM_PORTS];
-
   // Port and mask helpers
   function automatic port_mask_t port_bit(input port_e port);
     return port_mask_t'(1) << port;
@@ -139,28 +136,60 @@ package bn_route_model_pkg;
     return 1'b1;
   endfunction
 
-  // Search for a legal minimal path from (node, in_port) to dst
-  function automatic bit can_reach(input node_t node, input port_e in_port, input node_t dst,
-                                   input route_mode_e mode);
-    port_mask_t minimal;
-    bit         found;
+  // Reachability per mode, destination, node and input port (1 dead end, 2 reaches it). Keep it in a
+  // class, because Verilator inlines every function that touches a package variable, and the tile's
+  // hierarchical build never finishes inlining the search into each bound route checker.
+  class reach_table;
+    static byte unsigned memo[4][NUM_NODES][NUM_NODES][NUM_PORTS];
+    static bit filled[4][NUM_NODES];
 
-    if (node == dst) return 1'b1;
-    if (reach_memo[mode][dst][node][in_port] != 0) return reach_memo[mode][dst][node][in_port] == 2;
+    // Fill one destination, nearest nodes first, so every step reads a finished entry
+    static function void fill(input node_t dst, input route_mode_e mode);
+      node_t      node;
+      node_t      next;
+      port_mask_t minimal;
+      bit         found;
+      int         hops;
 
-    // Try every minimal direction whose turn is legal here
-    minimal = minimal_mask(node, dst);
-    found   = 1'b0;
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      if (minimal[p] && legal_turn(node, in_port, port_e'(p), mode)) begin
-        if (can_reach(node_step(node, port_e'(p)), port_opposite(port_e'(p)), dst, mode)) begin
-          found = 1'b1;
+      for (int distance = 1; distance <= 3 * ((1 << COORD_W) - 1); distance++) begin
+        for (int n = 0; n < NUM_NODES; n++) begin
+          node = node_t'(n);
+          hops = (node.x > dst.x ? node.x - dst.x : dst.x - node.x)
+               + (node.y > dst.y ? node.y - dst.y : dst.y - node.y)
+               + (node.z > dst.z ? node.z - dst.z : dst.z - node.z);
+          if (hops != distance) continue;
+          minimal = minimal_mask(node, dst);
+
+          // Try every minimal direction whose turn is legal here
+          for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+            found = 1'b0;
+            for (int p = 1; p < NUM_PORTS; p++) begin
+              if (minimal[p] && legal_turn(node, port_e'(in_port), port_e'(p), mode)) begin
+                next = node_step(node, port_e'(p));
+                if (next == dst || memo[mode][dst][next][port_opposite(port_e'(p))] == 2) begin
+                  found = 1'b1;
+                end
+              end
+            end
+            memo[mode][dst][node][in_port] = found ? 8'd2 : 8'd1;
+          end
         end
       end
-    end
+      filled[mode][dst] = 1'b1;
+    endfunction
 
-    reach_memo[mode][dst][node][in_port] = found ? 8'd2 : 8'd1;
-    return found;
+    static function bit reaches(input node_t node, input port_e in_port, input node_t dst,
+                                input route_mode_e mode);
+      if (!filled[mode][dst]) fill(dst, mode);
+      return memo[mode][dst][node][in_port] == 2;
+    endfunction
+  endclass
+
+  // Legal minimal path from (node, in_port) to dst
+  function automatic bit can_reach(input node_t node, input port_e in_port, input node_t dst,
+                                   input route_mode_e mode);
+    if (node == dst) return 1'b1;
+    return reach_table::reaches(node, in_port, dst, mode);
   endfunction
 
   // Maximal admissible set

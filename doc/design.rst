@@ -384,8 +384,8 @@ copy of each of the six neighbors' tables, the value last sent for every
 entry and a rank table of 64 entries of 6 bits. All of them are flops,
 because the rank table is read by eight lookups at once and the copies are
 written by six links at once. Each table is a ``bn_cost_array``, which
-clocks a group of eight entries only in a cycle that writes one of them. The rules it implements are in the Interface
-Specification, section Cost network.
+clocks a group of eight entries only in a cycle that writes one of them. The
+rules it implements are in the Interface Specification, section Cost network.
 
 Work is driven by four 64-bit masks: dirty (due for recomputation), send
 (due for sending), held (changed by less than the hysteresis) and resend

@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw enable-count power clean
+.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw enable-count power saturation clean
 
 ci: lint elab test mutants-ci
 
@@ -43,6 +43,9 @@ enable-count:
 
 power:
 	scripts/power.sh
+
+saturation:
+	scripts/saturation.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

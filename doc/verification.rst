@@ -538,6 +538,95 @@ the distance-0 figure less one hop. The run prints every figure and fails if
 one exceeds 3 cycles per horizontal hop, 6 per vertical hop or 4 per NI.
 Until the register block can change the routing mode, the run covers the
 tier's reset mode (XYZ) only.
+Sustained load and saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``saturation`` scenario of the mesh testbench measures throughput
+(item A2). Every initiator model (``bn_axi_init``) has an open-loop mode, which
+the scenario turns on through the model's ``load_*`` variables. In that mode
+each node creates transactions by a Bernoulli process on its own fixed seed.
+In every cycle of its tier clock it creates one transaction with probability
+L / 7, where L is the offered load in flits per cycle per node and 7 is the
+mean number of flits per transaction. Creation never waits for the network.
+A new transaction joins the model's source queue, which has no bound, and its
+latency runs from the cycle it was created to the last R beat or the B
+response at the initiator port, so time spent queued at the source counts.
+
+The transactions are made as follows:
+
+* One in four is a write and the rest are reads (3:1).
+* Each is an INCR burst of 1 to 4 whole 64-byte lines (2, 4, 6 or 8 beats of
+  256 bits, equally likely), aligned to 256 bytes in the first 4 KB of the
+  target slice, with one of 16 IDs.
+* A read costs a 1-flit request and a response of a head and one flit per
+  beat. A write costs a head and one flit per beat and a 1-flit response.
+  Both come to 2 + beats flits, 7 on average, and these are the flits that
+  the offered and accepted loads count.
+
+.. list-table:: Destination patterns
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Pattern
+     - Destination of each transaction
+   * - uniform
+     - Any of the other 63 nodes, equally likely
+   * - transpose
+     - Node (x, y, z) always sends to (3 - x, 3 - y, 3 - z). This is the
+       transpose of the routing paper (Dahir et al., section 4), which maps
+       (i, j, k) to (Nx - i, Ny - j, Nz - k), with coordinates counted from
+       0. No node sends to itself. At 2x2x4 the mapping is
+       (1 - x, 1 - y, 3 - z).
+   * - hotspot
+     - With probability 20 % one of the four central tiles of the top tier
+       (x and y of 1 or 2, z = 3), each equally likely, so each receives an
+       extra 5 % of the traffic as in the paper. Otherwise any of the other
+       63 nodes. A hotspot tile sends its hot share to the other three.
+
+The sweep runs as follows for each pattern and mode:
+
+1. Zero-load latency is the mean over 64 single transactions from randomly
+   chosen sources, each created only after the previous one completed.
+2. Each load step runs the generators for 500 cycles of warm-up and a
+   1,000-cycle measurement window. Transactions created in the window are
+   measured. The load stays on until all of them have completed, or for at
+   most 4,000 cycles, and a transaction still open then is counted at its
+   age at that point, so the mean is a lower bound. The sources then stop
+   and the network must empty before the next step.
+3. The offered load of a step is the flits created in the window, and the
+   accepted throughput is the flits of the transactions that completed in
+   the window, both per cycle per node.
+4. The sweep stops at the first step whose mean latency reaches three times
+   zero-load. The saturation load is interpolated linearly between that step
+   and the step before it (zero-load latency at load 0 stands before the
+   first step). When no step reaches it, the table shows the last load with
+   ``>``.
+
+The slices answer after 1 to 8 cycles and no ready signal is stalled, so the
+models do not limit throughput. The scoreboard and every assertion stay on.
+Balanced odd-even routing with cost selection is measured first, in the reset
+mode, and then ``set_mode_all`` selects conventional odd-even routing with
+buffer-level selection. The run prints one table with the pattern, the mode,
+the zero-load latency, the saturation load and the largest accepted
+throughput.
+
+A run fails when the scoreboard or a check fails, when the first step does
+not carry its load (every measured transaction completed and the accepted
+throughput within 20 % of the offered load), or when the network does not
+empty after a step. On the 4x4x4 mesh it also fails when uniform traffic in
+balanced mode with cost selection saturates below 0.30 flits/cycle/node. A
+pattern on which balanced mode saturates below conventional mode is printed
+as a ``sat LOSS`` line and listed in the known issues, and the run does not
+fail for it.
+
+``make saturation`` runs ``dv/top/mesh/tests_sat.txt`` on the 4x4x4 mesh,
+one run per pattern with both modes, and gathers the three tables into one.
+``mesh_small sat_smoke`` runs the generator and a two-step uniform sweep in
+both modes on every landing. It checks the machinery only, because the
+0.30 target belongs to the 4x4x4 mesh.
+
+SATURATION_RESULTS
+
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

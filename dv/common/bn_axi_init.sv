@@ -22,6 +22,10 @@ module bn_axi_init
     bn_axi_if.manager axi
 );
 
+  localparam int unsigned LOAD_UNIFORM = 0;
+  localparam int unsigned LOAD_TRANSPOSE = 1;
+  localparam int unsigned LOAD_HOTSPOT = 2;
+
   typedef struct {
     data_t       data;
     strb_t       strb;
@@ -66,6 +70,39 @@ module bn_axi_init
   int unsigned writes_done;
   bit          first_cycle;
 
+  // Open-loop load, driven by the testbench through hierarchical references
+  typedef struct {
+    longint unsigned created;
+    int unsigned     flits;
+    bit              measured;
+  } load_rec_t;
+
+  localparam int unsigned LOAD_IDS = 1 << AXI_ID_W;
+
+  bit                              load_on;
+  int unsigned                     load_threshold;
+  int unsigned                     load_shots;
+  bit                              load_window;
+  int unsigned                     load_pattern;
+  int unsigned                     load_partner;
+  int unsigned                     load_hot_pct;
+  logic            [NUM_NODES-1:0] load_hot_mask;
+  int unsigned                     load_lines;
+  int unsigned                     load_ids;
+
+  bn_rand                          load_rng;
+  load_rec_t                       load_rd_wait        [LOAD_IDS][$];
+  load_rec_t                       load_wr_wait        [LOAD_IDS][$];
+  longint unsigned                 load_now;
+  int unsigned                     load_shots_done;
+  longint unsigned                 load_created;
+  longint unsigned                 load_window_txns;
+  longint unsigned                 load_window_flits;
+  longint unsigned                 load_accepted_flits;
+  longint unsigned                 load_meas_created;
+  longint unsigned                 load_meas_done;
+  longint unsigned                 load_meas_lat_sum;
+
   // Load knobs
   initial begin
     read_pct = plusarg_uint("read_pct", 75);
@@ -84,11 +121,18 @@ module bn_axi_init
     hot_pct = plusarg_uint("hot_pct", 30);
     w_early = plusarg_uint("w_early", 1) != 0;
     map_base = MAP_BASE_DEFAULT;
+    load_lines = plusarg_uint("load_lines", 4);
+    load_ids = plusarg_uint("load_ids", LOAD_IDS);
 
     // Let the identity ports settle before seeding
     if (ID_FROM_PORT) #1;
     rng = new(
         longint'(seed) * 64'd2_654_435_761 + longint'(node) * 64'd40_503 + longint'(plusarg_uint(
+            "seed", 1
+        ))
+    );
+    load_rng = new(
+        longint'(seed) * 64'd6_364_136_223 + longint'(node) * 64'd1_442_695 + longint'(plusarg_uint(
             "seed", 1
         ))
     );
@@ -173,6 +217,81 @@ module bn_axi_init
     return t;
   endfunction
 
+  // Pick a destination by the load pattern, never this node
+  function automatic int unsigned load_target();
+    int unsigned n;
+    if (load_pattern == LOAD_TRANSPOSE) return load_partner;
+    if (load_pattern == LOAD_HOTSPOT && (load_hot_mask & ~(NUM_NODES'(1) << node)) != '0 &&
+        load_rng.percent(
+            load_hot_pct
+        )) begin
+      do n = load_rng.range(0, NUM_NODES - 1); while (!load_hot_mask[n] || n == node);
+      return n;
+    end
+    do n = load_rng.range(0, NUM_NODES - 1); while (!target_mask[n] || n == node);
+    return n;
+  endfunction
+
+  // Build one open-loop transaction of whole 64-byte lines and queue it at the port
+  function automatic void load_create();
+    bn_axi_txn   t;
+    int unsigned lines;
+    load_rec_t   rec;
+    t = new();
+    t.write = load_rng.range(0, 3) == 0;
+    t.node = node;
+    t.id = id_t'(load_rng.range(0, load_ids - 1));
+    t.lock = 1'b0;
+    t.cache = 4'd0;
+    t.prot = 3'd0;
+    t.qos = 4'd0;
+    t.size = 3'd5;
+    t.burst = BURST_INCR;
+    lines = load_rng.range(1, load_lines);
+    t.len = 8'(2 * lines - 1);
+    t.addr = map_base + (addr_t'(load_target()) << SLICE_OFFSET_W) +
+        addr_t'(load_rng.range(0, 15)) * 256;
+
+    // Count the request and response packets of the transaction
+    rec.created = load_now;
+    rec.flits = 2 + t.beats();
+    rec.measured = load_window;
+    load_created++;
+    if (load_window) begin
+      load_window_txns++;
+      load_window_flits += 64'(rec.flits);
+      load_meas_created++;
+    end
+
+    if (t.write) begin
+      for (int b = 0; b < t.beats(); b++) begin
+        t.data.push_back(load_rng.data());
+        t.strb.push_back('1);
+        w_q.push_back('{data: t.data[b], strb: t.strb[b], last: (b == t.beats() - 1),
+                      burst_number: bursts_made});
+      end
+      bursts_made++;
+      writes_open++;
+      aw_q.push_back(t);
+      load_wr_wait[t.id].push_back(rec);
+    end else begin
+      reads_open++;
+      ar_q.push_back(t);
+      load_rd_wait[t.id].push_back(rec);
+    end
+  endfunction
+
+  // Account one completed open-loop transaction
+  function automatic void load_finish(load_rec_t rec);
+    longint unsigned latency;
+    latency = load_now - rec.created;
+    if (load_window) load_accepted_flits += 64'(rec.flits);
+    if (rec.measured) begin
+      load_meas_done++;
+      load_meas_lat_sum += latency;
+    end
+  endfunction
+
   function automatic bit idle();
     return reads_open == 0 && writes_open == 0 && aw_q.size() == 0 && ar_q.size() == 0;
   endfunction
@@ -192,6 +311,10 @@ module bn_axi_init
       aw_accepted = 0;
       bursts_made = 0;
       first_cycle = 1'b1;
+      for (int i = 0; i < int'(LOAD_IDS); i++) begin
+        load_rd_wait[i].delete();
+        load_wr_wait[i].delete();
+      end
       axi.awvalid <= 1'b0;
       axi.wvalid  <= 1'b0;
       axi.arvalid <= 1'b0;
@@ -221,11 +344,14 @@ module bn_axi_init
       if (axi.bvalid && axi.bready) begin
         if (writes_open != 0) writes_open--;
         writes_done++;
+        if (load_wr_wait[axi.bid].size() != 0) load_finish(load_wr_wait[axi.bid].pop_front());
         if (observer != null) observer.init_b(node, axi.bid, axi.bresp);
       end
       if (axi.rvalid && axi.rready) begin
         if (axi.rlast && reads_open != 0) reads_open--;
         if (axi.rlast) reads_done++;
+        if (axi.rlast && load_rd_wait[axi.rid].size() != 0)
+          load_finish(load_rd_wait[axi.rid].pop_front());
         if (observer != null) observer.init_r(node, axi.rid, axi.rdata, axi.rresp, axi.rlast);
       end
 
@@ -271,6 +397,14 @@ module bn_axi_init
         end
       end
       first_cycle = 1'b0;
+
+      // Make open-loop work; the source queue has no bound, so creation never waits
+      if (load_on && load_shots != load_shots_done) begin
+        load_shots_done++;
+        load_create();
+      end else if (load_on && load_threshold != 0 && load_rng.next() < load_threshold) begin
+        load_create();
+      end
 
       // Drive the request channels; a shown request stays until taken
       if (!(axi.awvalid && !axi.awready)) begin
@@ -322,12 +456,31 @@ module bn_axi_init
 
   assign open_count = reads_open + writes_open;
 
+  always @(posedge clk) load_now <= load_now + 1;
+
   initial begin
     issued = 0;
     reads_done = 0;
     writes_done = 0;
     reads_open = 0;
     writes_open = 0;
+    load_on = 1'b0;
+    load_threshold = 0;
+    load_shots = 0;
+    load_shots_done = 0;
+    load_window = 1'b0;
+    load_pattern = LOAD_UNIFORM;
+    load_partner = 0;
+    load_hot_pct = 0;
+    load_hot_mask = '0;
+    load_now = 0;
+    load_created = 0;
+    load_window_txns = 0;
+    load_window_flits = 0;
+    load_accepted_flits = 0;
+    load_meas_created = 0;
+    load_meas_done = 0;
+    load_meas_lat_sum = 0;
   end
 
 endmodule

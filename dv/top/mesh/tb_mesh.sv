@@ -976,6 +976,7 @@ module tb_mesh
 `include "tb_mesh_scn_cost.svh"
 `include "tb_mesh_scn_pwr.svh"
 `include "tb_mesh_scn_csr.svh"
+`include "tb_mesh_scn_sat.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
@@ -1024,6 +1025,7 @@ module tb_mesh
         if (!found) run_cost_scenario(scenario, found);
         if (!found) run_pwr_scenario(scenario, found);
         if (!found) run_csr_scenario(scenario, found);
+        if (!found) run_sat_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

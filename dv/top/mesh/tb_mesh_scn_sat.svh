@@ -210,6 +210,7 @@
              $time, cycle, load, step.offered, step.accepted, step.latency, created,
              step.drained ? "" : $sformatf(" (%0d still open after %0d cycles)", open, waited),
              sat_backlog_total());
+    $fflush();
 
     // Stop the sources and let the network empty before the next step
     sat_on = 1'b0;
@@ -253,6 +254,7 @@
     sat_zero_load(row.zero_load);
     $display("%0t cycle %0d: %s %s zero-load latency %0.1f cycles", $time, cycle, row.pattern,
              mode, row.zero_load);
+    $fflush();
     row.saturation = loads[loads.size()-1];
 
     // Step up until the mean latency reaches three times zero-load, then interpolate linearly

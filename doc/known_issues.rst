@@ -31,11 +31,6 @@ Features not yet built
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
      - Not collected. No line, branch or cover-point figure is claimed.
-   * - Saturation and throughput tests
-     - The open-loop load generator and the load sweep over the uniform,
-       transpose and hotspot patterns are not written. No saturation figure
-       exists, and the comparison against conventional mode with buffer-level
-       selection is not made.
    * - Cost convergence on the 4x4x4 mesh
      - ``mesh/cost_convergence`` is in the slow list and has not been run
        (see the 4x4x4 entry below). The 2x2x4 run
@@ -77,6 +72,12 @@ Missed targets
        ``pwr_idle_gate`` and the soak and power runs) are in
        ``dv/top/mesh/tests_full.txt`` (``make test-full``). The
        per-landing top-level runs use the 2x2x4 mesh.
+   * - Saturation on the 4x4x4 mesh
+     - Not judged. The three 4x4x4 runs of ``make saturation``
+       (``dv/top/mesh/tests_sat.txt``) need a 4x4x4 build, and none has
+       finished (see the entry above), so the 0.30 flits/cycle/node target
+       and the mode comparison at full size are not measured. Only the
+       2x2x4 sweep (``TESTS=mesh_small make saturation``) has run.
    * - Multi-hop horizontal latency
      - ``mesh/latency`` measures three hops in x, y and z, but it has not
        run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
@@ -127,6 +128,14 @@ Weaknesses found and not yet fixed
        for a packet entering from Local, so a router can advertise a path
        that a packet arriving through another port may not turn into. Its
        effect on saturation is not measured yet.
+   * - Balanced mode saturates below conventional mode at 2x2x4
+     - ``TESTS=mesh_small make saturation`` (seeds 81 to 83) gave a
+       saturation load of 0.648 against 0.689 flits/cycle/node under uniform
+       traffic, 0.451 against 0.466 under transpose and 0.642 against 0.664
+       under hotspot, for balanced mode with cost selection against
+       conventional mode with buffer-level selection. Two more uniform seeds
+       gave 0.657 against 0.708 and 0.705 against 0.693, so the runs spread
+       by about 0.03. No cause is claimed.
    * - Power-on abort at 4x4x4
      - A first top-level run at 4x4x4 answered requests issued in the first
        cycle after power-on with SLVERR and left some unanswered. The same

@@ -518,9 +518,9 @@ any initiator has more than 32 of either kind open at once.
      - not run
      - ``make test-full``, mesh ``cost_convergence``
    * - Saturation under uniform traffic, balanced mode with cost selection
-     - 0.30 flits/cycle/node or more
-     - not measured
-     - no test yet
+     - 0.30 flits/cycle/node or more (4x4x4)
+     - not run at 4x4x4. 0.648 at 2x2x4 (see Sustained load and saturation)
+     - ``make saturation``, mesh ``sat_uniform``
 
 ``make test-full`` adds three soak runs at 4x4x4 (``random_soak``,
 ``random_soak_errors`` and ``full_reset_soak``) with quotas four to ten
@@ -625,7 +625,56 @@ one run per pattern with both modes, and gathers the three tables into one.
 both modes on every landing. It checks the machinery only, because the
 0.30 target belongs to the 4x4x4 mesh.
 
-SATURATION_RESULTS
+.. list-table:: Saturation, 2x2x4 mesh (``TESTS=mesh_small make saturation``, seeds 81 to 83)
+   :header-rows: 1
+   :widths: 16 28 18 20 18
+
+   * - Pattern
+     - Mode
+     - Zero-load latency (cycles)
+     - Saturation load (flits/cycle/node)
+     - Largest accepted (flits/cycle/node)
+   * - uniform
+     - balanced, cost selection
+     - 47.7
+     - 0.648
+     - 0.607
+   * - uniform
+     - conventional, buffer level
+     - 49.3
+     - 0.689
+     - 0.664
+   * - transpose
+     - balanced, cost selection
+     - 63.7
+     - 0.451
+     - 0.456
+   * - transpose
+     - conventional, buffer level
+     - 60.5
+     - 0.466
+     - 0.444
+   * - hotspot
+     - balanced, cost selection
+     - 49.6
+     - 0.642
+     - 0.639
+   * - hotspot
+     - conventional, buffer level
+     - 50.1
+     - 0.664
+     - 0.644
+
+The same uniform sweep on seeds 91 and 92 gave 0.657 and 0.705 in balanced
+mode and 0.708 and 0.693 in conventional mode, so a single run of this length
+spreads by about 0.03 flits/cycle/node. Balanced mode saturated below
+conventional mode on all three patterns at seeds 81 to 83, by 3 % to 6 %,
+and this is on the known-issues list. The 0.30 target applies to the 4x4x4
+mesh only.
+
+The 4x4x4 sweep (``make saturation``, mesh ``sat_uniform``,
+``sat_transpose`` and ``sat_hotspot``) has not run, because no 4x4x4 build
+has finished, so the 0.30 target is not judged yet.
 
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,8 +1140,8 @@ the known-issues list:
 * The 4x4x4 runs in ``dv/top/mesh/tests_full.txt`` (the 64-initiator
   acceptance, latency over three hops, cost convergence and gating of the
   whole mesh) have not run, because no 4x4x4 build has finished.
-* Throughput (A2): the open-loop load generator and the saturation sweep are
-  not written, so no saturation figure exists.
+* Throughput (A2) on the 4x4x4 mesh: ``make saturation`` has run on the
+  2x2x4 mesh only, because no 4x4x4 build has finished.
 * Power-off (A4 and C1): the power-off runs and the neighbor handshake
   counterexample ``PWR-10`` wait for the neighbor handshake, and ``make
   power`` has not been run.

@@ -70,6 +70,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | WNS -342 ps before placement with the cost network, on the path from `up_absent_i` through allocation into the cost unit's routed-flit count. The RTL now registers that count; synthesis was not run again after that change or after clock gating | `make synth` |
 | Tile size | about 60,000 cells (plan) | 238,317 cells, 35,814 flops, 63 register-file macros (with the cost network, before clock gating) | `make synth` |
 | Mesh size | | not counted again with the cost network | `make synth` |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | not measured at 4x4x4, because no 4x4x4 build has finished. 0.648 on the 2x2x4 mesh | `make saturation` (mesh_small/sat_uniform) |
+| Saturation against conventional mode with buffer-level selection, 2x2x4 | printed per pattern | uniform 0.648 against 0.689, transpose 0.451 against 0.466, hotspot 0.642 against 0.664 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh_small/sat_*) |
 | Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
 | Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
@@ -79,7 +81,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | about 39 minutes on a shared machine (28.0 through `make test`, 11 for `make mutants-ci`) | `.ci/run` (`make ci`) |
 
-Saturation throughput is not measured, because the open-loop load sweep is not written. The 64-initiator runs, zero-load latency over three hops and cost convergence at 4x4x4 are in `dv/top/mesh`; see doc/known_issues.rst for their state.
+The 64-initiator runs, zero-load latency over three hops and cost convergence at 4x4x4 are in `dv/top/mesh`; see doc/known_issues.rst for their state.
 
 ## Using it
 
@@ -101,6 +103,7 @@ Other targets, outside CI:
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |
 | `make enable-count` | Router flop-cycles under enable at 5% load, from the synthesized tile's clock-gate domains and a mesh run |
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD (not run yet) |
+| `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in both compared modes, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`), with one table of the results |
 | `make mutants` | Runs every row of the mutant table |
 
 ## Layout

@@ -228,6 +228,7 @@ module bn_axi_init
       do n = load_rng.range(0, NUM_NODES - 1); while (!load_hot_mask[n] || n == node);
       return n;
     end
+    if ((target_mask & ~(NUM_NODES'(1) << node)) == '0) return node;
     do n = load_rng.range(0, NUM_NODES - 1); while (!target_mask[n] || n == node);
     return n;
   endfunction

@@ -217,7 +217,7 @@ module bn_axi_init
     return t;
   endfunction
 
-  // Pick a destination by the load pattern, never this node
+  // Pick a destination by the load pattern, avoiding this node
   function automatic int unsigned load_target();
     int unsigned n;
     if (load_pattern == LOAD_TRANSPOSE) return load_partner;

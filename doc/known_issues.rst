@@ -130,12 +130,13 @@ Weaknesses found and not yet fixed
        effect on saturation is not measured yet.
    * - Balanced mode saturates below conventional mode at 2x2x4
      - ``TESTS=mesh_small make saturation`` (seeds 81 to 83) gave a
-       saturation load of 0.648 against 0.689 flits/cycle/node under uniform
-       traffic, 0.451 against 0.466 under transpose and 0.642 against 0.664
+       saturation load of 0.653 against 0.668 flits/cycle/node under uniform
+       traffic, 0.438 against 0.453 under transpose and 0.615 against 0.617
        under hotspot, for balanced mode with cost selection against
        conventional mode with buffer-level selection. Two more uniform seeds
-       gave 0.657 against 0.708 and 0.705 against 0.693, so the runs spread
-       by about 0.03. No cause is claimed.
+       gave 0.627 against 0.673 and 0.625 against 0.700, so the uniform loss
+       holds on every seed run. No cause is claimed, and the comparison at
+       4x4x4 is not made yet.
    * - Power-on abort at 4x4x4
      - A first top-level run at 4x4x4 answered requests issued in the first
        cycle after power-on with SLVERR and left some unanswered. The same

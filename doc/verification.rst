@@ -519,7 +519,7 @@ any initiator has more than 32 of either kind open at once.
      - ``make test-full``, mesh ``cost_convergence``
    * - Saturation under uniform traffic, balanced mode with cost selection
      - 0.30 flits/cycle/node or more (4x4x4)
-     - not run at 4x4x4. 0.648 at 2x2x4 (see Sustained load and saturation)
+     - not run at 4x4x4. 0.653 at 2x2x4 (see Sustained load and saturation)
      - ``make saturation``, mesh ``sat_uniform``
 
 ``make test-full`` adds three soak runs at 4x4x4 (``random_soak``,
@@ -636,41 +636,45 @@ both modes on every landing. It checks the machinery only, because the
      - Largest accepted (flits/cycle/node)
    * - uniform
      - balanced, cost selection
-     - 47.7
-     - 0.648
-     - 0.607
+     - 48.4
+     - 0.653
+     - 0.618
    * - uniform
      - conventional, buffer level
-     - 49.3
-     - 0.689
-     - 0.664
+     - 50.2
+     - 0.668
+     - 0.675
    * - transpose
      - balanced, cost selection
-     - 63.7
-     - 0.451
-     - 0.456
+     - 61.9
+     - 0.438
+     - 0.434
    * - transpose
      - conventional, buffer level
-     - 60.5
-     - 0.466
-     - 0.444
+     - 61.9
+     - 0.453
+     - 0.431
    * - hotspot
      - balanced, cost selection
-     - 49.6
+     - 50.7
+     - 0.615
+     - 0.598
+   * - hotspot
+     - conventional, buffer level
+     - 50.5
+     - 0.617
      - 0.642
-     - 0.639
-   * - hotspot
-     - conventional, buffer level
-     - 50.1
-     - 0.664
-     - 0.644
 
-The same uniform sweep on seeds 91 and 92 gave 0.657 and 0.705 in balanced
-mode and 0.708 and 0.693 in conventional mode, so a single run of this length
-spreads by about 0.03 flits/cycle/node. Balanced mode saturated below
-conventional mode on all three patterns at seeds 81 to 83, by 3 % to 6 %,
-and this is on the known-issues list. The 0.30 target applies to the 4x4x4
-mesh only.
+The 2x2x4 runs use a 3,000-cycle window and 128 zero-load samples, because
+the mesh has a quarter of the nodes. The largest accepted throughput is taken
+over the steps that ran, and a sweep stops at the step that saturates, so it
+is not comparable between modes. The same uniform sweep on seeds 91 and 92
+gave 0.627 and 0.625 in balanced mode and 0.673 and 0.700 in conventional
+mode. Balanced mode with cost selection saturated below conventional mode
+with buffer-level selection on every pattern and seed, by about 7 % under
+uniform traffic, 3 % under transpose and less than 1 % under hotspot, and
+this is on the known-issues list. The 0.30 target applies to the 4x4x4 mesh
+only.
 
 The 4x4x4 sweep (``make saturation``, mesh ``sat_uniform``,
 ``sat_transpose`` and ``sat_hotspot``) has not run, because no 4x4x4 build

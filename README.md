@@ -70,8 +70,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | WNS -342 ps before placement with the cost network, on the path from `up_absent_i` through allocation into the cost unit's routed-flit count. The RTL now registers that count; synthesis was not run again after that change or after clock gating | `make synth` |
 | Tile size | about 60,000 cells (plan) | 238,317 cells, 35,814 flops, 63 register-file macros (with the cost network, before clock gating) | `make synth` |
 | Mesh size | | not counted again with the cost network | `make synth` |
-| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | not measured at 4x4x4, because no 4x4x4 build has finished. 0.648 on the 2x2x4 mesh | `make saturation` (mesh_small/sat_uniform) |
-| Saturation against conventional mode with buffer-level selection, 2x2x4 | printed per pattern | uniform 0.648 against 0.689, transpose 0.451 against 0.466, hotspot 0.642 against 0.664 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh_small/sat_*) |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | not measured at 4x4x4, because no 4x4x4 build has finished. 0.653 on the 2x2x4 mesh | `make saturation` (mesh_small/sat_uniform) |
+| Saturation against conventional mode with buffer-level selection, 2x2x4 | printed per pattern | uniform 0.653 against 0.668, transpose 0.438 against 0.453, hotspot 0.615 against 0.617 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh_small/sat_*) |
 | Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
 | Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |

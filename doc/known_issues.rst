@@ -77,7 +77,10 @@ Missed targets
        (``dv/top/mesh/tests_sat.txt``) need a 4x4x4 build, and none has
        finished (see the entry above), so the 0.30 flits/cycle/node target
        and the mode comparison at full size are not measured. Only the
-       2x2x4 sweep (``TESTS=mesh_small make saturation``) has run.
+       2x2x4 sweep (``TESTS=mesh_small make saturation``) has run. The
+       simulation speed of the 4x4x4 mesh is not known, so the sweep is
+       sized from the 2x2x4 runs (about 170 cycles per second at 2x2x4
+       under load) and whether it ends in about 30 minutes is not measured.
    * - Multi-hop horizontal latency
      - ``mesh/latency`` measures three hops in x, y and z, but it has not
        run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one

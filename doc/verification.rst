@@ -573,7 +573,8 @@ The transactions are made as follows:
      - Any of the other 63 nodes, equally likely
    * - transpose
      - Node (x, y, z) always sends to (3 - x, 3 - y, 3 - z). This is the
-       transpose of the routing paper (Dahir et al., section 4), which maps
+       transpose of the routing paper ("Plane-Balanced and Deadlock-Free
+       Adaptive Routing for 3D Networks-on-Chip", section 4), which maps
        (i, j, k) to (Nx - i, Ny - j, Nz - k), with coordinates counted from
        0. No node sends to itself. At 2x2x4 the mapping is
        (1 - x, 1 - y, 3 - z).
@@ -581,7 +582,8 @@ The transactions are made as follows:
      - With probability 20 % one of the four central tiles of the top tier
        (x and y of 1 or 2, z = 3), each equally likely, so each receives an
        extra 5 % of the traffic as in the paper. Otherwise any of the other
-       63 nodes. A hotspot tile sends its hot share to the other three.
+       63 nodes. A hotspot tile sends its hot share to the other three. At
+       2x2x4 the hotspot is the whole top tier.
 
 The sweep runs as follows for each pattern and mode:
 
@@ -621,8 +623,9 @@ fail for it.
 
 ``make saturation`` runs ``dv/top/mesh/tests_sat.txt`` on the 4x4x4 mesh,
 one run per pattern with both modes, and gathers the three tables into one.
-``mesh_small sat_smoke`` runs the generator and a two-step uniform sweep in
-both modes on every landing. It checks the machinery only, because the
+On every landing, ``mesh_small sat_smoke`` runs a two-step uniform sweep in
+both modes and ``mesh_small sat_smoke_patterns`` one step of each pattern in
+balanced mode. They check the generator and the sweep only, because the
 0.30 target belongs to the 4x4x4 mesh.
 
 .. list-table:: Saturation, 2x2x4 mesh (``TESTS=mesh_small make saturation``, seeds 81 to 83)
@@ -671,8 +674,8 @@ over the steps that ran, and a sweep stops at the step that saturates, so it
 is not comparable between modes. The same uniform sweep on seeds 91 and 92
 gave 0.627 and 0.625 in balanced mode and 0.673 and 0.700 in conventional
 mode. Balanced mode with cost selection saturated below conventional mode
-with buffer-level selection on every pattern and seed, by about 7 % under
-uniform traffic, 3 % under transpose and less than 1 % under hotspot, and
+with buffer-level selection in every run, by 2 % to 11 % under uniform
+traffic (three seeds), 3 % under transpose and less than 1 % under hotspot, and
 this is on the known-issues list. The 0.30 target applies to the 4x4x4 mesh
 only.
 

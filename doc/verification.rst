@@ -534,9 +534,9 @@ any initiator has more than 32 of either kind open at once.
      - not run
      - ``make test-full``, mesh ``cost_convergence``
    * - Saturation under uniform traffic, balanced mode with cost selection
-     - 0.30 flits/cycle/node or more
-     - not measured
-     - no test yet
+     - 0.30 flits/cycle/node or more (4x4x4)
+     - not run at 4x4x4. 0.653 at 2x2x4 (see Sustained load and saturation)
+     - ``make saturation``, mesh ``sat_uniform``
 
 ``make test-full`` adds three soak runs at 4x4x4 (``random_soak``,
 ``random_soak_errors`` and ``full_reset_soak``) with quotas four to ten
@@ -554,6 +554,151 @@ the distance-0 figure less one hop. The run prints every figure and fails if
 one exceeds 3 cycles per horizontal hop, 6 per vertical hop or 4 per NI.
 Until the register block can change the routing mode, the run covers the
 tier's reset mode (XYZ) only.
+Sustained load and saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``saturation`` scenario of the mesh testbench measures throughput
+(item A2). Every initiator model (``bn_axi_init``) has an open-loop mode, which
+the scenario turns on through the model's ``load_*`` variables. In that mode
+each node creates transactions by a Bernoulli process on its own fixed seed.
+In every cycle of its tier clock it creates one transaction with probability
+L / 7, where L is the offered load in flits per cycle per node and 7 is the
+mean number of flits per transaction. Creation never waits for the network.
+A new transaction joins the model's source queue, which has no bound, and its
+latency runs from the cycle it was created to the last R beat or the B
+response at the initiator port, so time spent queued at the source counts.
+
+The transactions are made as follows:
+
+* One in four is a write and the rest are reads (3:1).
+* Each is an INCR burst of 1 to 4 whole 64-byte lines (2, 4, 6 or 8 beats of
+  256 bits, equally likely), aligned to 256 bytes in the first 4 KB of the
+  target slice, with one of 16 IDs.
+* A read costs a 1-flit request and a response of a head and one flit per
+  beat. A write costs a head and one flit per beat and a 1-flit response.
+  Both come to 2 + beats flits, 7 on average, and these are the flits that
+  the offered and accepted loads count.
+
+.. list-table:: Destination patterns
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Pattern
+     - Destination of each transaction
+   * - uniform
+     - Any of the other 63 nodes, equally likely
+   * - transpose
+     - Node (x, y, z) always sends to (3 - x, 3 - y, 3 - z). This is the
+       transpose of the routing paper ("Plane-Balanced and Deadlock-Free
+       Adaptive Routing for 3D Networks-on-Chip", section 4), which maps
+       (i, j, k) to (Nx - i, Ny - j, Nz - k), with coordinates counted from
+       0. No node sends to itself. At 2x2x4 the mapping is
+       (1 - x, 1 - y, 3 - z).
+   * - hotspot
+     - With probability 20 % one of the four central tiles of the top tier
+       (x and y of 1 or 2, z = 3), each equally likely, so each receives an
+       extra 5 % of the traffic as in the paper. Otherwise any of the other
+       63 nodes. A hotspot tile sends its hot share to the other three. At
+       2x2x4 the hotspot is the whole top tier.
+
+The sweep runs as follows for each pattern and mode:
+
+1. Zero-load latency is the mean over 64 single transactions from randomly
+   chosen sources, each created only after the previous one completed.
+2. Each load step runs the generators for 500 cycles of warm-up and a
+   1,000-cycle measurement window. Transactions created in the window are
+   measured. The load stays on until all of them have completed, or for at
+   most 4,000 cycles, and a transaction still open then is counted at its
+   age at that point, so the mean is a lower bound. The sources then stop
+   and the network must empty before the next step.
+3. The offered load of a step is the flits created in the window, and the
+   accepted throughput is the flits of the transactions that completed in
+   the window, both per cycle per node.
+4. The sweep stops at the first step whose mean latency reaches three times
+   zero-load. The saturation load is interpolated linearly between that step
+   and the step before it (zero-load latency at load 0 stands before the
+   first step). When no step reaches it, the table shows the last load with
+   ``>``.
+
+The slices answer after 1 to 8 cycles and no ready signal is stalled, so the
+models do not limit throughput. The scoreboard and every assertion stay on.
+Balanced odd-even routing with cost selection is measured first, in the reset
+mode, and then ``set_mode_all`` selects conventional odd-even routing with
+buffer-level selection. The run prints one table with the pattern, the mode,
+the zero-load latency, the saturation load and the largest accepted
+throughput.
+
+A run fails when the scoreboard or a check fails, when the first step does
+not carry its load (every measured transaction completed and the accepted
+throughput within 20 % of the offered load), or when the network does not
+empty after a step. On the 4x4x4 mesh it also fails when uniform traffic in
+balanced mode with cost selection saturates below 0.30 flits/cycle/node. A
+pattern on which balanced mode saturates below conventional mode is printed
+as a ``sat LOSS`` line and listed in the known issues, and the run does not
+fail for it.
+
+``make saturation`` runs ``dv/top/mesh/tests_sat.txt`` on the 4x4x4 mesh,
+one run per pattern with both modes, and gathers the three tables into one.
+On every landing, ``mesh_small sat_smoke`` runs a two-step uniform sweep in
+both modes and ``mesh_small sat_smoke_patterns`` one step of each pattern in
+balanced mode. They check the generator and the sweep only, because the
+0.30 target belongs to the 4x4x4 mesh.
+
+.. list-table:: Saturation, 2x2x4 mesh (``TESTS=mesh_small make saturation``, seeds 81 to 83)
+   :header-rows: 1
+   :widths: 16 28 18 20 18
+
+   * - Pattern
+     - Mode
+     - Zero-load latency (cycles)
+     - Saturation load (flits/cycle/node)
+     - Largest accepted (flits/cycle/node)
+   * - uniform
+     - balanced, cost selection
+     - 48.4
+     - 0.653
+     - 0.618
+   * - uniform
+     - conventional, buffer level
+     - 50.2
+     - 0.668
+     - 0.675
+   * - transpose
+     - balanced, cost selection
+     - 61.9
+     - 0.438
+     - 0.434
+   * - transpose
+     - conventional, buffer level
+     - 61.9
+     - 0.453
+     - 0.431
+   * - hotspot
+     - balanced, cost selection
+     - 50.7
+     - 0.615
+     - 0.598
+   * - hotspot
+     - conventional, buffer level
+     - 50.5
+     - 0.617
+     - 0.642
+
+The 2x2x4 runs use a 3,000-cycle window and 128 zero-load samples, because
+the mesh has a quarter of the nodes. The largest accepted throughput is taken
+over the steps that ran, and a sweep stops at the step that saturates, so it
+is not comparable between modes. The same uniform sweep on seeds 91 and 92
+gave 0.627 and 0.625 in balanced mode and 0.673 and 0.700 in conventional
+mode. Balanced mode with cost selection saturated below conventional mode
+with buffer-level selection in every run, by 2 % to 11 % under uniform
+traffic (three seeds), 3 % under transpose and less than 1 % under hotspot, and
+this is on the known-issues list. The 0.30 target applies to the 4x4x4 mesh
+only.
+
+The 4x4x4 sweep (``make saturation``, mesh ``sat_uniform``,
+``sat_transpose`` and ``sat_hotspot``) has not run, because no 4x4x4 build
+has finished, so the 0.30 target is not judged yet.
+
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1018,8 +1163,8 @@ the known-issues list:
 * The 4x4x4 runs in ``dv/top/mesh/tests_full.txt`` (the 64-initiator
   acceptance, latency over three hops, cost convergence and gating of the
   whole mesh) have not run, because no 4x4x4 build has finished.
-* Throughput (A2): the open-loop load generator and the saturation sweep are
-  not written, so no saturation figure exists.
+* Throughput (A2) on the 4x4x4 mesh: ``make saturation`` has run on the
+  2x2x4 mesh only, because no 4x4x4 build has finished.
 * Power-off (A4 and C1): the power-off runs and the neighbor handshake
   counterexample ``PWR-10`` wait for the neighbor handshake, and ``make
   power`` has not been run.

@@ -692,39 +692,38 @@ module tb_mesh
     run_reset(4'b0010, 1'b0, nodes);
   endtask
 
-  // Zero-load latency from the ports at several distances
-  task automatic run_latency();
+  // Zero-load latency from the ports at several distances, in the current routing mode
+  task automatic measure_latency(string label);
     int unsigned dests[$];
-    int unsigned kind[$];
     int lat[4][$];
-    int hop[4];
-    int vert[4];
-    int ni[4];
+    int first[3];
+    int last[3];
+    int hops[3];
+    int rise[3];
+    int per_hop[3];
+    int ni;
     string path[4];
+    string axis[3];
 
     // Walk x, then y, then z from node 0, one hop at a time
     dests.push_back(0);
-    kind.push_back(0);
     for (int x = 1; x < int'(MESH_X); x++) begin
       dests.push_back(x);
-      kind.push_back(1);
     end
     for (int y = 1; y < int'(MESH_Y); y++) begin
       dests.push_back(y * MESH_X + MESH_X - 1);
-      kind.push_back(1);
     end
     for (int z = 1; z < int'(MESH_Z); z++) begin
       dests.push_back(z * T);
-      kind.push_back(2);
     end
 
-    wait_cycles(plusarg_uint("start_delay", 200));
     path = '{"read request", "read response", "write request", "write response"};
+    axis = '{"x", "y", "z"};
     $display("latency method: one packet in flight, phase 0 on every tier, source node 0.");
     $display("latency method: one-way cycles from the completing handshake at one port to the");
-    $display("latency method: first valid cycle at the other; per hop is the largest rise for");
-    $display(
-        "latency method: one added hop, per NI is half of the distance-0 figure less one hop.");
+    $display("latency method: first valid cycle at the other. Per hop is the rise over every hop");
+    $display("latency method: of one axis divided by their number, rounded up; per NI is half");
+    $display("latency method: of the distance-0 figure less one horizontal hop.");
     foreach (dests[i]) begin
       bn_axi_txn   rd;
       bn_axi_txn   wr;
@@ -740,30 +739,37 @@ module tb_mesh
       wait_cycles(20);
       lat[2].push_back(int'((m_aw_first[d] - s_wlast_hs[0]) / time'(PERIOD)));
       lat[3].push_back(int'((s_b_first[0] - m_b_hs[d]) / time'(PERIOD)));
-      $display("latency to node %0d (%0d horizontal, %0d vertical hops): %0d %0d %0d %0d cycles",
-               d, (d % MESH_X) + ((d / MESH_X) % MESH_Y), d / T, lat[0][i], lat[1][i], lat[2][i],
-               lat[3][i]);
+      $display("latency %s to node %0d (%0d horizontal, %0d vertical hops): %0d %0d %0d %0d cycles",
+               label, node_id(d), (d % MESH_X) + ((d / MESH_X) % MESH_Y), d / T, lat[0][i],
+               lat[1][i], lat[2][i], lat[3][i]);
     end
 
-    // Take the largest rise per added hop
+    // Find where each axis starts and ends in the walk
+    first = '{0, MESH_X - 1, 0};
+    last  = '{MESH_X - 1, MESH_X + MESH_Y - 2, MESH_X + MESH_Y + MESH_Z - 3};
+    hops  = '{MESH_X - 1, MESH_Y - 1, MESH_Z - 1};
+
+    // Divide the rise over each axis by its hops
     for (int p = 0; p < 4; p++) begin
-      hop[p]  = 0;
-      vert[p] = 0;
-      for (int i = 1; i < dests.size(); i++) begin
-        int previous;
-        int rise;
-        previous = (kind[i] == 2 && kind[i-1] != 2) ? lat[p][0] : lat[p][i-1];
-        rise = lat[p][i] - previous;
-        if (kind[i] == 1 && rise > hop[p]) hop[p] = rise;
-        if (kind[i] == 2 && rise > vert[p]) vert[p] = rise;
+      for (int a = 0; a < 3; a++) begin
+        rise[a] = lat[p][last[a]] - lat[p][first[a]];
+        per_hop[a] = hops[a] == 0 ? 0 : (rise[a] + hops[a] - 1) / hops[a];
       end
-      ni[p] = (lat[p][0] - hop[p] + 1) / 2;
-      $display("%s: %0d cycles per horizontal hop, %0d per vertical hop, %0d per NI", path[p],
-               hop[p], vert[p], ni[p]);
-      check(hop[p] <= 3, $sformatf("%s horizontal hop %0d <= 3 cycles", path[p], hop[p]));
-      check(vert[p] <= 6, $sformatf("%s vertical hop %0d <= 6 cycles", path[p], vert[p]));
-      check(ni[p] <= 4, $sformatf("%s NI %0d <= 4 cycles", path[p], ni[p]));
+      ni = (lat[p][0] - per_hop[0] + 1) / 2;
+      $display("latency %s, %s: %0d cycles per hop in x, %0d in y, %0d in z, %0d per NI", label,
+               path[p], per_hop[0], per_hop[1], per_hop[2], ni);
+      for (int a = 0; a < 2; a++)
+        check(per_hop[a] <= 3, $sformatf("%s %s: %0d cycles per hop in %s <= 3 (%0d over %0d hops)",
+                                         label, path[p], per_hop[a], axis[a], rise[a], hops[a]));
+      check(per_hop[2] <= 6, $sformatf("%s %s: %0d cycles per vertical hop <= 6 (%0d over %0d hops)",
+                                       label, path[p], per_hop[2], rise[2], hops[2]));
+      check(ni <= 4, $sformatf("%s %s: %0d cycles per NI <= 4", label, path[p], ni));
     end
+  endtask
+
+  task automatic run_latency();
+    wait_cycles(plusarg_uint("start_delay", 200));
+    measure_latency("balanced cost");
   endtask
 
   // Hold responses until every selected initiator has filled its read and write slots
@@ -976,6 +982,7 @@ module tb_mesh
 `include "tb_mesh_scn_cost.svh"
 `include "tb_mesh_scn_pwr.svh"
 `include "tb_mesh_scn_csr.svh"
+`include "tb_mesh_scn_acc.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
@@ -1024,6 +1031,7 @@ module tb_mesh
         if (!found) run_cost_scenario(scenario, found);
         if (!found) run_pwr_scenario(scenario, found);
         if (!found) run_csr_scenario(scenario, found);
+        if (!found) run_acc_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

@@ -13,6 +13,8 @@
   longint unsigned cost_count_last  [N];
   int unsigned     cost_peak;
   int unsigned     cost_entries;
+  int unsigned     cost_shift = COST_SHIFT_RESET;
+  int unsigned     cost_clamp = COST_CLAMP_RESET;
 
   for (genvar n = 0; n < N; n++) begin : g_cost_watch
     localparam int unsigned Z = n / T;
@@ -33,8 +35,8 @@
       if (!dev_rst_n[Z]) begin
         cost_count[n] <= 0;
       end else begin
-        cost_count[n] <= bn_cost_model_pkg::decay_step(cost_count[n], routed, COST_SHIFT_RESET,
-                                                       COST_CLAMP_RESET);
+        cost_count[n] <= bn_cost_model_pkg::decay_step(cost_count[n], routed, cost_shift,
+                                                       cost_clamp);
         if (cost_count[n] != 0) cost_count_last[n] <= cycle;
         if (entry.valid) begin
           int unsigned dst;
@@ -79,22 +81,9 @@
     cost_entries = 0;
   endtask
 
-  // Tables return to the hop count within 64 times the diameter once every count is zero
-  task automatic run_cost_convergence();
-    int unsigned     bound;
-    int unsigned     quota;
-    longint unsigned zero_at;
-    longint unsigned worst;
-    int unsigned     worst_node;
-    int unsigned     wrong;
+  // Send a hotspot burst from every initiator to the central tiles of the top tier
+  task automatic cost_hotspot_burst(int unsigned quota);
     logic [NUM_NODES-1:0] hot;
-
-    bound = 64 * ((MESH_X - 1) + (MESH_Y - 1) + (MESH_Z - 1));
-    quota = plusarg_uint("quota", 20);
-    cost_watch_start();
-    wait_cycles(plusarg_uint("start_delay", 200));
-
-    // Aim every initiator at the central tiles of the top tier
     hot = '0;
     for (int y = 0; y < int'(MESH_Y); y++) begin
       for (int x = 0; x < int'(MESH_X); x++) begin
@@ -106,16 +95,25 @@
       end
     end
     for (int n = 0; n < N; n++) gen_target[n] = hot;
-    $display("cost convergence: hotspot burst of %0d transactions per initiator to nodes %h", quota,
-             hot);
+    $display("%0t cycle %0d: hotspot burst of %0d transactions per initiator to nodes %h", $time,
+             cycle, quota, hot);
     start_traffic(quota, '1);
     wait_done();
-    $display("cost convergence: burst done at cycle %0d, %0d entries sent, peak value %0d", cycle,
+    $display("%0t cycle %0d: burst done, %0d entries sent, peak value %0d", $time, cycle,
              cost_entries, cost_peak);
-    check(cost_peak >= 8, $sformatf("hotspot raised the tables (peak %0d)", cost_peak));
+  endtask
+
+  // Tables return to the hop count within 64 times the diameter once every count is zero
+  task automatic cost_check_settled();
+    int unsigned     bound;
+    longint unsigned zero_at;
+    longint unsigned worst;
+    int unsigned     worst_node;
+    int unsigned     wrong;
+    bound = 64 * ((MESH_X - 1) + (MESH_Y - 1) + (MESH_Z - 1));
 
     // Find the cycle from which every count is zero, then let the tables settle
-    wait_cycles(200);
+    wait_cycles(cost_clamp * 2 + 200);
     zero_at = 0;
     for (int n = 0; n < N; n++) if (cost_count_last[n] + 1 > zero_at) zero_at = cost_count_last[n] + 1;
     wait_cycles(2 * bound + 200);
@@ -135,6 +133,14 @@
              zero_at, worst, worst_node, bound);
     check(wrong == 0, $sformatf("every table entry at the legal hop count (%0d differ)", wrong));
     check(worst <= longint'(bound), $sformatf("worst convergence %0d cycles <= %0d", worst, bound));
+  endtask
+
+  task automatic run_cost_convergence();
+    cost_watch_start();
+    wait_cycles(plusarg_uint("start_delay", 200));
+    cost_hotspot_burst(plusarg_uint("quota", 20));
+    check(cost_peak >= 8, $sformatf("hotspot raised the tables (peak %0d)", cost_peak));
+    cost_check_settled();
   endtask
 
   // Run a scenario of this group, if the name is one of them

@@ -408,15 +408,15 @@ the Interface Specification allows. Each node's generator, slice and two
 port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
-``mesh`` builds the testbench at 4x4x4. Its runs are in
-``dv/top/mesh/tests_full.txt`` (``make test-full``), because no build of it
-has finished on the shared development machine yet, so its time and memory
-are not known. Its ``hier.vlt`` makes Verilator build ``bn_tile`` once as a
-hierarchical block for all 64 nodes, because the flat 4x4x4 build does not
-fit CI's time or memory. The test runner starts this build first, in the
-background and under the lock ``/tmp/bn_mesh444.lock``, so that only one
-4x4x4 build runs on a machine at a time. ``mesh_small`` builds the same
-testbench flat at 2x2x4 for the per-tier reset and phase runs.
+``mesh`` builds the testbench at 4x4x4, and ``make test`` runs its lines in
+``dv/top/mesh/tests.txt`` on every landing. Its ``hier.vlt`` makes Verilator
+build ``bn_tile`` once as a hierarchical block for all 64 nodes, because the
+flat 4x4x4 build does not fit CI's time or memory. The test runner starts
+this build first, in the background and under the lock
+``/tmp/bn_mesh444.lock``, so that only one 4x4x4 build runs on a machine at a
+time. The longer 4x4x4 runs and the power runs are in
+``dv/top/mesh/tests_full.txt`` (``make test-full``). ``mesh_small`` builds the
+same testbench flat at 2x2x4 for the per-tier reset and phase runs.
 
 The scoreboard checks every transaction exactly once and in AXI ID order.
 With ``+check_late_writes=1`` it also checks that a write dropped or aborted
@@ -446,20 +446,40 @@ any initiator has more than 32 of either kind open at once.
        ready cycles stalled and slices that hold AWREADY until WVALID
      - A1
    * - mesh ``full_reset``
-     - Full-network reset in mid-traffic, then traffic from the first cycle
-       after reset
+     - Full-network reset in mid-traffic with slice errors, DECERR and
+       over-long bursts, then traffic from the first cycle after reset
      - A1, R
    * - mesh ``tier_reset_0`` to ``tier_reset_3``
-     - Each tier's ``rst_n`` alone in mid-traffic on all 64 initiators, then
-       traffic from the first cycle after reset
+     - Each tier's ``rst_n`` alone in mid-traffic on all 64 initiators with
+       slice errors, then traffic from the first cycle after reset
      - A1, R
-   * - mesh ``poweron_first_access``
-     - Traffic that starts in the first cycle after power-on reset
+   * - mesh ``poweron_first_access``, ``poweron_first_access_all``
+     - Traffic that starts in the first cycle after power-on reset. The
+       second run has no gaps between requests, so every one of the 64
+       initiators presents a request in that cycle.
      - R
-   * - mesh ``latency``
+   * - mesh ``latency_modes``, mesh_small ``latency_modes``
      - Zero-load latency with one packet in flight, over three hops in x, in
-       y and in z
+       y and in z at 4x4x4, in each of the five routing and selection modes
+       set by ``set_mode_all``
      - A3
+   * - mesh ``turn_corner``, mesh_small ``turn_corner``
+     - Writes on the fixed path, then adaptive reads, between node pairs
+       whose plane rules forbid a turn the packet would need later: toward
+       an even column in an odd plane (rules 1 and 2), toward an even or odd
+       row in an even plane (rules 4 and 5), and down from an odd plane
+       (rule 3). The routing model first confirms that each pair has a
+       minimal, legal turn on its paths that leads to a dead end. Every
+       packet arrives, every read returns its write, and the route-legality
+       checker judges every hop.
+     - C4, I1
+   * - mesh ``cost_saturation``, mesh_small ``cost_saturation``
+     - ``COST_CFG`` is set to a clamp of 255 and a decay shift of 15 in every
+       tier, then a hotspot burst to the central tiles of the top tier. Some
+       entry must reach 254 and none may exceed it, and once every count is
+       zero the tables must return to the legal hop counts within 64 times
+       the diameter, with no packet lost.
+     - C3, I3
    * - mesh ``write_behind_reads``
      - An 8-beat (9-flit) write from node 0 to node 3 while node 0 has all 32
        read slots in use with its read data held, and nodes 1 to 3 keep the
@@ -529,15 +549,33 @@ times longer.
 Latency method
 ~~~~~~~~~~~~~~
 
-The ``latency`` run sends one read and one write at a time from node 0 to
-each node along x, then y, then z, with zero-latency slices and no ready
-stalls. It measures each one-way path in cycles, from the handshake that
-completes at one port to the first valid cycle at the other. The figure per
-hop is the largest rise for one added hop, and the figure per NI is half of
-the distance-0 figure less one hop. The run prints every figure and fails if
-one exceeds 3 cycles per horizontal hop, 6 per vertical hop or 4 per NI.
-Until the register block can change the routing mode, the run covers the
-tier's reset mode (XYZ) only.
+The ``latency_modes`` run sends one read and one write at a time from node 0
+to each node along x, then y, then z, with zero-latency slices and no ready
+stalls, in each routing and selection mode in turn. It measures each one-way
+path in cycles, from the handshake that completes at one port to the first
+valid cycle at the other. The figure per hop is the rise over every hop of
+one axis divided by the number of hops, rounded up (three hops in x, in y
+and in z at 4x4x4). The figure per NI is half of the distance-0 figure less
+one hop in x. The run prints every figure and fails if one exceeds 3 cycles
+per horizontal hop, 6 per vertical hop or 4 per NI. The table gives the
+largest figure over the four paths (read request, read response, write
+request, write response).
+
+.. list-table:: Zero-load latency at 4x4x4 (``make test``, mesh ``latency_modes``)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Mode
+     - Hop in x
+     - Hop in y
+     - Hop in z
+     - NI
+   * - Requirement
+     - 3 or fewer
+     - 3 or fewer
+     - 6 or fewer
+     - 4 or fewer
+LATENCY_ROWS
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

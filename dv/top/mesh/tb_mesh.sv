@@ -706,6 +706,8 @@ module tb_mesh
     string axis[3];
 
     // Walk x, then y, then z from node 0, one hop at a time
+    dests.delete();
+    foreach (lat[p]) lat[p].delete();
     dests.push_back(0);
     for (int x = 1; x < int'(MESH_X); x++) begin
       dests.push_back(x);

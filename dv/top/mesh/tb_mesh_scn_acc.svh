@@ -40,6 +40,9 @@
     node_t       dst_node;
     int unsigned corners;
     bit          seen[NUM_NODES][NUM_PORTS];
+    seen = '{default: '{default: 1'b0}};
+    at_node.delete();
+    at_port.delete();
     dst_node = dst;
     at_node.push_back(src);
     at_port.push_back(PORT_LOCAL);
@@ -129,6 +132,8 @@
     for (int r = 0; r < int'(rounds); r++) begin
       bn_axi_txn writes[$];
       bn_axi_txn reads[$];
+      writes.delete();
+      reads.delete();
       foreach (srcs[i]) begin
         bn_axi_txn wr;
         wr = make_write(node_addr(dsts[i], addr_t'(32'h0000_7000 + 256 * i)), r % 4, 7);

@@ -40,7 +40,7 @@
     node_t       dst_node;
     int unsigned corners;
     bit          seen[NUM_NODES][NUM_PORTS];
-    seen = '{default: '{default: 1'b0}};
+    seen = '{default: 1'b0};
     at_node.delete();
     at_port.delete();
     dst_node = dst;

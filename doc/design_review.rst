@@ -107,14 +107,15 @@ First review
      - A packet enters the network only when all its flits are in the NI.
        NI latency is measured from the handshake that completes the burst.
      - ni_init ``ni_init_latency``; ni_tgt ``ni_tgt_latency``; mesh_small
-       ``latency`` (mesh ``latency`` at 4x4x4 is in the slow list and has
-       not run).
+       ``latency``, ``latency_modes``; mesh ``latency_modes`` (4x4x4, every
+       routing mode, not run yet).
    * - DR-10
      - A 64-cycle sweep leaves one cycle of slack in the 576-cycle cost
        convergence and loses it to pipeline and bond delay.
      - Serious
      - Event-driven recomputation with a dirty mask, one entry a cycle.
-     - No test yet (cost network not built).
+     - mesh_small ``cost_convergence`` (40 cycles against 320); mesh
+       ``cost_convergence`` (4x4x4, bound 576, not run yet).
    * - DR-11
      - Power-off after 2,000 idle cycles makes the first flit wait for the
        power switch ramp, 27 to 87 cycles, over the 10-cycle budget.
@@ -153,7 +154,8 @@ First review
      - Minor
      - Values saturate at 254 and 255 is reserved. c is clamped so a
        nine-hop path stays below 254. The decay reaches zero.
-     - No test yet (cost network not built).
+     - cost ``cost_saturate``, ``cost_edge_high``, ``cost_decay``;
+       mesh_small and mesh ``cost_saturation`` (not run yet).
    * - DR-16
      - The cost table ignores the arrival port, so it can advertise a cheap
        path that a packet from West cannot take at an even column.

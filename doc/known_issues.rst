@@ -24,9 +24,11 @@ Features not yet built
        The neighbors' sleep flag belongs to the power-off handshake, which
        is not built.
    * - Cost saturating at its maximum under hotspot load
-     - No top-level run raises ``COST_CFG.CLAMP`` and drives the tables to
-       254 under hotspot traffic. Saturation at 254 and the edge value 255
-       are checked only in the ``cost`` unit testbench.
+     - ``mesh/cost_saturation`` and ``mesh_small/cost_saturation`` raise
+       ``COST_CFG.CLAMP`` to 255 and drive the tables to 254 under hotspot
+       traffic, but neither has run yet (see the 4x4x4 entry below).
+       Saturation at 254 and the edge value 255 are checked in the ``cost``
+       unit testbench.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
@@ -37,16 +39,16 @@ Features not yet built
        exists, and the comparison against conventional mode with buffer-level
        selection is not made.
    * - Cost convergence on the 4x4x4 mesh
-     - ``mesh/cost_convergence`` is in the slow list and has not been run
-       (see the 4x4x4 entry below). The 2x2x4 run
-       (``mesh_small/cost_convergence``) covers the rule at a diameter of 5.
-       The scenario reads each router's cost entries and routed count from
-       the tier's nets above the tile, so the hierarchical build can reach
-       them.
+     - ``mesh/cost_convergence`` has not run yet (see the 4x4x4 entry
+       below). The 2x2x4 run (``mesh_small/cost_convergence``) covers the
+       rule at a diameter of 5.
    * - Zero-load latency in every routing mode
-     - ``mesh_small/latency`` and ``mesh/latency`` measure the reset mode
-       (balanced odd-even with cost selection) only. A run that changes the
-       mode with ``set_mode_all`` before measuring is not written.
+     - ``mesh/latency_modes`` and ``mesh_small/latency_modes`` measure all
+       five routing and selection modes, but neither has run yet (see the
+       4x4x4 entry below).
+   * - Forced early turn (corner case C4)
+     - ``mesh/turn_corner`` and ``mesh_small/turn_corner`` have not run yet
+       (see the 4x4x4 entry below).
 
 Missed targets
 --------------
@@ -65,21 +67,22 @@ Missed targets
        ``mesh_small`` and ``noc_elab`` builds take most of it, because one
        large C++ file of each is compiled at -O1 as a whole.
    * - All 64 initiators under random traffic (4x4x4)
-     - Not run. The ``mesh`` testbench builds the tile once as a
-       hierarchical block, but no 4x4x4 build has finished on the shared
-       development machine. The tile's verilation alone takes 4.4 GB, the
-       top level about 4.2 GB and 547 C++ files, and one attempt was
-       stopped by the kernel's out-of-memory killer while other builds
-       ran. Until its build time and memory are measured, its runs
-       (``random_fill``, ``random_busy``, ``full_reset``, ``tier_reset_0``
-       to ``3``, ``poweron_first_access``, ``latency``,
-       ``write_behind_reads``, ``local_recovery``, ``cost_convergence``,
-       ``pwr_idle_gate`` and the soak and power runs) are in
-       ``dv/top/mesh/tests_full.txt`` (``make test-full``). The
-       per-landing top-level runs use the 2x2x4 mesh.
+     - Not run. The per-landing 4x4x4 runs are in ``dv/top/mesh/tests.txt``
+       (``make test``): ``random_fill``, ``full_reset``, ``tier_reset_0`` to
+       ``3``, ``poweron_first_access``, ``poweron_first_access_all``,
+       ``latency_modes``, ``cost_convergence``, ``cost_saturation`` and
+       ``turn_corner``. No 4x4x4 build has finished on the shared
+       development machine yet. The tile's verilation used to grow past
+       12 GB, because the route model's recursive search was inlined into
+       every bound route checker. With the search in a class the whole
+       design verilates in 14 minutes and 6.2 GB, but Verilator 5.052
+       elaborates the tile again in the parent instead of using the
+       ``hier_block`` library, and the resulting 831 MB of C++ has not been
+       compiled. The quotas and cycle limits in ``tests.txt`` are therefore
+       not yet sized against a measured simulation speed.
    * - Multi-hop horizontal latency
-     - ``mesh/latency`` measures three hops in x, y and z, but it has not
-       run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
+     - ``mesh/latency_modes`` measures three hops in x, y and z, but it has
+       not run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
        horizontal hop only.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
@@ -135,7 +138,9 @@ Weaknesses found and not yet fixed
        because no 4x4x4 testbench build completed on the shared machine.
        The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
        (``make test-full``), with ``mesh/poweron_first_access``, which
-       is listed as known failing until it has run. The recovery exit, the mode merge and
+       is listed as known failing until it has run, and
+       ``mesh/poweron_first_access_all``, which has every initiator present
+       a request in the first cycle. The recovery exit, the mode merge and
        short power-on pulses were checked at four tiers in the ``recover``
        testbench, and the reset sequencer now holds the link reset for
        2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.

@@ -409,12 +409,9 @@ port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
 ``mesh`` builds the testbench at 4x4x4, and ``make test`` runs its lines in
-``dv/top/mesh/tests.txt`` on every landing. Its ``hier.vlt`` makes Verilator
-build ``bn_tile`` once as a hierarchical block for all 64 nodes, because the
-flat 4x4x4 build does not fit CI's time or memory. The test runner starts
-this build first, in the background and under the lock
-``/tmp/bn_mesh444.lock``, so that only one 4x4x4 build runs on a machine at a
-time. The longer 4x4x4 runs and the power runs are in
+``dv/top/mesh/tests.txt`` on every landing. The test runner starts this build
+first, in the background and under the lock ``/tmp/bn_mesh444.lock``, so
+that only one 4x4x4 build runs on a machine at a time. The longer 4x4x4 runs and the power runs are in
 ``dv/top/mesh/tests_full.txt`` (``make test-full``). ``mesh_small`` builds the
 same testbench flat at 2x2x4 for the per-tier reset and phase runs.
 
@@ -575,7 +572,31 @@ request, write response).
      - 3 or fewer
      - 6 or fewer
      - 4 or fewer
-LATENCY_ROWS
+   * - Balanced, cost selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Balanced, buffer-level selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Conventional, cost selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Conventional, buffer-level selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - XYZ
+     - not run
+     - not run
+     - not run
+     - not run
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -162,7 +162,9 @@ First review
      - Minor
      - Accepted approximation, listed as a known issue with its measured
        effect.
-     - No measurement yet (cost network not built).
+     - mesh_small and mesh ``turn_corner`` send adaptive reads from West
+       toward an even column under cost selection and check every hop (not
+       run yet). The effect on saturation is not measured.
    * - DR-17
      - The fixed-pick neighbor being woken was reported at maximum cost, so
        the packet went to a neighbor that was still asleep.

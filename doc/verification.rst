@@ -533,7 +533,11 @@ any initiator has more than 32 of either kind open at once.
    * - Convergence after a hotspot burst, 4x4x4
      - 576 cycles or fewer
      - not run
-     - ``make test-full``, mesh ``cost_convergence``
+     - ``make test``, mesh ``cost_convergence``
+   * - Saturation at 254 under hotspot load, then recovery, 4x4x4
+     - 576 cycles or fewer once every count is zero
+     - not run
+     - ``make test``, mesh ``cost_saturation``
    * - Saturation under uniform traffic, balanced mode with cost selection
      - 0.30 flits/cycle/node or more
      - not measured

@@ -79,7 +79,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | about 39 minutes on a shared machine (28.0 through `make test`, 11 for `make mutants-ci`) | `.ci/run` (`make ci`) |
 
-Saturation throughput is not measured, because the open-loop load sweep is not written. The 64-initiator runs, zero-load latency over three hops and cost convergence at 4x4x4 are in `dv/top/mesh`; see doc/known_issues.rst for their state.
+Saturation throughput is not measured, because the open-loop load sweep is not written. The 64-initiator runs, zero-load latency over three hops in every routing mode, cost convergence and saturation and the forced-turn runs at 4x4x4 are in `dv/top/mesh/tests.txt`, so `make test` runs them, but no 4x4x4 build has finished yet; see doc/known_issues.rst for their state.
 
 ## Using it
 
@@ -95,7 +95,7 @@ Other targets, outside CI:
 
 | Target | What it does |
 | --- | --- |
-| `make test-full` | Adds the 4x4x4 runs (dv/**/tests_full.txt), whose builds take much longer |
+| `make test-full` | Adds the longer 4x4x4 runs, the 4x4x4 power runs and the other slow lists (dv/**/tests_full.txt) |
 | `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, then counts the mesh as 64 tiles |
 | `make pnr` | Stock OpenROAD flow on the tile from syn/config.mk and syn/bn_tile.sdc (not run yet) |
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |

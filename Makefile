@@ -6,7 +6,9 @@ export BUILD_DIR JOBS
 
 .PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw enable-count power clean
 
-ci: lint elab test mutants-ci
+# Run the four CI targets side by side, so that the short ones overlap the long top-level builds
+ci:
+	$(MAKE) -j4 --no-print-directory lint elab test mutants-ci
 
 lint:
 	scripts/lint.sh

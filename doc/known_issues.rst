@@ -58,19 +58,23 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of thirty minutes
-     - Missed. On 8 cores shared with other builds, ``.ci/run`` on a clean
-       clone took 28.0 minutes through ``make test`` (lint, elab and 184
-       test runs), and ``make mutants-ci`` took 11 minutes for 26 rows on a
-       clean clone of the final tree, so about 39 minutes in all. The
-       ``mesh_small`` and ``noc_elab`` builds take most of it, because one
-       large C++ file of each is compiled at -O1 as a whole.
+     - Missed, and the current layout is not timed end to end. Before the
+       4x4x4 mesh joined ``make test``, ``.ci/run`` took about 39 minutes on
+       8 shared cores (28.0 through ``make test`` and 11 for ``make
+       mutants-ci``, run one after the other). The 4x4x4 build alone now
+       takes 19 minutes 51 seconds to verilate (6.8 GB) and emits 808 MB of
+       C++. Compiled file by file with four jobs on the shared machine it
+       ran at about 20 files a minute (1,266 files), so a CI run with the
+       per-landing 4x4x4 runs is expected to take over an hour. The
+       grouped compile that the runner now uses (16 units, four jobs) has
+       not been timed.
    * - All 64 initiators under random traffic (4x4x4)
-     - Not run. The ``mesh`` testbench builds the tile once as a
-       hierarchical block, but no 4x4x4 build has finished on the shared
-       development machine. The tile's verilation alone takes 4.4 GB, the
-       top level about 4.2 GB and 547 C++ files, and one attempt was
-       stopped by the kernel's out-of-memory killer while other builds
-       ran. Until its build time and memory are measured, its runs
+     - Not run. No 4x4x4 build has finished on the shared development
+       machine. The earlier hierarchical build was stopped by the kernel's
+       out-of-memory killer at 12.3 GB, and hierarchical blocks do not take
+       effect with the installed Verilator. The ``-fno-inline`` build
+       verilates in 19 minutes 51 seconds at 6.8 GB, and its compile has not
+       finished yet. Until its build time and memory are measured, its runs
        (``random_fill``, ``random_busy``, ``full_reset``, ``tier_reset_0``
        to ``3``, ``poweron_first_access``, ``latency``,
        ``write_behind_reads``, ``local_recovery``, ``cost_convergence``,

@@ -22,6 +22,30 @@ known-issues list.
 ``make model`` runs the Murphi protocol models outside CI (see the Protocol
 Models document).
 
+Builds and CI
+-------------
+
+``make test`` verilates each testbench with ``--cc --exe --main`` and
+compiles it with ``make -j`` at ``-O1`` (``-O0`` for constructors and
+initial code). The runner starts the largest builds first (``mesh``, then
+``mesh_small`` and ``noc_elab``) and runs each testbench's tests as soon as
+it is built, ``JOBS`` builds and ``JOBS`` runs at a time. The generated C++
+is grouped into a few large compile units (6 for a top-level testbench, 16
+for the 4x4x4 mesh), because every unit reads the whole model header
+first. A build that fails or is killed leaves no ``sim``, and each of its
+runs then fails with ``testbench did not build``.
+
+You can rebuild the 4x4x4 mesh alone with::
+
+   TESTS=mesh make test
+
+``make ci`` runs ``lint``, ``elab``, ``test`` and ``mutants-ci`` side by side
+with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
+Verilator's hierarchical blocks (``hier_block``) are not used. With the
+installed Verilator the top level elaborates the block again instead of
+linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
+of C++ without saving any work.
+
 Acceptance items
 ----------------
 
@@ -408,15 +432,13 @@ the Interface Specification allows. Each node's generator, slice and two
 port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
-``mesh`` builds the testbench at 4x4x4. Its runs are in
-``dv/top/mesh/tests_full.txt`` (``make test-full``), because no build of it
-has finished on the shared development machine yet, so its time and memory
-are not known. Its ``hier.vlt`` makes Verilator build ``bn_tile`` once as a
-hierarchical block for all 64 nodes, because the flat 4x4x4 build does not
-fit CI's time or memory. The test runner starts this build first, in the
-background and under the lock ``/tmp/bn_mesh444.lock``, so that only one
-4x4x4 build runs on a machine at a time. ``mesh_small`` builds the same
-testbench flat at 2x2x4 for the per-tier reset and phase runs.
+``mesh`` builds the testbench at 4x4x4 and ``mesh_small`` at 2x2x4. Both
+are built with ``-fno-inline``, so every module is compiled once as a class
+and shared by its instances. The ``mesh`` build holds the lock
+``/tmp/bn_mesh444.lock`` from verilation to link, so that only one 4x4x4
+build runs on a machine at a time. Its verilation takes 19 minutes 51
+seconds and 6.8 GB (``/usr/bin/time -v``) and emits 808 MB of C++ in 1,266
+files.
 
 The scoreboard checks every transaction exactly once and in AXI ID order.
 With ``+check_late_writes=1`` it also checks that a write dropped or aborted

@@ -14,29 +14,51 @@ jobs=${JOBS:-4}
 test_timeout=${TEST_TIMEOUT:-600}
 known_file=dv/known_failing.txt
 mesh_lock=/tmp/bn_mesh444.lock
-verilator_flags=(--binary --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
+verilator_flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
-# Build one testbench; hierarchical builds of the full mesh share the machine one at a time
+# Full-size testbenches take several GB each, so only one builds on the machine at a time
+full_size=" mesh noc_elab_full "
+
+# Largest builds first, so that they overlap the many small ones
+build_order=" mesh noc_elab_full mesh_small noc_elab noc "
+
+# Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name lock=()
+  local dir=$1 name top obj log start status compile_jobs=2 groups=2
   name=$(basename "$dir")
+  top=tb_$name
+  obj=$build_dir/$name/obj
+  log=$build_dir/$name/build.log
   mkdir -p "$build_dir/$name"
-  local flags=("${verilator_flags[@]}")
-  # Give the hierarchical build every core, because its top level alone is several hundred C++ files
-  if [ -f "$dir/hier.vlt" ]; then
-    lock=(flock "$mesh_lock")
-    flags=("${flags[@]/#-j/-j}")
-    flags[${#flags[@]}]="-j"
-    flags[${#flags[@]}]="${HIER_JOBS:-0}"
+  rm -f "$build_dir/$name/sim"
+
+  # Split the generated C++ of the top-level builds into more compile units than jobs.
+  # Each unit reads the whole model header once, so one file per unit costs more.
+  case "$dir" in
+    dv/top/*) compile_jobs=3 groups=6 ;;
+  esac
+  if [[ "$full_size" == *" $name "* ]]; then
+    compile_jobs=${FULL_JOBS:-4}
+    groups=16
   fi
   echo "build  $name"
-  if "${lock[@]}" verilator "${flags[@]}" -f "$dir/tb.f" --top-module "tb_$name" \
-      -Mdir "$build_dir/$name/obj" -o "../sim" >"$build_dir/$name/build.log" 2>&1 \
-      && [ -x "$build_dir/$name/sim" ]; then
-    echo "built  $name"
+  start=$SECONDS
+  (
+    if [[ "$full_size" == *" $name "* ]]; then
+      echo "wait for $mesh_lock"
+      flock 9
+    fi
+    verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$dir/tb.f" --top-module "$top" \
+      -Mdir "$obj" -o ../sim \
+      && echo "verilated after $((SECONDS - start)) s" \
+      && make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0
+  ) 9>>"$mesh_lock" >"$log" 2>&1
+  status=$?
+  if [ "$status" -eq 0 ] && [ -x "$build_dir/$name/sim" ]; then
+    echo "built  $name in $((SECONDS - start)) s"
   else
     rm -f "$build_dir/$name/sim"
-    echo "build FAILED $name (see $build_dir/$name/build.log)"
+    echo "build FAILED $name after $((SECONDS - start)) s, exit $status (see $log)"
   fi
 }
 
@@ -71,8 +93,18 @@ run_one() {
   echo "$(cut -c1-4 "$out.result") $name/$test"
 }
 
+# Build one testbench, then run its lines of the run list
+build_and_run() {
+  local name
+  name=$(basename "$1")
+  build_one "$1"
+  awk -v tb="$name" '$1 == tb' "$build_dir/runs.txt" \
+    | xargs -d '\n' -r -P "$jobs" -I{} "$0" --run {}
+}
+
 case "${1:-}" in
   --build) build_one "$2"; exit 0 ;;
+  --testbench) build_and_run "$2"; exit 0 ;;
   --run) set -f; set -- $2; run_one "$@"; exit 0 ;;
 esac
 
@@ -135,37 +167,19 @@ if [ -f "$known_file" ]; then
   done <"$known_file"
 fi
 
-# Start the hierarchical builds first, because they take longest
-slow_dirs=()
-fast_dirs=()
+# Build each testbench, largest first, and run its tests as soon as it is built
+mkdir -p "$build_dir"
+printf '%s\n' "${runs[@]}" >"$build_dir/runs.txt"
+ordered=()
+for name in $build_order; do
+  dir=${seen[$name]:-}
+  [ -n "$dir" ] && [[ " ${dirs[*]} " == *" $dir "* ]] && ordered+=("$dir")
+done
 for dir in "${dirs[@]}"; do
-  if [ -f "$dir/hier.vlt" ]; then slow_dirs+=("$dir"); else fast_dirs+=("$dir"); fi
+  [[ " ${ordered[*]} " == *" $dir "* ]] || ordered+=("$dir")
 done
-slow_runs=()
-fast_runs=()
-for run in "${runs[@]}"; do
-  name=${run%% *}
-  if [ -f "${seen[$name]}/hier.vlt" ]; then slow_runs+=("$run"); else fast_runs+=("$run"); fi
-done
-slow_pid=
-if [ "${#slow_dirs[@]}" -ne 0 ]; then
-  echo "== building ${#slow_dirs[@]} hierarchical testbenches in the background"
-  printf '%s\n' "${slow_dirs[@]}" | xargs -P 1 -I{} "$0" --build {} &
-  slow_pid=$!
-fi
-
-# Build and run the rest in parallel meanwhile
-if [ "${#fast_dirs[@]}" -ne 0 ]; then
-  echo "== building ${#fast_dirs[@]} testbenches"
-  printf '%s\n' "${fast_dirs[@]}" | xargs -P "$jobs" -I{} "$0" --build {}
-  echo "== running ${#fast_runs[@]} tests"
-  printf '%s\n' "${fast_runs[@]}" | xargs -d '\n' -P "$((jobs * 2))" -I{} "$0" --run {}
-fi
-if [ -n "$slow_pid" ]; then
-  wait "$slow_pid"
-  echo "== running ${#slow_runs[@]} tests on hierarchical testbenches"
-  printf '%s\n' "${slow_runs[@]}" | xargs -d '\n' -P "$((jobs * 2))" -I{} "$0" --run {}
-fi
+echo "== building ${#ordered[@]} testbenches and running ${#runs[@]} tests, $jobs at a time"
+printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} "$0" --testbench {}
 
 # Summarize
 pass=0

@@ -1,8 +1,5 @@
 +incdir+dv/top/mesh
---hierarchical
-dv/top/mesh/hier.vlt
--MAKEFLAGS OPT_FAST=-O1
--MAKEFLAGS OPT_SLOW=-O0
+-fno-inline
 -f rtl/bn_tier.f
 -f rtl/bn_chk.f
 dv/common/bn_dv_pkg.sv

@@ -1,7 +1,5 @@
 +incdir+dv/top/mesh
 -fno-inline
--MAKEFLAGS OPT_FAST=-O1
--MAKEFLAGS OPT_SLOW=-O0
 -f rtl/bn_tier.f
 -f rtl/bn_chk.f
 dv/common/bn_dv_pkg.sv

@@ -1,6 +1,4 @@
 -fno-inline
--MAKEFLAGS OPT_FAST=-O1
--MAKEFLAGS OPT_SLOW=-O0
 -f rtl/bn_noc.f
 -f rtl/bn_chk.f
 dv/common/bn_dv_pkg.sv

@@ -1,5 +1,4 @@
---hierarchical
-dv/top/noc_elab_full/hier.vlt
+-fno-inline
 -f rtl/bn_noc.f
 -f rtl/bn_chk.f
 dv/top/noc_elab/noc_elab_harness.sv

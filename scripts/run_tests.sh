@@ -167,9 +167,14 @@ if [ -f "$known_file" ]; then
   done <"$known_file"
 fi
 
-# Build each testbench, largest first, and run its tests as soon as it is built
+# Build each testbench, largest first, and run its tests as soon as it is built.
+# Clear old verdicts first, so that a run cut short by a failed or killed build fails.
 mkdir -p "$build_dir"
 printf '%s\n' "${runs[@]}" >"$build_dir/runs.txt"
+for run in "${runs[@]}"; do
+  read -r name test _ <<<"$run"
+  rm -f "$build_dir/$name/$test.result"
+done
 ordered=()
 for name in $build_order; do
   dir=${seen[$name]:-}

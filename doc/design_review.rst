@@ -107,14 +107,14 @@ First review
      - A packet enters the network only when all its flits are in the NI.
        NI latency is measured from the handshake that completes the burst.
      - ni_init ``ni_init_latency``; ni_tgt ``ni_tgt_latency``; mesh_small
-       ``latency``, ``latency_modes``; mesh ``latency_modes`` (4x4x4, every
-       routing mode, not run yet).
+       ``latency``, ``latency_modes`` (every routing mode); mesh
+       ``latency_modes`` (4x4x4, not run yet).
    * - DR-10
      - A 64-cycle sweep leaves one cycle of slack in the 576-cycle cost
        convergence and loses it to pipeline and bond delay.
      - Serious
      - Event-driven recomputation with a dirty mask, one entry a cycle.
-     - mesh_small ``cost_convergence`` (40 cycles against 320); mesh
+     - mesh_small ``cost_convergence`` (38 cycles against 320); mesh
        ``cost_convergence`` (4x4x4, bound 576, not run yet).
    * - DR-11
      - Power-off after 2,000 idle cycles makes the first flit wait for the
@@ -155,16 +155,17 @@ First review
      - Values saturate at 254 and 255 is reserved. c is clamped so a
        nine-hop path stays below 254. The decay reaches zero.
      - cost ``cost_saturate``, ``cost_edge_high``, ``cost_decay``;
-       mesh_small and mesh ``cost_saturation`` (not run yet).
+       mesh_small ``cost_saturation``; mesh ``cost_saturation`` (4x4x4, not
+       run yet).
    * - DR-16
      - The cost table ignores the arrival port, so it can advertise a cheap
        path that a packet from West cannot take at an even column.
      - Minor
      - Accepted approximation, listed as a known issue with its measured
        effect.
-     - mesh_small and mesh ``turn_corner`` send adaptive reads from West
-       toward an even column under cost selection and check every hop (not
-       run yet). The effect on saturation is not measured.
+     - mesh ``turn_corner`` sends adaptive reads from West toward an even
+       column under cost selection and checks every hop (4x4x4, not run
+       yet). The effect on saturation is not measured.
    * - DR-17
      - The fixed-pick neighbor being woken was reported at maximum cost, so
        the packet went to a neighbor that was still asleep.

@@ -23,12 +23,10 @@ Features not yet built
      - ``bn_cost`` takes a neighbor as asleep only when its link is not up.
        The neighbors' sleep flag belongs to the power-off handshake, which
        is not built.
-   * - Cost saturating at its maximum under hotspot load
-     - ``mesh/cost_saturation`` and ``mesh_small/cost_saturation`` raise
-       ``COST_CFG.CLAMP`` to 255 and drive the tables to 254 under hotspot
-       traffic, but neither has run yet (see the 4x4x4 entry below).
-       Saturation at 254 and the edge value 255 are checked in the ``cost``
-       unit testbench.
+   * - Cost saturating at its maximum under hotspot load at 4x4x4
+     - ``mesh/cost_saturation`` has not run (see the 4x4x4 entry below).
+       ``mesh_small/cost_saturation`` passes at 2x2x4: the tables reach 254
+       with ``COST_CFG.CLAMP`` at 255 and recover to the hop counts.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
@@ -42,13 +40,14 @@ Features not yet built
      - ``mesh/cost_convergence`` has not run yet (see the 4x4x4 entry
        below). The 2x2x4 run (``mesh_small/cost_convergence``) covers the
        rule at a diameter of 5.
-   * - Zero-load latency in every routing mode
-     - ``mesh/latency_modes`` and ``mesh_small/latency_modes`` measure all
-       five routing and selection modes, but neither has run yet (see the
-       4x4x4 entry below).
-   * - Forced early turn (corner case C4)
-     - ``mesh/turn_corner`` and ``mesh_small/turn_corner`` have not run yet
-       (see the 4x4x4 entry below).
+   * - Zero-load latency in every routing mode at 4x4x4
+     - ``mesh/latency_modes`` has not run (see the 4x4x4 entry below).
+       ``mesh_small/latency_modes`` passes in all five routing and selection
+       modes at 2x2x4, over one hop in x and y.
+   * - Forced early turn (corner case C4) at 4x4x4
+     - ``mesh/turn_corner`` has not run (see the 4x4x4 entry below).
+       ``mesh_small/turn_corner`` passes at 2x2x4, where every forbidden
+       turn sits at the first hop.
 
 Missed targets
 --------------

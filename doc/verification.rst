@@ -555,12 +555,16 @@ any initiator has more than 32 of either kind open at once.
      - Measured by
    * - Convergence after a hotspot burst, 2x2x4 (diameter 5)
      - 320 cycles or fewer
-     - 40 cycles, peak table value 75 during the burst
+     - 38 cycles, peak table value 76 during the burst
      - ``make test``, mesh_small ``cost_convergence``
    * - Convergence after a hotspot burst, 4x4x4
      - 576 cycles or fewer
      - not run
      - ``make test``, mesh ``cost_convergence``
+   * - Saturation at 254 under hotspot load, then recovery, 2x2x4
+     - 320 cycles or fewer once every count is zero
+     - peak 254, recovered in 19 cycles
+     - ``make test``, mesh_small ``cost_saturation``
    * - Saturation at 254 under hotspot load, then recovery, 4x4x4
      - 576 cycles or fewer once every count is zero
      - not run
@@ -587,7 +591,9 @@ and in z at 4x4x4). The figure per NI is half of the distance-0 figure less
 one hop in x. The run prints every figure and fails if one exceeds 3 cycles
 per horizontal hop, 6 per vertical hop or 4 per NI. The table gives the
 largest figure over the four paths (read request, read response, write
-request, write response).
+request, write response). On the 2x2x4 mesh (``make test``, mesh_small
+``latency_modes``) every mode gives 3 cycles for the one hop in x and in y,
+5 per hop over the three hops in z, and 2 to 3 per NI.
 
 .. list-table:: Zero-load latency at 4x4x4 (``make test``, mesh ``latency_modes``)
    :header-rows: 1

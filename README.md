@@ -61,7 +61,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| Horizontal hop, zero load | 3 or fewer | 3 | `make test`, router/router_latency and mesh_small/latency |
+| Horizontal hop, zero load | 3 or fewer | 3 in each of the five routing and selection modes | `make test`, router/router_latency and mesh_small/latency_modes |
 | Vertical hop, zero load | 6 or fewer | 5 end to end per hop (3 in the link at fixed phase, 4 under drift) | `make test`, mesh_small/latency and vlink tests |
 | NI latency, each way | 4 or fewer | 2 to 3 | `make test`, ni_init/ni_init_latency, mesh_small/latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
@@ -70,7 +70,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | WNS -342 ps before placement with the cost network, on the path from `up_absent_i` through allocation into the cost unit's routed-flit count. The RTL now registers that count; synthesis was not run again after that change or after clock gating | `make synth` |
 | Tile size | about 60,000 cells (plan) | 238,317 cells, 35,814 flops, 63 register-file macros (with the cost network, before clock gating) | `make synth` |
 | Mesh size | | not counted again with the cost network | `make synth` |
-| Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
+| Cost convergence, idle network | 64 x diameter | 38 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
+| Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 19 cycles on the 2x2x4 mesh | `make test`, mesh_small/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh | `make test`, mesh_small/pwr_idle_gate |

@@ -23,25 +23,26 @@ Features not yet built
      - ``bn_cost`` takes a neighbor as asleep only when its link is not up.
        The neighbors' sleep flag belongs to the power-off handshake, which
        is not built.
-   * - Cost saturating at its maximum under hotspot load
-     - No top-level run raises ``COST_CFG.CLAMP`` and drives the tables to
-       254 under hotspot traffic. Saturation at 254 and the edge value 255
-       are checked only in the ``cost`` unit testbench.
+   * - Cost saturating at its maximum under hotspot load at 4x4x4
+     - ``mesh/cost_saturation`` has not run (see the 4x4x4 entry below).
+       ``mesh_small/cost_saturation`` passes at 2x2x4: the tables reach 254
+       with ``COST_CFG.CLAMP`` at 255 and recover to the hop counts.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
      - Not collected. No line, branch or cover-point figure is claimed.
    * - Cost convergence on the 4x4x4 mesh
-     - ``mesh/cost_convergence`` is in the slow list and has not been run
-       (see the 4x4x4 entry below). The 2x2x4 run
-       (``mesh_small/cost_convergence``) covers the rule at a diameter of 5.
-       The scenario reads each router's cost entries and routed count from
-       the tier's nets above the tile, so the hierarchical build can reach
-       them.
-   * - Zero-load latency in every routing mode
-     - ``mesh_small/latency`` and ``mesh/latency`` measure the reset mode
-       (balanced odd-even with cost selection) only. A run that changes the
-       mode with ``set_mode_all`` before measuring is not written.
+     - ``mesh/cost_convergence`` has not run yet (see the 4x4x4 entry
+       below). The 2x2x4 run (``mesh_small/cost_convergence``) covers the
+       rule at a diameter of 5.
+   * - Zero-load latency in every routing mode at 4x4x4
+     - ``mesh/latency_modes`` has not run (see the 4x4x4 entry below).
+       ``mesh_small/latency_modes`` passes in all five routing and selection
+       modes at 2x2x4, over one hop in x and y.
+   * - Forced early turn (corner case C4) at 4x4x4
+     - ``mesh/turn_corner`` has not run (see the 4x4x4 entry below).
+       ``mesh_small/turn_corner`` passes at 2x2x4, where every forbidden
+       turn sits at the first hop.
 
 Missed targets
 --------------
@@ -53,25 +54,29 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of thirty minutes
-     - Missed. On 8 cores shared with other builds, ``.ci/run`` on a clean
-       clone took 28.0 minutes through ``make test`` (lint, elab and 184
-       test runs), and ``make mutants-ci`` took 11 minutes for 26 rows on a
-       clean clone of the final tree, so about 39 minutes in all. The
-       ``mesh_small`` and ``noc_elab`` builds take most of it, because one
-       large C++ file of each is compiled at -O1 as a whole.
+     - Missed, and the current layout is not timed end to end. Before the
+       4x4x4 mesh joined ``make test``, ``.ci/run`` took about 39 minutes on
+       8 shared cores (28.0 through ``make test`` and 11 for ``make
+       mutants-ci``, run one after the other). The 4x4x4 build alone now
+       takes 19 minutes 51 seconds to verilate (6.8 GB) and emits 808 MB of
+       C++. Compiled file by file with four jobs on the shared machine it
+       ran at about 20 files a minute (1,266 files), so a CI run with the
+       per-landing 4x4x4 runs is expected to take over an hour. The
+       grouped compile that the runner now uses (16 units, four jobs) has
+       not been timed.
    * - All 64 initiators under random traffic (4x4x4)
-     - Not run. The ``mesh`` testbench builds the tile once as a
-       hierarchical block, but no 4x4x4 build has finished on the shared
-       development machine. The tile's verilation alone takes 4.4 GB, the
-       top level about 4.2 GB and 547 C++ files, and one attempt was
-       stopped by the kernel's out-of-memory killer while other builds
-       ran. Until its build time and memory are measured, its runs
-       (``random_fill``, ``random_busy``, ``full_reset``, ``tier_reset_0``
-       to ``3``, ``poweron_first_access``, ``latency``,
-       ``write_behind_reads``, ``local_recovery``, ``cost_convergence``,
-       ``pwr_idle_gate`` and the soak and power runs) are in
-       ``dv/top/mesh/tests_full.txt`` (``make test-full``). The
-       per-landing top-level runs use the 2x2x4 mesh.
+     - Not run. The per-landing 4x4x4 runs are in ``dv/top/mesh/tests.txt``
+       (``make test``): ``random_fill``, ``full_reset``, ``tier_reset_0`` to
+       ``3``, ``poweron_first_access``, ``poweron_first_access_all``,
+       ``latency_modes``, ``cost_convergence``, ``cost_saturation`` and
+       ``turn_corner``. No 4x4x4 build has finished on the shared
+       development machine yet. The earlier hierarchical build was stopped
+       by the kernel's out-of-memory killer at 12.3 GB, and hierarchical
+       blocks do not take effect with the installed Verilator. The
+       ``-fno-inline`` build verilates in 19 minutes 51 seconds at 6.8 GB,
+       and its compile has not finished yet. The quotas and cycle limits in
+       ``tests.txt`` are therefore not yet sized against a measured
+       simulation speed.
    * - Saturation on the 4x4x4 mesh
      - Not judged. The three 4x4x4 runs of ``make saturation``
        (``dv/top/mesh/tests_sat.txt``) need a 4x4x4 build, and none has
@@ -82,8 +87,8 @@ Missed targets
        sized from the 2x2x4 runs (about 170 cycles per second at 2x2x4
        under load) and whether it ends in about 30 minutes is not measured.
    * - Multi-hop horizontal latency
-     - ``mesh/latency`` measures three hops in x, y and z, but it has not
-       run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
+     - ``mesh/latency_modes`` measures three hops in x, y and z, but it has
+       not run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
        horizontal hop only.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
@@ -143,7 +148,9 @@ Weaknesses found and not yet fixed
        because no 4x4x4 testbench build completed on the shared machine.
        The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
        (``make test-full``), with ``mesh/poweron_first_access``, which
-       is listed as known failing until it has run. The recovery exit, the mode merge and
+       is listed as known failing until it has run, and
+       ``mesh/poweron_first_access_all``, which has every initiator present
+       a request in the first cycle. The recovery exit, the mode merge and
        short power-on pulses were checked at four tiers in the ``recover``
        testbench, and the reset sequencer now holds the link reset for
        2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.

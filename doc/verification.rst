@@ -31,6 +31,30 @@ These runs are the ``cost`` runs ``cost_random_init`` and
 ``make model`` runs the Murphi protocol models outside CI (see the Protocol
 Models document).
 
+Builds and CI
+-------------
+
+``make test`` verilates each testbench with ``--cc --exe --main`` and
+compiles it with ``make -j`` at ``-O1`` (``-O0`` for constructors and
+initial code). The runner starts the largest builds first (``mesh``, then
+``mesh_small`` and ``noc_elab``) and runs each testbench's tests as soon as
+it is built, ``JOBS`` builds and ``JOBS`` runs at a time. The generated C++
+is grouped into a few large compile units (6 for a top-level testbench, 16
+for the 4x4x4 mesh), because every unit reads the whole model header
+first. A build that fails or is killed leaves no ``sim``, and each of its
+runs then fails with ``testbench did not build``.
+
+You can rebuild the 4x4x4 mesh alone with::
+
+   TESTS=mesh make test
+
+``make ci`` runs ``lint``, ``elab``, ``test`` and ``mutants-ci`` side by side
+with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
+Verilator's hierarchical blocks (``hier_block``) are not used. With the
+installed Verilator the top level elaborates the block again instead of
+linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
+of C++ without saving any work.
+
 Acceptance items
 ----------------
 
@@ -424,15 +448,15 @@ the Interface Specification allows. Each node's generator, slice and two
 port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
-``mesh`` builds the testbench at 4x4x4. Its runs are in
-``dv/top/mesh/tests_full.txt`` (``make test-full``), because no build of it
-has finished on the shared development machine yet, so its time and memory
-are not known. Its ``hier.vlt`` makes Verilator build ``bn_tile`` once as a
-hierarchical block for all 64 nodes, because the flat 4x4x4 build does not
-fit CI's time or memory. The test runner starts this build first, in the
-background and under the lock ``/tmp/bn_mesh444.lock``, so that only one
-4x4x4 build runs on a machine at a time. ``mesh_small`` builds the same
-testbench flat at 2x2x4 for the per-tier reset and phase runs.
+``mesh`` builds the testbench at 4x4x4 and ``mesh_small`` at 2x2x4. Both
+are built with ``-fno-inline``, so every module is compiled once as a class
+and shared by its instances. The ``mesh`` build holds the lock
+``/tmp/bn_mesh444.lock`` from verilation to link, so that only one 4x4x4
+build runs on a machine at a time. Its verilation takes 19 minutes 51
+seconds and 6.8 GB (``/usr/bin/time -v``) and emits 808 MB of C++ in 1,266
+files. ``make test`` runs the lines of ``dv/top/mesh/tests.txt`` on every
+landing. The longer 4x4x4 runs and the 4x4x4 power runs are in
+``dv/top/mesh/tests_full.txt`` (``make test-full``).
 
 The scoreboard checks every transaction exactly once and in AXI ID order.
 With ``+check_late_writes=1`` it also checks that a write dropped or aborted
@@ -462,20 +486,40 @@ any initiator has more than 32 of either kind open at once.
        ready cycles stalled and slices that hold AWREADY until WVALID
      - A1
    * - mesh ``full_reset``
-     - Full-network reset in mid-traffic, then traffic from the first cycle
-       after reset
+     - Full-network reset in mid-traffic with slice errors, DECERR and
+       over-long bursts, then traffic from the first cycle after reset
      - A1, R
    * - mesh ``tier_reset_0`` to ``tier_reset_3``
-     - Each tier's ``rst_n`` alone in mid-traffic on all 64 initiators, then
-       traffic from the first cycle after reset
+     - Each tier's ``rst_n`` alone in mid-traffic on all 64 initiators with
+       slice errors, then traffic from the first cycle after reset
      - A1, R
-   * - mesh ``poweron_first_access``
-     - Traffic that starts in the first cycle after power-on reset
+   * - mesh ``poweron_first_access``, ``poweron_first_access_all``
+     - Traffic that starts in the first cycle after power-on reset. The
+       second run has no gaps between requests, so every one of the 64
+       initiators presents a request in that cycle.
      - R
-   * - mesh ``latency``
+   * - mesh ``latency_modes``, mesh_small ``latency_modes``
      - Zero-load latency with one packet in flight, over three hops in x, in
-       y and in z
+       y and in z at 4x4x4, in each of the five routing and selection modes
+       set by ``set_mode_all``
      - A3
+   * - mesh ``turn_corner``, mesh_small ``turn_corner``
+     - Writes on the fixed path, then adaptive reads, between node pairs
+       whose plane rules forbid a turn the packet would need later: toward
+       an even column in an odd plane (rules 1 and 2), toward an even or odd
+       row in an even plane (rules 4 and 5), and down from an odd plane
+       (rule 3). The routing model first confirms that each pair has a
+       minimal, legal turn on its paths that leads to a dead end. Every
+       packet arrives, every read returns its write, and the route-legality
+       checker judges every hop.
+     - C4, I1
+   * - mesh ``cost_saturation``, mesh_small ``cost_saturation``
+     - ``COST_CFG`` is set to a clamp of 255 and a decay shift of 15 in every
+       tier, then a hotspot burst to the central tiles of the top tier. Some
+       entry must reach 254 and none may exceed it, and once every count is
+       zero the tables must return to the legal hop counts within 64 times
+       the diameter, with no packet lost.
+     - C3, I3
    * - mesh ``write_behind_reads``
      - An 8-beat (9-flit) write from node 0 to node 3 while node 0 has all 32
        read slots in use with its read data held, and nodes 1 to 3 keep the
@@ -527,12 +571,20 @@ any initiator has more than 32 of either kind open at once.
      - Measured by
    * - Convergence after a hotspot burst, 2x2x4 (diameter 5)
      - 320 cycles or fewer
-     - 40 cycles, peak table value 75 during the burst
+     - 38 cycles, peak table value 76 during the burst
      - ``make test``, mesh_small ``cost_convergence``
    * - Convergence after a hotspot burst, 4x4x4
      - 576 cycles or fewer
      - not run
-     - ``make test-full``, mesh ``cost_convergence``
+     - ``make test``, mesh ``cost_convergence``
+   * - Saturation at 254 under hotspot load, then recovery, 2x2x4
+     - 320 cycles or fewer once every count is zero
+     - peak 254, recovered in 19 cycles
+     - ``make test``, mesh_small ``cost_saturation``
+   * - Saturation at 254 under hotspot load, then recovery, 4x4x4
+     - 576 cycles or fewer once every count is zero
+     - not run
+     - ``make test``, mesh ``cost_saturation``
    * - Saturation under uniform traffic, balanced mode with cost selection
      - 0.30 flits/cycle/node or more (4x4x4)
      - not run at 4x4x4. 0.653 at 2x2x4 (see Sustained load and saturation)
@@ -545,15 +597,60 @@ times longer.
 Latency method
 ~~~~~~~~~~~~~~
 
-The ``latency`` run sends one read and one write at a time from node 0 to
-each node along x, then y, then z, with zero-latency slices and no ready
-stalls. It measures each one-way path in cycles, from the handshake that
-completes at one port to the first valid cycle at the other. The figure per
-hop is the largest rise for one added hop, and the figure per NI is half of
-the distance-0 figure less one hop. The run prints every figure and fails if
-one exceeds 3 cycles per horizontal hop, 6 per vertical hop or 4 per NI.
-Until the register block can change the routing mode, the run covers the
-tier's reset mode (XYZ) only.
+The ``latency_modes`` run sends one read and one write at a time from node 0
+to each node along x, then y, then z, with zero-latency slices and no ready
+stalls, in each routing and selection mode in turn. It measures each one-way
+path in cycles, from the handshake that completes at one port to the first
+valid cycle at the other. The figure per hop is the rise over every hop of
+one axis divided by the number of hops, rounded up (three hops in x, in y
+and in z at 4x4x4). The figure per NI is half of the distance-0 figure less
+one hop in x. The run prints every figure and fails if one exceeds 3 cycles
+per horizontal hop, 6 per vertical hop or 4 per NI. The table gives the
+largest figure over the four paths (read request, read response, write
+request, write response). On the 2x2x4 mesh (``make test``, mesh_small
+``latency_modes``) every mode gives 3 cycles for the one hop in x and in y,
+5 per hop over the three hops in z, and 2 to 3 per NI.
+
+.. list-table:: Zero-load latency at 4x4x4 (``make test``, mesh ``latency_modes``)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Mode
+     - Hop in x
+     - Hop in y
+     - Hop in z
+     - NI
+   * - Requirement
+     - 3 or fewer
+     - 3 or fewer
+     - 6 or fewer
+     - 4 or fewer
+   * - Balanced, cost selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Balanced, buffer-level selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Conventional, cost selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Conventional, buffer-level selection
+     - not run
+     - not run
+     - not run
+     - not run
+   * - XYZ
+     - not run
+     - not run
+     - not run
+     - not run
+
 Sustained load and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -61,7 +61,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| Horizontal hop, zero load | 3 or fewer | 3 | `make test`, router/router_latency and mesh_small/latency |
+| Horizontal hop, zero load | 3 or fewer | 3 in each of the five routing and selection modes | `make test`, router/router_latency and mesh_small/latency_modes |
 | Vertical hop, zero load | 6 or fewer | 5 end to end per hop (3 in the link at fixed phase, 4 under drift) | `make test`, mesh_small/latency and vlink tests |
 | NI latency, each way | 4 or fewer | 2 to 3 | `make test`, ni_init/ni_init_latency, mesh_small/latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
@@ -72,16 +72,17 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mesh size | | 15,802,756 cells, 2,294,448 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | not measured at 4x4x4, because no 4x4x4 build has finished. 0.653 on the 2x2x4 mesh | `make saturation` (mesh_small/sat_uniform) |
 | Saturation against conventional mode with buffer-level selection, 2x2x4 | printed per pattern | uniform 0.653 against 0.668, transpose 0.438 against 0.453, hotspot 0.615 against 0.617 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh_small/sat_*) |
-| Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
+| Cost convergence, idle network | 64 x diameter | 38 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
+| Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 19 cycles on the 2x2x4 mesh | `make test`, mesh_small/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh | `make test`, mesh_small/pwr_idle_gate |
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | about 39 minutes on a shared machine (28.0 through `make test`, 11 for `make mutants-ci`) | `.ci/run` (`make ci`) |
+| CI run time, 8 cores | aim of 30 minutes | not timed with the 4x4x4 runs; about 39 minutes before them (28.0 through `make test`, 11 for `make mutants-ci`). The 4x4x4 build verilates in 19 min 51 s at 6.8 GB peak | `.ci/run` (`make ci`); `/usr/bin/time -v` on the runner's verilator command |
 
-The 64-initiator runs, zero-load latency over three hops and cost convergence at 4x4x4 are in `dv/top/mesh`; see doc/known_issues.rst for their state.
+The 64-initiator runs, zero-load latency over three hops in every routing mode, cost convergence and saturation and the forced-turn runs at 4x4x4 are in `dv/top/mesh/tests.txt`, so `make test` runs them, but no 4x4x4 build has finished yet; see doc/known_issues.rst for their state.
 
 ## Using it
 
@@ -91,13 +92,13 @@ You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH, as o
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. CI calls it through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+It runs four targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build (6.8 GB to verilate) runs on a machine at a time. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
 Other targets, outside CI:
 
 | Target | What it does |
 | --- | --- |
-| `make test-full` | Adds the 4x4x4 runs (dv/**/tests_full.txt), whose builds take much longer |
+| `make test-full` | Adds the longer 4x4x4 runs, the 4x4x4 power runs and the other slow lists (dv/**/tests_full.txt) |
 | `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, then counts the mesh as 64 tiles |
 | `make pnr` | Stock OpenROAD flow on the tile from syn/config.mk and syn/bn_tile.sdc (not run yet) |
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |

@@ -744,6 +744,17 @@ from its port handshake to the slice port (the first flit) through sleeping
 routers, less the latency of the same request sent 12 cycles behind a warm
 request on the same path, which keeps every router on the path awake.
 
+The power-off runs write ``OFF_THRESHOLD`` in every tier through the
+register port (``+off_threshold``, 800 cycles on the 2x2x4 mesh and 4,000
+on the 4x4x4 mesh), so that each step takes hundreds of cycles instead of
+65,536. ``mesh/pwr_wake_off`` keeps the reset value. In these runs a
+monitor also checks the handshake on every vertical link from the raw bond
+outputs of both tiers. ``sleep`` may rise only while the far ``hold`` reads
+0 and fall only while it reads 1, ``hold`` may rise only while ``sleep``
+reads 1 and fall only while it reads 0, and ``pctl_off_req`` may rise only
+while every bond ``hold`` toward the tile reads 1 (rules P3 and P4). A link
+is not judged until both tiers have been out of reset for 8 cycles.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 56 18
@@ -766,20 +777,43 @@ request on the same path, which keeps every router on the path awake.
        wake and power-cycle counts and requires them to be non-zero.
      - A4, I2
    * - ``pwr_commit_gate``, ``pwr_commit_off``
-     - A node reads its own slice, then again after a delay swept across the
-       commit cycle. Every read completes within the wake bound, and the
-       cover count (a handshake in the cycle the state changes, or the delay
-       at which the router first sleeps) must be non-zero.
+     - A node reads its own slice, idles and reads again. A calibration
+       read first finds the cycle that ends with gating (the cycle before
+       ``PWR_STATE`` reads Clock-gated) or the commit to power-off (two
+       cycles before ``pctl_off_req`` rises), and the sweep then moves the
+       second read's first ARVALID cycle across it. A request up to the
+       commit cycle, or up to the isolate cycle for power-off, must keep the
+       router awake, and a later one must find the commit in the calibrated
+       cycle. Every read completes, and both cover counts (a request in the
+       commit cycle and one just past the last abort point) must be non-zero.
      - C1
    * - ``pwr_wake_off``
-     - After ``OFF_THRESHOLD`` idle cycles every tile is Off with its
-       request acknowledged. A corner-to-corner read wakes only the routers
-       on its XYZ path, and its added latency is reported.
+     - Every tile is Off with its request acknowledged. A corner-to-corner
+       read wakes exactly the routers on its path, and its added latency is
+       reported.
+     - A4
+   * - ``pwr_off_path``
+     - Three reads, each into a mesh that is off (corner to corner both ways,
+       and across a tier and the stack). The routers that left Off must be
+       exactly those on the path that the routing model gives. It takes the
+       admissible set of ``bn_route_model_pkg`` in the reset mode, and at
+       each hop the fixed pick among the ports toward awake routers, or
+       among all ports when none is awake. The request runs first, so the
+       response prefers the routers it woke. The count is printed.
      - A4
    * - ``pwr_reset_gated``, ``pwr_reset_off``
      - A tier reset while every router sleeps, traffic from the first cycle
        after it, then gating again
      - R
+   * - ``pwr_stale_hold``
+     - Counterexample ``PWR-10``. With every router off, ``OFF_THRESHOLD``
+       of one tier is set to 1, so its routers drain again as soon as they
+       are awake and idle. A read of one router's own slice wakes it, and a
+       reset of the tier then wakes all of them with no traffic. The
+       handshake monitor must see no ``sleep`` raised on a ``hold`` that is
+       still high, and the cover count (``sleep`` raised again within 16
+       cycles of its fall, after the far ``hold`` fell) must be non-zero.
+     - C1
    * - ``pwr_load``
      - Uniform traffic at 5 % offered load, 3:1 reads to writes, for the
        enable count below
@@ -894,9 +928,10 @@ Each fault that a protocol model finds in an earlier rule has a test.
        the test fails if it is never hit)
      - Exists
    * - ``PWR-10``: a stale ``hold`` at DRAIN entry
-     - mesh: a router drains again while a neighbor's ``hold`` from the last
-       power cycle is still high, and must wait in Clock-gated
-     - Not written yet, because the hold flags are not built
+     - mesh_small and mesh ``pwr_stale_hold``: routers drain again right
+       after a wake and after a tier reset, with the bond handshake monitor
+       on
+     - Written, known failing until power-off is built
    * - ``PWR-11``: reset during the power controller handshake
      - pwr ``pwr_reset_states`` (reset in OFF_REQ, in OFF and while the
        acknowledge falls, then bring-up through POWER_UP, RESET and

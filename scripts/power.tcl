@@ -12,9 +12,19 @@ read_verilog $::env(NETLIST)
 link_design bn_tile
 read_sdc $::env(SDC)
 
-# Annotate the activity, then report what was matched and the power
+# Annotate the activity and count the pins that took it from the VCD
 read_vcd -scope $::env(SCOPE) $::env(VCD)
-puts "annotated pins:"
+sta::redirect_string_begin
 report_activity_annotation
+set annotation [sta::redirect_string_end]
+puts $annotation
+set annotated 0
+foreach line [split $annotation "\n"] {
+  if {[regexp {^\s*vcd\s+(\d+)} $line -> count]} {
+    set annotated $count
+  }
+}
+puts "BN_ANNOTATED $annotated"
+
 report_power -digits 4
 puts BN_POWER_DONE

@@ -7,25 +7,175 @@
   int unsigned pwr_gate_events[N];
   int unsigned pwr_wake_events[N];
   int unsigned pwr_off_events[N];
+  int unsigned pwr_req_rises[N];
   time pwr_left_active[N];
-  time pwr_entered_off[N];
+  time pwr_left_off[N];
+  time pwr_req_rose[N];
+  time pwr_ar_valid_at[N];
 
   for (genvar n = 0; n < N; n++) begin : g_pwr_watch
     pwr_state_e previous;
+    logic req_before;
+    logic ar_pending;
 
     always @(posedge clk[n/T]) begin
       previous <= tile_pwr[n];
       if (dev_rst_n[n/T] && previous != tile_pwr[n]) begin
         if (previous == PWR_ACTIVE) pwr_left_active[n] = $time;
+        if (previous == PWR_OFF) pwr_left_off[n] = $time;
         if (tile_pwr[n] == PWR_GATED) pwr_gate_events[n]++;
         if (previous == PWR_GATED && tile_pwr[n] == PWR_ACTIVE) pwr_wake_events[n]++;
-        if (tile_pwr[n] == PWR_OFF) begin
-          pwr_off_events[n]++;
-          pwr_entered_off[n] = $time;
+        if (tile_pwr[n] == PWR_OFF) pwr_off_events[n]++;
+      end
+    end
+
+    // Stamp the first cycle of each power-off request and of each new read request
+    always @(posedge clk[n/T]) begin
+      req_before <= pctl_off_req[n/T][n%T];
+      ar_pending <= s_arvalid[n] && !s_arready[n];
+      if (pctl_off_req[n/T][n%T] === 1'b1 && req_before !== 1'b1) begin
+        pwr_req_rose[n] = $time;
+        pwr_req_rises[n]++;
+      end
+      if (s_arvalid[n] && !ar_pending) pwr_ar_valid_at[n] = $time;
+    end
+  end
+
+  // Sleep and hold on the bond, checked as raw outputs of the two tiers
+  localparam int unsigned BOND_HOLD_BIT = 20;
+  localparam int unsigned HANDSHAKE_GRACE = 8;
+  localparam int unsigned STALE_WINDOW = 16;
+  int unsigned link_errors[MESH_Z][T][2];
+  int unsigned link_stale_hits[MESH_Z][T][2];
+  int unsigned link_cycles[MESH_Z][T][2];
+  int unsigned req_hold_errors[N];
+  bit handshake_check;
+  logic [MESH_Z-1:0] tier_settled;
+
+  initial handshake_check = plusarg_uint("check_handshake", 0) != 0;
+
+  // Judge a link only while both tiers have been out of reset for a few cycles
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_settle
+    int unsigned since_reset;
+    always @(posedge clk[z]) begin
+      if (!dev_rst_n[z]) since_reset <= 0;
+      else if (since_reset < HANDSHAKE_GRACE) since_reset <= since_reset + 1;
+    end
+    assign tier_settled[z] = dev_rst_n[z] && since_reset >= HANDSHAKE_GRACE;
+  end
+
+  // Each direction of each vertical link: X sends sleep, Y answers hold
+  for (genvar z = 0; z + 1 < MESH_Z; z++) begin : g_handshake
+    for (genvar t = 0; t < T; t++) begin : g_tile
+      for (genvar dir = 0; dir < 2; dir++) begin : g_dir
+        localparam int unsigned ZX = dir == 0 ? z : z + 1;
+        localparam int unsigned ZY = dir == 0 ? z + 1 : z;
+        bond_fwd_t fwd;
+        logic sleep_now;
+        logic hold_now;
+        logic sleep_before;
+        logic hold_before;
+        time sleep_fell;
+        time hold_fell;
+
+        assign fwd = bond_fwd_t'(dir == 0 ? up_fwd_o[z][t] : down_fwd_o[z+1][t]);
+        assign sleep_now = fwd.sleep;
+        assign hold_now = dir == 0 ? down_bwd_o[z+1][t][BOND_HOLD_BIT]
+                                   : up_bwd_o[z][t][BOND_HOLD_BIT];
+
+        // Sleep rises only on a hold that has fallen, and falls only on a hold that has risen
+        always @(posedge clk[ZX]) begin
+          sleep_before <= sleep_now;
+          if (handshake_check && tier_settled[ZX] && tier_settled[ZY]) begin
+            if (sleep_now && !sleep_before) begin
+              if (hold_now) begin
+                link_errors[z][t][dir]++;
+                $display("%0t handshake: tier %0d tile %0d raised sleep toward tier %0d on a hold",
+                         $time, ZX, t, ZY);
+              end
+              if (sleep_fell != 0 && hold_fell > sleep_fell
+                  && $time - sleep_fell <= time'(STALE_WINDOW * PERIOD))
+                link_stale_hits[z][t][dir]++;
+            end
+            if (!sleep_now && sleep_before) begin
+              sleep_fell = $time;
+              if (!hold_now) begin
+                link_errors[z][t][dir]++;
+                $display("%0t handshake: tier %0d tile %0d lowered sleep toward tier %0d early",
+                         $time, ZX, t, ZY);
+              end
+            end
+          end
+        end
+
+        // Hold rises only while sleep reads 1, and falls only once it reads 0
+        always @(posedge clk[ZY]) begin
+          hold_before <= hold_now;
+          if (handshake_check && tier_settled[ZX] && tier_settled[ZY]) begin
+            link_cycles[z][t][dir]++;
+            if (hold_now && !hold_before && !sleep_now) begin
+              link_errors[z][t][dir]++;
+              $display("%0t handshake: tier %0d tile %0d raised hold toward tier %0d without sleep",
+                       $time, ZY, t, ZX);
+            end
+            if (!hold_now && hold_before) begin
+              hold_fell = $time;
+              if (sleep_now) begin
+                link_errors[z][t][dir]++;
+                $display("%0t handshake: tier %0d tile %0d dropped hold toward tier %0d early",
+                         $time, ZY, t, ZX);
+              end
+            end
+          end
         end
       end
     end
   end
+
+  // A power-off request rises only while every hold on the bond toward the tile reads 1
+  for (genvar n = 0; n < N; n++) begin : g_req_hold
+    localparam int unsigned Z = n / T;
+    localparam int unsigned Tile = n % T;
+    logic req_before;
+    always @(posedge clk[Z]) begin
+      req_before <= pctl_off_req[Z][Tile];
+      if (handshake_check && tier_settled[Z] && pctl_off_req[Z][Tile] && !req_before) begin
+        if ((Z + 1 < MESH_Z && !down_bwd_o[(Z+1)%MESH_Z][Tile][BOND_HOLD_BIT])
+            || (Z > 0 && !up_bwd_o[(Z+MESH_Z-1)%MESH_Z][Tile][BOND_HOLD_BIT])) begin
+          req_hold_errors[n]++;
+          $display("%0t handshake: node %0d requested power-off without every bond hold", $time, n);
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned pwr_stale_hits();
+    int unsigned sum;
+    sum = 0;
+    for (int z = 0; z < int'(MESH_Z); z++)
+      for (int t = 0; t < int'(T); t++) sum += link_stale_hits[z][t][0] + link_stale_hits[z][t][1];
+    return sum;
+  endfunction
+
+  // Sum the monitor's counts and judge them
+  function automatic void pwr_handshake_summary();
+    int unsigned errors;
+    int unsigned cycles;
+    if (!handshake_check) return;
+    errors = 0;
+    cycles = 0;
+    for (int z = 0; z < int'(MESH_Z); z++) begin
+      for (int t = 0; t < int'(T); t++) begin
+        errors += link_errors[z][t][0] + link_errors[z][t][1];
+        cycles += link_cycles[z][t][0] + link_cycles[z][t][1];
+      end
+    end
+    for (int n = 0; n < int'(N); n++) errors += req_hold_errors[n];
+    $display("handshake: %0d link-cycles judged, %0d errors, %0d drains soon after a hold fell",
+             cycles, errors, pwr_stale_hits());
+    check(cycles != 0, "the bond handshake monitor ran");
+    check(errors == 0, "sleep, hold and power-off requests on the bond kept their order");
+  endfunction
 
   function automatic bit pwr_asleep(int unsigned n);
     return tile_pwr[n] == PWR_GATED || tile_pwr[n] == PWR_OFF;
@@ -115,31 +265,99 @@
     check(pwr_links_awake(1'b1) == 0, $sformatf("every vertical link still %s", when));
   endfunction
 
-  // Walk XYZ from one port index to another, marking each router passed
-  function automatic logic [N-1:0] pwr_xyz_path(int unsigned src, int unsigned dst);
+  function automatic int unsigned pwr_index(node_t node);
+    return int'(node.z) * T + int'(node.y) * MESH_X + int'(node.x);
+  endfunction
+
+  // Walk a read or response through a mesh in which only the awake routers are powered. An
+  // admissible port toward an awake router beats every port toward a sleeping one, so the
+  // packet takes the fixed pick among the awake ports, or among all ports when none is awake.
+  function automatic logic [N-1:0] pwr_model_path(int unsigned src, int unsigned dst,
+                                                  logic [N-1:0] awake, output string route);
     logic [N-1:0] path;
-    int x;
-    int y;
-    int z;
+    node_t node;
+    node_t target;
+    port_e in_port;
+    node = node_t'(NODE_W'(node_id(src)));
+    target = node_t'(NODE_W'(node_id(dst)));
+    in_port = PORT_LOCAL;
     path = '0;
-    x = int'(src % MESH_X);
-    y = int'((src % T) / MESH_X);
-    z = int'(src / T);
     path[src] = 1'b1;
-    while (x != int'(dst % MESH_X)) begin
-      x += (x < int'(dst % MESH_X)) ? 1 : -1;
-      path[z*T+y*MESH_X+x] = 1'b1;
-    end
-    while (y != int'((dst % T) / MESH_X)) begin
-      y += (y < int'((dst % T) / MESH_X)) ? 1 : -1;
-      path[z*T+y*MESH_X+x] = 1'b1;
-    end
-    while (z != int'(dst / T)) begin
-      z += (z < int'(dst / T)) ? 1 : -1;
-      path[z*T+y*MESH_X+x] = 1'b1;
+    route = $sformatf("%0d", src);
+    for (int hop = 0; hop < 3 * 4 && node != target; hop++) begin
+      port_mask_t adm;
+      port_mask_t toward_awake;
+      port_e out_port;
+      adm = bn_route_model_pkg::model_adm(node, target, in_port, MODE_BALANCED);
+      toward_awake = '0;
+      for (int p = 1; p < NUM_PORTS; p++)
+        if (adm[p] && awake[pwr_index(node_step(node, port_e'(p)))]) toward_awake[p] = 1'b1;
+      out_port = bn_route_model_pkg::model_pick(toward_awake != '0 ? toward_awake : adm);
+      node = node_step(node, out_port);
+      in_port = port_opposite(out_port);
+      path[pwr_index(node)] = 1'b1;
+      route = $sformatf("%s %s %0d", route, bn_route_model_pkg::port_name(out_port),
+                        pwr_index(node));
     end
     return path;
   endfunction
+
+  function automatic string pwr_node_list(logic [N-1:0] nodes);
+    string list;
+    list = "";
+    for (int n = 0; n < N; n++) if (nodes[n]) list = $sformatf("%s %0d", list, n);
+    return list;
+  endfunction
+
+  function automatic int unsigned pwr_ones(logic [N-1:0] nodes);
+    int unsigned count;
+    count = 0;
+    for (int n = 0; n < N; n++) count += int'(nodes[n]);
+    return count;
+  endfunction
+
+  function automatic int unsigned pwr_off_threshold();
+    return plusarg_uint("off_threshold", 32'(bn_csr_map_pkg::OFF_THRESHOLD_RESET));
+  endfunction
+
+  // Idle cycles to wait for every router to reach Off, with room for the controller's ramp
+  function automatic int unsigned pwr_off_wait();
+    return plusarg_uint("off_wait", pwr_off_threshold() + 600);
+  endfunction
+
+  // Lower the thresholds in every tier when the run asks for it
+  task automatic pwr_set_thresholds();
+    if ($test$plusargs("off_threshold=")) begin
+      for (int z = 0; z < int'(MESH_Z); z++)
+        apb_write_ok(z, bn_csr_map_pkg::REG_OFF_THRESHOLD, 32'(pwr_off_threshold()));
+      $display("%0t cycle %0d: OFF_THRESHOLD %0d in every tier", $time, cycle,
+               pwr_off_threshold());
+    end
+    if ($test$plusargs("gate_threshold=")) begin
+      for (int z = 0; z < int'(MESH_Z); z++)
+        apb_write_ok(z, bn_csr_map_pkg::REG_GATE_THRESHOLD,
+                     32'(plusarg_uint("gate_threshold", 16)));
+      $display("%0t cycle %0d: GATE_THRESHOLD %0d in every tier", $time, cycle,
+               plusarg_uint("gate_threshold", 16));
+    end
+  endtask
+
+  // Wait until every router is off with its request acknowledged
+  task automatic pwr_wait_all_off(string when);
+    int unsigned limit;
+    int unsigned waited;
+    limit = pwr_off_wait();
+    waited = 0;
+    while (waited < limit && (pwr_count(PWR_OFF) != N || !(&pctl_off_ack))) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("%0t cycle %0d: %0d cycles waited for power-off %s (%s)", $time, cycle, waited, when,
+             pwr_census());
+    check(pwr_count(PWR_OFF) == N, $sformatf("every router off %s (%s)", when, pwr_census()));
+    check(&pctl_off_req && &pctl_off_ack, $sformatf(
+          "every tile requested power-off and was acknowledged %s", when));
+  endtask
 
   function automatic int pwr_cycles(time from, time to);
     return int'((to - from) / time'(PERIOD));
@@ -254,20 +472,45 @@
     $display("worst wake penalty from gated: %0d cycles", worst);
   endtask
 
-  // Wake from Off on the longest path; only routers on its way may wake
+  // Send one read into a mesh that is off and compare the routers it woke with the model
+  task automatic pwr_check_off_path(int unsigned src, int unsigned dst, int unsigned offset,
+                                    output int cycles);
+    time all_off_at;
+    logic [N-1:0] woke;
+    logic [N-1:0] request;
+    logic [N-1:0] response;
+    string request_route;
+    string response_route;
+    all_off_at = $time;
+    pwr_request_latency(src, dst, 1'b0, offset, 0, cycles);
+    wait_cycles(20);
+    woke = '0;
+    for (int n = 0; n < N; n++) woke[n] = pwr_left_off[n] > all_off_at;
+    request = pwr_model_path(src, dst, '0, request_route);
+    response = pwr_model_path(dst, src, request, response_route);
+    $display("off path %0d to %0d: request %s, response %s", src, dst, request_route,
+             response_route);
+    $display("off path %0d to %0d: %0d routers left Off (%s ), %0d on the model path (%s )", src,
+             dst, pwr_ones(woke), pwr_node_list(woke), pwr_ones(request | response),
+             pwr_node_list(request | response));
+    check(woke == (request | response), $sformatf(
+          "read %0d to %0d woke exactly the %0d routers on its path", src, dst,
+          pwr_ones(request | response)));
+  endtask
+
+  // Wake from Off on the longest path, and report the added latency of the first flit
   task automatic run_pwr_wake_off();
     int unsigned far;
-    int unsigned off_wait;
-    logic [N-1:0] path;
+    int asleep;
+    int awake;
     far = N - 1;
-    off_wait = plusarg_uint("off_wait", 65536 + 400);
+    handshake_check = 1'b1;
     wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_done();
-    $display("%0t cycle %0d: idle for %0d cycles to reach Off", $time, cycle, off_wait);
-    wait_cycles(off_wait);
-    check(pwr_count(PWR_OFF) == N, $sformatf("every router off (%s)", pwr_census()));
-    check(&pctl_off_req && &pctl_off_ack, "every tile requested power-off and was acknowledged");
+    $display("%0t cycle %0d: idle until every router is off", $time, cycle);
+    pwr_wait_all_off("after traffic");
     check(pwr_links_awake(1'b1) == 0, "every vertical link still with power off");
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
@@ -277,26 +520,38 @@
               "tier %0d tile %0d reports sleep and no link toward the tier above", z, t));
       end
     end
-    path = pwr_xyz_path(0, far) | pwr_xyz_path(far, 0);
 
     // Time a read from Off, then the same read behind a warm one
-    begin
-      int asleep;
-      int awake;
-      pwr_request_latency(0, far, 1'b0, 32'h0000_5000, 0, asleep);
-      wait_cycles(20);
-      for (int n = 0; n < N; n++) begin
-        if (!path[n])
-          check(tile_pwr[n] == PWR_OFF, $sformatf(
-                "node %0d off the path stays off (state %0d)", n, tile_pwr[n]));
-      end
-      pwr_request_latency(0, far, 1'b0, 32'h0000_5040, plusarg_uint("trail", 12), awake);
-      $display("wake from off, read node 0 to %0d: %0d cycles, %0d awake, %0d added (reported)",
-               far, asleep, awake, asleep - awake);
-    end
+    pwr_check_off_path(0, far, 32'h0000_5000, asleep);
+    pwr_request_latency(0, far, 1'b0, 32'h0000_5040, plusarg_uint("trail", 12), awake);
+    $display("wake from off, read node 0 to %0d: %0d cycles, %0d awake, %0d added (reported)", far,
+             asleep, awake, asleep - awake);
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_done();
     check(1'b1, "traffic completed after the wake from off");
+    pwr_handshake_summary();
+  endtask
+
+  // One read at a time into a mesh that is off wakes only the routers on its path
+  task automatic run_pwr_off_path();
+    int unsigned sources[3];
+    int unsigned destinations[3];
+    int cycles;
+    sources = '{0, N - 1, MESH_X - 1};
+    destinations = '{N - 1, 0, N - T};
+    handshake_check = 1'b1;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+    start_traffic(plusarg_uint("quota", 10), '1);
+    wait_done();
+    $display("path method: one read into a mesh that is off, routers that left Off against the");
+    $display("path method: fixed pick among ports toward awake routers, else among all ports");
+    foreach (sources[k]) begin
+      pwr_wait_all_off($sformatf("before read %0d", k));
+      pwr_check_off_path(sources[k], destinations[k], 32'h0000_5200 + 64 * k, cycles);
+      $display("read %0d to %0d from off: %0d cycles", sources[k], destinations[k], cycles);
+    end
+    pwr_handshake_summary();
   endtask
 
   // Random traffic in rounds with idle gaps long enough to gate, or to switch off
@@ -308,14 +563,16 @@
     int unsigned offs;
     rounds = plusarg_uint("rounds", 6);
     quota  = plusarg_uint("quota", 10);
+    handshake_check = with_off;
     wait_cycles(plusarg_uint("start_delay", 200));
+    if (with_off) pwr_set_thresholds();
     for (int round = 0; round < int'(rounds); round++) begin
       logic [N-1:0] nodes;
       int unsigned gap;
       for (int n = 0; n < N; n++) nodes[n] = test_rng.percent(60);
       start_traffic(quota, nodes);
       wait_done();
-      if (with_off && round % 2 == 1) gap = plusarg_uint("off_wait", 65536 + 400);
+      if (with_off && round % 2 == 1) gap = pwr_off_wait();
       else gap = test_rng.range(20, plusarg_uint("gap_max", 400));
       $display("%0t cycle %0d: round %0d done (%s), idle %0d cycles", $time, cycle, round,
                pwr_census(), gap);
@@ -333,6 +590,7 @@
              gates, wakes, offs, pctl_on_total());
     check(gates != 0 && wakes != 0, "routers gated and woke under random traffic");
     if (with_off) check(offs != 0 && pctl_on_total() != 0, "routers switched off and back on");
+    pwr_handshake_summary();
   endtask
 
   function automatic int unsigned pctl_on_total();
@@ -342,70 +600,125 @@
     return sum;
   endfunction
 
-  // Sweep a request across the cycle in which the router commits to sleep
+  // The first cycle that reads Clock-gated, or the first with the power-off request high
+  function automatic time pwr_commit_mark(int unsigned node, bit to_off);
+    return to_off ? pwr_req_rose[node] : pwr_left_active[node];
+  endfunction
+
+  // Start a trial from the same state every time
+  task automatic pwr_commit_settle(bit to_off, string when);
+    if (to_off) pwr_wait_all_off(when);
+    else pwr_wait_asleep(plusarg_uint("gate_wait", 200), when);
+  endtask
+
+  // Sweep a request across the cycle in which the router commits to sleep. A calibration read
+  // finds the commit cycle from the tile's power state or power-off request, and the sweep
+  // then places the request's first ARVALID cycle on each cycle around it.
   task automatic run_pwr_commit(bit to_off);
     int unsigned node;
-    int unsigned base;
     int unsigned span;
-    int unsigned hits;
-    int unsigned boundaries;
-    bit slept_before;
+    int unsigned commit_hits;
+    int unsigned late_hits;
+    int mark_offset;
+    int commit_offset;
+    int abort_offset;
+    int lag;
+    int first;
     int awake;
+    bn_axi_txn warm;
+    bn_axi_txn late;
+    time done_at;
+    time pushed;
+    string mark_name;
     node = plusarg_uint("commit_node", T + 1) % N;
-    span = plusarg_uint("span", 24);
-    base = to_off ? plusarg_uint("off_threshold", 65536) - span / 2 : 0;
-    hits = 0;
-    boundaries = 0;
-    slept_before = 1'b0;
+    span = plusarg_uint("span", 12);
+    mark_name = to_off ? "pctl_off_req" : "Clock-gated";
+    handshake_check = to_off;
     wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
     pwr_request_latency(node, node, 1'b0, 32'h0000_6000, plusarg_uint("trail", 12), awake);
-    $display("commit method: node %0d reads its own slice, then again after a delay swept", node);
-    $display("commit method: over %0d cycles from %0d; awake latency %0d cycles", span, base,
-             awake);
-    for (int delay = int'(base); delay < int'(base + span); delay++) begin
-      bn_axi_txn warm;
-      bn_axi_txn late;
-      time done_at;
+
+    // Calibrate the commit cycle after one read
+    pwr_commit_settle(to_off, "before the calibration");
+    warm = make_read(node_addr(node_id(node), 32'h0000_6040), 1, 0);
+    run_txn(node_id(node), warm);
+    done_at = $time;
+    for (int c = 0; c < int'(pwr_off_wait()) && pwr_commit_mark(node, to_off) <= done_at; c++)
+      wait_cycles(1);
+    if (pwr_commit_mark(node, to_off) <= done_at)
+      fail($sformatf("node %0d never reached %s after the calibration read", node, mark_name));
+    mark_offset = pwr_cycles(done_at, pwr_commit_mark(node, to_off));
+    commit_offset = mark_offset - (to_off ? 2 : 1);
+    abort_offset = to_off ? commit_offset + 1 : commit_offset;
+
+    // Measure how long a queued read takes to reach ARVALID
+    late = make_read(node_addr(node_id(node), 32'h0000_6080), 1, 0);
+    pushed = $time;
+    run_txn(node_id(node), late);
+    lag = pwr_cycles(pushed, pwr_ar_valid_at[node]);
+    first = commit_offset - lag - int'(span / 2);
+    if (first < 0) first = 0;
+    $display("commit method: node %0d reads its own slice, idles, and reads again (%s marks",
+             node, mark_name);
+    $display("commit method: the commit), %s after %0d cycles, so the commit cycle is %0d",
+             mark_name, mark_offset, commit_offset);
+    $display("commit method: ARVALID follows the queue by %0d cycles, delays %0d to %0d are swept",
+             lag, first, first + int'(span) - 1);
+
+    commit_hits = 0;
+    late_hits = 0;
+    for (int delay = first; delay < first + int'(span); delay++) begin
+      int request_at;
       int latency;
-      bit slept;
-      pwr_wait_asleep(plusarg_uint("gate_wait", 200), "before the commit trial");
+      bit committed;
+      time mark;
+      pwr_commit_settle(to_off, $sformatf("before delay %0d", delay));
       warm = make_read(node_addr(node_id(node), 32'h0000_6040), 1, 0);
       run_txn(node_id(node), warm);
       done_at = $time;
       wait_cycles(delay);
       late = make_read(node_addr(node_id(node), 32'h0000_6080), 1, 0);
-      directed_q[node_id(node)].push_back(late);
-      while (late.t_end == 0) @(posedge clk[0]);
-      latency = pwr_cycles(s_ar_hs[node], m_ar_first[node]);
+      run_txn(node_id(node), late);
       check(late.resp[0] == RESP_OKAY, "read across the commit answered OKAY");
+      request_at = pwr_cycles(done_at, pwr_ar_valid_at[node]);
+      latency = pwr_cycles(s_ar_hs[node], m_ar_first[node]);
+      mark = pwr_commit_mark(node, to_off);
+      committed = mark > done_at && mark <= late.t_end;
+      $display("commit delay %0d: ARVALID in cycle %0d, %s, latency %0d cycles", delay, request_at,
+               committed ? $sformatf("%s in cycle %0d", mark_name, pwr_cycles(done_at, mark)) :
+               "stayed awake", latency);
 
-      // A hit is a handshake in the cycle the state left Active or the one before
-      slept = to_off ? pwr_entered_off[node] > done_at : pwr_left_active[node] > done_at;
-      if (slept && s_ar_hs[node] <= (to_off ? pwr_entered_off[node] : pwr_left_active[node])
-          && (to_off ? pwr_entered_off[node] : pwr_left_active[node]) - s_ar_hs[node]
-          <= time'(PERIOD))
-        hits++;
-      if (slept && !slept_before && delay != int'(base)) boundaries++;
-      slept_before = slept;
-      $display("commit delay %0d: %s, latency %0d cycles, state now %0d", delay,
-               slept ? "slept first" : "stayed awake", latency, tile_pwr[node]);
+      // A request up to the commit (or the isolate cycle of power-off) aborts the sequence
+      if (request_at <= abort_offset)
+        check(!committed, $sformatf("request in cycle %0d keeps node %0d awake", request_at, node));
+      else
+        check(committed && pwr_cycles(done_at, mark) == mark_offset, $sformatf(
+              "request in cycle %0d finds %s in cycle %0d as calibrated", request_at, mark_name,
+              mark_offset));
+      if (request_at == commit_offset) commit_hits++;
+      if (request_at == abort_offset + 1) late_hits++;
       if (!to_off)
         check(latency - awake <= int'(WAKE_PENALTY_MAX), $sformatf(
               "delay %0d wake penalty %0d <= %0d", delay, latency - awake, WAKE_PENALTY_MAX));
     end
-    $display("cover commit collision (%s): %0d same-cycle hits, %0d awake-to-asleep boundaries",
-             to_off ? "off" : "gated", hits, boundaries);
-    check(hits + boundaries != 0, "the sweep reached the commit cycle");
+    $display("cover commit collision (%s): %0d in the commit cycle, %0d just past the last abort",
+             to_off ? "off" : "gated", commit_hits, late_hits);
+    check(commit_hits != 0, "the sweep placed a request in the commit cycle");
+    check(late_hits != 0, "the sweep placed a request just after the last abort point");
+    pwr_handshake_summary();
   endtask
 
   // Reset one tier while every router sleeps, then traffic from the first cycle after it
   task automatic run_pwr_reset_asleep(bit off);
     int unsigned tier;
     tier = plusarg_uint("reset_tier", 1);
+    handshake_check = off;
     wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_done();
-    wait_cycles(off ? plusarg_uint("off_wait", 65536 + 400) : 200);
+    if (off) pwr_wait_all_off("before the reset");
+    else wait_cycles(200);
     pwr_check_all_asleep("before the reset");
     pulse_reset(MESH_Z'(1) << tier, plusarg_uint("use_por", 0) != 0, 20);
     start_traffic(plusarg_uint("quota", 10), '1);
@@ -413,6 +726,50 @@
     check(1'b1, "traffic completed after the reset of a sleeping tier");
     wait_cycles(IDLE_GATE_CYCLES);
     pwr_check_all_asleep("after the reset and traffic");
+    pwr_handshake_summary();
+  endtask
+
+  // A router that drains again right after a power cycle must wait until the old hold falls
+  task automatic run_pwr_stale_hold();
+    int unsigned tier;
+    int unsigned node;
+    int unsigned after_read;
+    int unsigned after_reset;
+    int cycles;
+    tier = plusarg_uint("reset_tier", 1);
+    node = tier * T;
+    handshake_check = 1'b1;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+    start_traffic(plusarg_uint("quota", 10), '1);
+    wait_done();
+    pwr_wait_all_off("before the stale-hold trials");
+    apb_write_ok(tier, bn_csr_map_pkg::REG_OFF_THRESHOLD, 32'(plusarg_uint("stale_threshold", 1)));
+    $display("%0t cycle %0d: OFF_THRESHOLD %0d in tier %0d", $time, cycle,
+             plusarg_uint("stale_threshold", 1), tier);
+
+    // Wake one router with a read of its own slice and let it drain at once
+    pwr_request_latency(node, node, 1'b0, 32'h0000_7000, 0, cycles);
+    pwr_wait_all_off("after the read in the short-threshold tier");
+    after_read = pwr_stale_hits();
+    $display("stale hold: %0d drains soon after a hold fell, after a read woke node %0d",
+             after_read, node);
+
+    // Reset the tier while it is off, so that every router there wakes with no traffic
+    pulse_reset(MESH_Z'(1) << tier, 1'b0, 20);
+    pwr_wait_all_off("after the reset of the short-threshold tier");
+    after_reset = pwr_stale_hits() - after_read;
+    $display("cover stale hold: %0d drains soon after a hold fell after the read, %0d after reset",
+             after_read, after_reset);
+    check(after_read + after_reset != 0,
+          "a router drained again while a bond hold from its last power cycle was high");
+
+    // Restore the threshold and check traffic
+    apb_write_ok(tier, bn_csr_map_pkg::REG_OFF_THRESHOLD, 32'(pwr_off_threshold()));
+    start_traffic(plusarg_uint("quota", 10), '1);
+    wait_done();
+    check(1'b1, "traffic completed after the stale-hold trials");
+    pwr_handshake_summary();
   endtask
 
   // Uniform random traffic at a fixed offered load, counted in flits injected per node and cycle
@@ -483,6 +840,8 @@
       "pwr_idle_gate": run_pwr_idle_gate();
       "pwr_wake_gated": run_pwr_wake_gated();
       "pwr_wake_off": run_pwr_wake_off();
+      "pwr_off_path": run_pwr_off_path();
+      "pwr_stale_hold": run_pwr_stale_hold();
       "pwr_random_gate": run_pwr_random(1'b0);
       "pwr_random_off": run_pwr_random(1'b1);
       "pwr_commit_gate": run_pwr_commit(1'b0);

@@ -218,7 +218,7 @@ package bn_pkg;
 
   typedef struct packed {
     logic                             alive;
-    logic                             awake;
+    logic                             hold;
     logic [VLINK_PTR_W-1:0]           rptr_gray;
     logic [NUM_VCS-1:0][CREDIT_W-1:0] credit_gray;
   } bond_bwd_t;

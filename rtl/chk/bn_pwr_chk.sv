@@ -8,6 +8,10 @@ module bn_pwr_chk (
     input logic       arrive_i,
     input logic       wake_i,
     input logic       wake_pending,
+    input logic       hold_all_i,
+    input logic       hold_none_i,
+    input logic       sleep_o,
+    input logic       links_on_o,
     input logic       router_en_o,
     input logic       router_rst_n_o,
     input logic       iso_o,
@@ -73,14 +77,44 @@ module bn_pwr_chk (
   else $error("bn_pwr_chk %m: wake or arrival did not return a stopped router to Active");
 
   a_off_wake_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_OFF_REQ) && stir
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_OFF_REQ) && (wake_i || arrive_i)
       |=> wake_pending || (seq == SEQ_POWER_UP))
   else $error("bn_pwr_chk %m: wake lost while the off request was in flight");
 
   a_off_wakes :
-  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_OFF) && (wake_pending || stir)
-      |=> seq == SEQ_POWER_UP)
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_OFF)
+      && (wake_pending || wake_i || arrive_i) |=> seq == SEQ_POWER_UP)
   else $error("bn_pwr_chk %m: wake in Off did not start the power-up");
+
+  // Four-phase sleep and hold
+  a_sleep_rises_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n) !sleep_o ##1 sleep_o |-> $past(hold_none_i))
+  else $error("bn_pwr_chk %m: sleep raised while an old hold still reads 1");
+
+  a_sleep_falls_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep_o ##1 !sleep_o |-> $past(hold_all_i))
+  else $error("bn_pwr_chk %m: sleep lowered before every hold read 1");
+
+  a_commit_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_DRAIN) ##1 (seq == SEQ_ISOLATE)
+      |-> $past(
+      hold_all_i && sleep_o && idle_i && !wake_i && !arrive_i
+  ))
+  else $error("bn_pwr_chk %m: commit without every hold, or with a wake or arrival");
+
+  a_req_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) !pctl_off_req_o ##1 pctl_off_req_o |-> $past(
+      hold_all_i
+  ) && sleep_o)
+  else $error("bn_pwr_chk %m: off request raised before every hold read 1");
+
+  a_links_down_off :
+  assert property (@(posedge clk) disable iff (!rst_n) pctl_off_req_o |-> !links_on_o)
+  else $error("bn_pwr_chk %m: alive or ready high with the off request raised");
+
+  a_sleep_while_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !links_on_o |-> sleep_o)
+  else $error("bn_pwr_chk %m: sleep low while the router links are down");
 
   // Clock and state agree
   a_active_clocked :
@@ -100,5 +134,11 @@ module bn_pwr_chk (
   cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_GATED) && arrive_i);
   c_commit_blocked :
   cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_ACTIVE) && wake_i && idle_i);
+  c_off :
+  cover property (@(posedge clk) disable iff (!rst_n) seq == SEQ_OFF);
+  c_abort_in_isolate :
+  cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_ISOLATE) && wake_i);
+  c_sleep_after_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) (seq == SEQ_ACTIVE) && sleep_o);
 
 endmodule

@@ -10,10 +10,12 @@ interface bn_link_if;
   cost_msg_t               cost;
   logic                    wake;
   logic                    alive;
+  logic                    sleep;
 
   // Receiver to sender
   logic      [NUM_VCS-1:0] credit;
   logic                    ready;
+  logic                    hold;
 
   modport tx(
       output valid,
@@ -22,8 +24,10 @@ interface bn_link_if;
       output cost,
       output wake,
       output alive,
+      output sleep,
       input credit,
-      input ready
+      input ready,
+      input hold
   );
 
   modport rx(
@@ -33,8 +37,10 @@ interface bn_link_if;
       input cost,
       input wake,
       input alive,
+      input sleep,
       output credit,
-      output ready
+      output ready,
+      output hold
   );
 
   modport mon(
@@ -44,7 +50,9 @@ interface bn_link_if;
       input cost,
       input wake,
       input alive,
+      input sleep,
       input credit,
-      input ready
+      input ready,
+      input hold
   );
 endinterface

@@ -64,9 +64,8 @@ module bn_ni_init
   end
 
   assign to_router.cost = '0;
-  // Wake the router as soon as a request appears at the port
-  assign to_router.wake = axi.arvalid || axi.awvalid;
   assign to_router.alive = link_up_q;
+  assign to_router.sleep = 1'b0;
   assign from_router.ready = link_up_q;
 
   // Read side
@@ -213,7 +212,7 @@ module bn_ni_init
       .rst_n          (rst_n),
       .node_i         (node_i),
       .epoch_i        (epoch_q),
-      .hold_i         (inject_hold || !to_router.ready),
+      .hold_i         (inject_hold || !to_router.ready || from_router.sleep),
       .rq_valid_i     (rq_valid),
       .rq_hdr_i       (rq_hdr),
       .rq_pop_o       (rq_pop),
@@ -230,6 +229,7 @@ module bn_ni_init
       .flit_vc_o      (to_router.vc),
       .flit_o         (to_router.flit),
       .credit_i       (to_router.credit),
+      .clear_i        (!to_router.ready),
       .busy_o         (inject_busy)
   );
 
@@ -237,34 +237,52 @@ module bn_ni_init
   logic eject_idle;
 
   bn_ni_init_eject u_eject (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .epoch_i       (epoch_q),
-      .abort_i       (abort),
-      .flit_valid_i  (from_router.valid),
-      .flit_vc_i     (from_router.vc),
-      .flit_i        (from_router.flit),
-      .credit_o      (from_router.credit),
-      .router_alive_i(from_router.alive),
-      .read_open_i   (read_open),
-      .read_id_i     (read_id),
-      .write_open_i  (write_open),
-      .write_id_i    (write_id),
-      .data_valid_o  (data_valid),
-      .data_slot_o   (data_slot),
-      .data_beat_o   (data_beat),
-      .data_payload_o(data_payload),
-      .data_resp_o   (data_resp),
-      .data_tail_o   (data_tail),
-      .cut_valid_o   (cut_valid),
-      .cut_slot_o    (cut_slot),
-      .done_valid_o  (done_valid),
-      .done_slot_o   (done_slot),
-      .done_resp_o   (done_resp),
-      .idle_o        (eject_idle),
-      .stale_o       (stale_o),
-      .poison_o      (poison_o)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .epoch_i         (epoch_q),
+      .abort_i         (abort),
+      .flit_valid_i    (from_router.valid),
+      .flit_vc_i       (from_router.vc),
+      .flit_i          (from_router.flit),
+      .credit_o        (from_router.credit),
+      .router_alive_i  (from_router.alive && !from_router.sleep),
+      .router_restart_i(!from_router.alive),
+      .read_open_i     (read_open),
+      .read_id_i       (read_id),
+      .write_open_i    (write_open),
+      .write_id_i      (write_id),
+      .data_valid_o    (data_valid),
+      .data_slot_o     (data_slot),
+      .data_beat_o     (data_beat),
+      .data_payload_o  (data_payload),
+      .data_resp_o     (data_resp),
+      .data_tail_o     (data_tail),
+      .cut_valid_o     (cut_valid),
+      .cut_slot_o      (cut_slot),
+      .done_valid_o    (done_valid),
+      .done_slot_o     (done_slot),
+      .done_resp_o     (done_resp),
+      .idle_o          (eject_idle),
+      .stale_o         (stale_o),
+      .poison_o        (poison_o)
   );
+
+  // Wake the router while a request is at the port or waits to be injected
+  assign to_router.wake = axi.arvalid || axi.awvalid
+      || (!inject_hold && (rq_valid || write_pending));
+
+  // Answer the router's sleep once no packet is under way and no credit is on its way
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= from_router.sleep && !inject_busy && (from_router.credit == '0);
+    end
+  end
+
+  assign from_router.hold = hold_q;
 
   // Status. Requests that wait behind a hold count as idle, because they enter the network only
   // after the hold with the epoch and mode of that time, and recovery must not wait on an initiator

@@ -14,6 +14,7 @@ module bn_ni_init_eject
     input  flit_t               flit_i,
     output logic  [NUM_VCS-1:0] credit_o,
     input  logic                router_alive_i,
+    input  logic                router_restart_i,
 
     // Slot status
     input logic [ READ_SLOTS-1:0]               read_open_i,
@@ -122,12 +123,13 @@ module bn_ni_init_eject
   logic [RSP_VCS-1:0][CREDIT_W-1:0] owed_q;
   logic [RSP_VCS-1:0] credit_q;
 
+  // A router that goes down has lost its credits, so the whole depth is owed again
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || router_restart_i) begin
       owed_q   <= {RSP_VCS{CREDIT_W'(DEPTH_EJECT)}};
       credit_q <= '0;
     end else begin
-      // Hold credits while the router is not alive, so none is lost in its reset
+      // Hold credits while the router is not alive or asks to sleep
       for (int v = 0; v < RSP_VCS; v++) begin
         logic [CREDIT_W-1:0] owed;
         logic                send;
@@ -152,7 +154,7 @@ module bn_ni_init_eject
     end
   end
 
-  assign idle_o = !(|active_q) && (owed_q == '0) && !(|credit_q);
+  assign idle_o = !(|active_q) && ((owed_q == '0) || router_restart_i) && !(|credit_q);
 
   // Header fields a response does not need here
   logic unused;

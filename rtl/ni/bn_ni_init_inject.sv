@@ -30,6 +30,7 @@ module bn_ni_init_inject
     output logic  [   VC_W-1:0] flit_vc_o,
     output flit_t               flit_o,
     input  logic  [NUM_VCS-1:0] credit_i,
+    input  logic                clear_i,
 
     output logic busy_o
 );
@@ -99,8 +100,14 @@ module bn_ni_init_inject
       write_last_q    <= '0;
       read_turn_q     <= 1'b0;
     end else begin
-      read_credits_q  <= read_credits_q + CREDIT_W'(credit_i[VC_REQ1]) - CREDIT_W'(send_read);
-      write_credits_q <= write_credits_q + CREDIT_W'(credit_i[VC_REQ0]) - CREDIT_W'(send_write);
+      // A router that goes down takes back every credit
+      if (clear_i) begin
+        read_credits_q  <= '0;
+        write_credits_q <= '0;
+      end else begin
+        read_credits_q  <= read_credits_q + CREDIT_W'(credit_i[VC_REQ1]) - CREDIT_W'(send_read);
+        write_credits_q <= write_credits_q + CREDIT_W'(credit_i[VC_REQ0]) - CREDIT_W'(send_write);
+      end
 
       if (send_write && write_head_go) begin
         write_active_q <= 1'b1;

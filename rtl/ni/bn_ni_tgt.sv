@@ -150,6 +150,7 @@ module bn_ni_tgt
       .clk       (clk),
       .rst_n     (rst_n),
       .run       (run),
+      .hold_i    (from_router.sleep),
       .node_i    (node_i),
       .wctx_head (wctx_head),
       .wctx_empty(wctx_empty),
@@ -168,6 +169,25 @@ module bn_ni_tgt
       .to_router (to_router),
       .idle_o    (rsp_idle)
   );
+
+  // Answer the router's sleep once no response packet is under way and no credit is on its way
+  logic open_q;
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      hold_q <= 1'b0;
+    end else begin
+      if (to_router.valid) begin
+        open_q <= !to_router.flit.tail;
+      end
+      hold_q <= from_router.sleep && !open_q && !to_router.valid && (from_router.credit == '0);
+    end
+  end
+
+  assign to_router.sleep = 1'b0;
+  assign from_router.hold = hold_q;
 
   // Use one ID and issue exclusive accesses as normal ones
   assign axi.awid = '0;

@@ -97,12 +97,16 @@ module bn_ni_tgt_eject
   logic               wr_send;
   logic               rd_send;
 
-  // Hold credits while the router is not alive, so none is lost in its reset
-  assign wr_send = from_router.alive && ((wr_unsent != '0) || wr_pop);
-  assign rd_send = from_router.alive && ((rd_unsent != '0) || rd_pop);
+  // Hold credits while the router is not alive or asks to sleep. A router that goes down has
+  // lost its credits, so the whole depth is owed again.
+  logic               advertise;
+
+  assign advertise = from_router.alive && !from_router.sleep;
+  assign wr_send   = advertise && ((wr_unsent != '0) || wr_pop);
+  assign rd_send   = advertise && ((rd_unsent != '0) || rd_pop);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !from_router.alive) begin
       wr_unsent <= COUNT_W'(DEPTH_EJECT);
       rd_unsent <= COUNT_W'(DEPTH_EJECT);
       wr_credit <= 1'b0;
@@ -123,8 +127,8 @@ module bn_ni_tgt_eject
 
   assign from_router.ready = run;
 
-  assign idle_o = wr_empty && rd_empty && (wr_unsent == '0) && (rd_unsent == '0) && !wr_credit
-      && !rd_credit;
+  assign idle_o = wr_empty && rd_empty && !wr_credit && !rd_credit
+      && (!from_router.alive || ((wr_unsent == '0) && (rd_unsent == '0)));
 
   // Unused here
   logic unused;

@@ -7,6 +7,7 @@ module bn_ni_tgt_rsp
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          run,
+    input  logic                          hold_i,
     input  node_t                         node_i,
     input  ctx_t                          wctx_head,
     input  logic                          wctx_empty,
@@ -134,7 +135,7 @@ module bn_ni_tgt_rsp
     assign avail[v] = to_router.ready && ((credits[v] != '0) || to_router.credit[2+v]);
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || !to_router.ready) begin
         credits[v] <= '0;
       end else begin
         credits[v] <= credits[v] + CREDIT_W'(to_router.credit[2+v]) - CREDIT_W'(spend[v]);
@@ -173,10 +174,12 @@ module bn_ni_tgt_rsp
 
   // A write completion is one flit, so it may go on the other VC while a read burst waits for
   // credits on its own.
-  assign slip_wr = busy && !avail[cur_vc] && avail[!cur_vc] && wr_ready;
+  assign slip_wr = !hold_i && busy && !avail[cur_vc] && avail[!cur_vc] && wr_ready;
 
-  assign grant_rd = !busy && (avail != '0) && rd_ready && (!wr_ready || !prefer_write);
-  assign grant_wr = (!busy && (avail != '0) && wr_ready && (!rd_ready || prefer_write)) || slip_wr;
+  // Start no new packet while the router asks to sleep
+  assign grant_rd = !hold_i && !busy && (avail != '0) && rd_ready && (!wr_ready || !prefer_write);
+  assign grant_wr = (!hold_i && !busy && (avail != '0) && wr_ready && (!rd_ready || prefer_write))
+      || slip_wr;
   assign head_vc = busy ? !cur_vc : pick_vc;
   assign rctx_pop = grant_rd;
   assign brsp_pop = grant_wr;
@@ -274,7 +277,8 @@ module bn_ni_tgt_rsp
   assign to_router.alive = run;
 
   assign idle_o = !busy && !out_valid && (slot_full == '0) && (fill_beat == '0) && brsp_empty
-      && (credits[0] == CREDIT_W'(DEPTH_LOCAL)) && (credits[1] == CREDIT_W'(DEPTH_LOCAL));
+      && (!to_router.ready || ((credits[0] == CREDIT_W'(DEPTH_LOCAL))
+      && (credits[1] == CREDIT_W'(DEPTH_LOCAL))));
 
   // Unused here
   logic unused;

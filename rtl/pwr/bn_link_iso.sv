@@ -7,6 +7,8 @@ module bn_link_iso
     parameter bit ROUTER_SENDS = 1'b1
 ) (
     input logic         iso_i,
+    input logic         on_i,
+    input logic         answer_i,
           bn_link_if.rx from_sender,
           bn_link_if.tx to_receiver
 );
@@ -23,8 +25,10 @@ module bn_link_iso
   assign fwd_raw.cost = from_sender.cost;
   assign fwd_raw.wake = from_sender.wake;
   assign fwd_raw.alive = from_sender.alive;
+  assign fwd_raw.sleep = from_sender.sleep;
   assign bwd_raw.credit = to_receiver.credit;
   assign bwd_raw.ready = to_receiver.ready;
+  assign bwd_raw.hold = to_receiver.hold;
 
   // Clamp the half that the router domain drives
   if (ROUTER_SENDS) begin : g_router_sends
@@ -50,13 +54,31 @@ module bn_link_iso
   end
 
   // Pass both halves on
+  // The router domain's own power flags are replaced by the always-on ones (on_i is alive or
+  // ready, answer_i is sleep or hold), so an abort in the isolate step never drops them.
   assign to_receiver.valid = fwd.valid;
   assign to_receiver.vc = fwd.vc;
   assign to_receiver.flit = fwd.flit;
   assign to_receiver.cost = fwd.cost;
   assign to_receiver.wake = fwd.wake;
-  assign to_receiver.alive = fwd.alive;
   assign from_sender.credit = bwd.credit;
-  assign from_sender.ready = bwd.ready;
+
+  if (ROUTER_SENDS) begin : g_sender_flags
+    assign to_receiver.alive = on_i;
+    assign to_receiver.sleep = answer_i;
+    assign from_sender.ready = bwd.ready;
+    assign from_sender.hold  = bwd.hold;
+
+    logic unused_flags;
+    assign unused_flags = fwd.alive ^ fwd.sleep;
+  end else begin : g_receiver_flags
+    assign to_receiver.alive = fwd.alive;
+    assign to_receiver.sleep = fwd.sleep;
+    assign from_sender.ready = on_i;
+    assign from_sender.hold  = answer_i;
+
+    logic unused_flags;
+    assign unused_flags = bwd.ready ^ bwd.hold;
+  end
 
 endmodule

@@ -10,13 +10,15 @@ module bn_pwr
     input  logic              idle_i,
     input  logic              arrive_i,
     input  logic              wake_i,
+    input  logic              touch_i,
     input  logic              router_up_i,
-    input  logic              quiet_i,
+    input  logic              hold_all_i,
+    input  logic              hold_none_i,
     output logic              router_en_o,
     output logic              router_rst_n_o,
-    output logic              warm_o,
     output logic              iso_o,
     output logic              sleep_o,
+    output logic              links_on_o,
     output pwr_state_e        state_o,
     output logic              pctl_off_req_o,
     input  logic              pctl_off_ack_i
@@ -44,7 +46,9 @@ module bn_pwr
   logic [ IDLE_W-1:0] idle_count_next;
   logic [RESET_W-1:0] reset_count_q;
   logic               wake_pending_q;
-  logic               warm_q;
+  logic               sleep_q;
+  logic               links_on_q;
+  logic               drain_ok;
   logic               gate_due;
   logic               off_due;
   logic               stir;
@@ -67,31 +71,34 @@ module bn_pwr
   assign gate_due = (gate_threshold_i != '0) && (idle_count_next >= IDLE_W'(gate_threshold_i));
   assign off_due  = (off_threshold_i != '0) && (idle_count_next >= off_threshold_i);
 
+  // A new drain waits until the answers to the last one have gone
+  assign drain_ok = off_due && !sleep_q && hold_none_i;
+
   // Choose the next step
   always_comb begin
     seq_next = seq_q;
     case (seq_q)
       SEQ_ACTIVE: begin
-        if (!stir && off_due) seq_next = SEQ_DRAIN;
+        if (!stir && drain_ok) seq_next = SEQ_DRAIN;
         else if (!stir && gate_due) seq_next = SEQ_GATED;
       end
       SEQ_GATED: begin
         if (stir) seq_next = SEQ_ACTIVE;
-        else if (off_due) seq_next = SEQ_DRAIN;
+        else if (drain_ok) seq_next = SEQ_DRAIN;
       end
       SEQ_DRAIN: begin
         if (stir) seq_next = SEQ_ACTIVE;
-        else if (quiet_i) seq_next = SEQ_ISOLATE;
+        else if (hold_all_i) seq_next = SEQ_ISOLATE;
       end
       SEQ_ISOLATE: begin
-        if (stir || !quiet_i) seq_next = SEQ_ACTIVE;
+        if (stir || !hold_all_i) seq_next = SEQ_ACTIVE;
         else seq_next = SEQ_OFF_REQ;
       end
       SEQ_OFF_REQ: begin
         if (pctl_off_ack_i) seq_next = SEQ_OFF;
       end
       SEQ_OFF: begin
-        if (wake_pending_q || stir) seq_next = SEQ_POWER_UP;
+        if (wake_pending_q || wake_i || arrive_i) seq_next = SEQ_POWER_UP;
       end
       SEQ_POWER_UP: begin
         if (!pctl_off_ack_i) seq_next = SEQ_RESET;
@@ -100,7 +107,7 @@ module bn_pwr
         if (reset_count_q == RESET_W'(RESET_CYCLES - 1)) seq_next = SEQ_WAKE;
       end
       SEQ_WAKE: begin
-        if (router_up_i) seq_next = SEQ_ACTIVE;
+        if (router_up_i && !sleep_q) seq_next = SEQ_ACTIVE;
       end
       default: seq_next = SEQ_WAKE;
     endcase
@@ -122,7 +129,7 @@ module bn_pwr
     if (!rst_n) begin
       wake_pending_q <= 1'b0;
     end else if (seq_q == SEQ_OFF_REQ) begin
-      wake_pending_q <= wake_pending_q || stir;
+      wake_pending_q <= wake_pending_q || wake_i || arrive_i;
     end else if (seq_q != SEQ_OFF) begin
       wake_pending_q <= 1'b0;
     end
@@ -137,14 +144,27 @@ module bn_pwr
     end
   end
 
-  // Remember a power-up reset until the router is back
+  // Ask the neighbors to hold
+  // Sleep falls only once every answer reads 1, also after an abort, so an answer still on its
+  // way from an earlier request is never taken for the next one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      warm_q <= 1'b0;
-    end else if (seq_q == SEQ_OFF) begin
-      warm_q <= 1'b1;
-    end else if (seq_q == SEQ_ACTIVE) begin
-      warm_q <= 1'b0;
+      sleep_q <= 1'b1;
+    end else if (seq_next == SEQ_DRAIN) begin
+      sleep_q <= 1'b1;
+    end else if (((seq_q == SEQ_ACTIVE) || (seq_q == SEQ_GATED) || (seq_q == SEQ_WAKE))
+                 && hold_all_i) begin
+      sleep_q <= 1'b0;
+    end
+  end
+
+  // Raise the links once the router domain is out of reset and drop them at the off request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      links_on_q <= 1'b0;
+    end else begin
+      links_on_q <= (seq_next != SEQ_OFF_REQ) && (seq_next != SEQ_OFF)
+          && (seq_next != SEQ_POWER_UP) && (seq_next != SEQ_RESET);
     end
   end
 
@@ -154,17 +174,17 @@ module bn_pwr
   always_comb begin
     router_en_o = 1'b1;
     case (seq_q)
-      SEQ_GATED, SEQ_DRAIN: router_en_o = arrive_i;
+      SEQ_GATED, SEQ_DRAIN: router_en_o = arrive_i || touch_i;
       SEQ_ISOLATE, SEQ_OFF_REQ, SEQ_OFF, SEQ_POWER_UP: router_en_o = 1'b0;
       default: router_en_o = 1'b1;
     endcase
   end
 
   assign router_rst_n_o = !((seq_q == SEQ_OFF) || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET));
-  assign warm_o = warm_q;
   assign iso_o = (seq_q == SEQ_ISOLATE) || (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF)
       || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET);
-  assign sleep_o = (seq_q != SEQ_ACTIVE) && (seq_q != SEQ_GATED) && (seq_q != SEQ_WAKE);
+  assign sleep_o = sleep_q;
+  assign links_on_o = links_on_q;
   assign pctl_off_req_o = (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF);
 
   // Report the state

@@ -13,7 +13,8 @@ module bn_inport
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
-    input  logic                                                   warm_i,
+    input  logic        [  NUM_VCS-1:0]                            advertise_i,
+    input  logic        [  NUM_VCS-1:0]                            restart_i,
     input  node_t                                                  node_i,
     input  route_mode_e                                            mode_i,
     input  sel_mode_e                                              sel_i,
@@ -303,12 +304,17 @@ module bn_inport
     assign front_tail_q[v] = front_tail_r;
     assign front_out_q[v] = front_out_r;
 
-    // Clock the VC only while it moves a flit or owes a credit
+    // Clock the VC only while it moves a flit, returns a credit or restarts its count
+    logic restart_due;
+
+    assign restart_due = restart_i[v] && (owed_q[v] != CREDIT_W'(DEPTH));
+
     bn_clk_gate u_cg (
-        .clk    (clk),
-        .en     (!rst_n || vc_write[v] || vc_read[v] || (owed_q[v] != '0) || credit_q[v]),
+        .clk(clk),
+        .en     (!rst_n || vc_write[v] || vc_read[v] || (advertise_i[v] && (owed_q[v] != '0))
+            || credit_q[v] || restart_due),
         .test_en(1'b0),
-        .gclk   (vc_clk)
+        .gclk(vc_clk)
     );
 
     always_ff @(posedge vc_clk) begin
@@ -335,21 +341,22 @@ module bn_inport
       end
     end
 
-    // Return one credit a cycle, starting with the full depth after reset
-    // A reset after power-off owes nothing, because the sender kept its credits across it.
-    logic [CREDIT_W-1:0] owed_reset;
+    // Return one credit a cycle while the sender may take it
+    // A sender that is down has lost its credits, so every slot is owed again. The input is
+    // empty by then, because the sender went down only with all its credits home.
+    logic send;
 
-    assign owed_reset = warm_i ? '0 : CREDIT_W'(DEPTH);
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
+    assign send = advertise_i[v] && (owed_total != '0);
 
     if (CREDIT_REG) begin : g_credit_reg
       always_ff @(posedge vc_clk) begin
-        if (!rst_n) begin
-          owed_r   <= owed_reset;
+        if (!rst_n || restart_i[v]) begin
+          owed_r   <= CREDIT_W'(DEPTH);
           credit_r <= 1'b0;
-        end else if ((owed_total != '0) || credit_q[v]) begin
-          owed_r   <= (owed_total != '0) ? owed_total - 1'b1 : owed_total;
-          credit_r <= owed_total != '0;
+        end else begin
+          owed_r   <= owed_total - CREDIT_W'(send);
+          credit_r <= send;
         end
       end
 
@@ -359,15 +366,15 @@ module bn_inport
       // credit counter is the only register on this return, which keeps its loop within the
       // eight-flit buffer.
       always_ff @(posedge vc_clk) begin
-        if (!rst_n) begin
-          owed_r <= owed_reset;
-        end else if (owed_total != '0) begin
-          owed_r <= owed_total - 1'b1;
+        if (!rst_n || restart_i[v]) begin
+          owed_r <= CREDIT_W'(DEPTH);
+        end else begin
+          owed_r <= owed_total - CREDIT_W'(send);
         end
       end
 
       assign credit_r = 1'b0;
-      assign credit_o[v] = rst_n && (owed_total != '0);
+      assign credit_o[v] = rst_n && send;
     end
 
     // Keep the front flit's fields in flops
@@ -496,7 +503,7 @@ module bn_inport
   always_comb begin
     idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0);
     for (int v = 0; v < NUM_VCS; v++) begin
-      idle_o = idle_o && (count_q[v] == '0) && (owed_q[v] == '0);
+      idle_o = idle_o && (count_q[v] == '0) && ((owed_q[v] == '0) || restart_i[v]);
     end
   end
 

@@ -11,7 +11,6 @@ module bn_router
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  logic                        warm_i,
     input  node_t                       node_i,
     input  cfg_t                        cfg_i,
            bn_link_if.rx                from_ni_init,
@@ -31,6 +30,7 @@ module bn_router
            bn_link_if.tx                out_up,
            bn_link_if.tx                out_down,
     output logic         [ROUTED_W-1:0] routed_o,
+    output port_mask_t                  drained_o,
     output logic                        idle_o
 );
 
@@ -145,23 +145,60 @@ module bn_router
   assign tx_ready[PORT_UP]     = out_up.ready;
   assign tx_ready[PORT_DOWN]   = out_down.ready;
 
+  // Power flags from the neighbors, registered by the tile
+  // A link is up once the far router is alive and its input is ready. The vertical link reports
+  // its session state as alive, so a bond bring-up also counts. An output is closed to new
+  // packets and cost entries while its link is down or the far router asks to sleep.
+  port_mask_t link_up;
+  port_mask_t far_alive;
+  port_mask_t far_sleep;
+  port_mask_t closed;
+
+  assign far_alive[PORT_LOCAL] = 1'b1;
+  assign far_alive[PORT_EAST]  = in_east.alive;
+  assign far_alive[PORT_WEST]  = in_west.alive;
+  assign far_alive[PORT_NORTH] = in_north.alive;
+  assign far_alive[PORT_SOUTH] = in_south.alive;
+  assign far_alive[PORT_UP]    = in_up.alive;
+  assign far_alive[PORT_DOWN]  = in_down.alive;
+
+  assign far_sleep[PORT_LOCAL] = 1'b0;
+  assign far_sleep[PORT_EAST]  = in_east.sleep;
+  assign far_sleep[PORT_WEST]  = in_west.sleep;
+  assign far_sleep[PORT_NORTH] = in_north.sleep;
+  assign far_sleep[PORT_SOUTH] = in_south.sleep;
+  assign far_sleep[PORT_UP]    = in_up.sleep;
+  assign far_sleep[PORT_DOWN]  = in_down.sleep;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      link_up[p] = (port_e'(p) != PORT_LOCAL) && far_alive[p] && tx_ready[p];
+    end
+  end
+
+  assign closed = (~link_up | far_sleep) & ~port_mask_t'(1 << PORT_LOCAL);
+
   // Cost sideband toward the neighbors; the NIs get none
   cost_msg_t cost_out;
+  cost_msg_t [NUM_PORTS-1:0] cost_to;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cost_to[p] = closed[p] ? '0 : cost_out;
+    end
+  end
 
   assign to_ni_tgt.cost        = '0;
   assign to_ni_init.cost       = '0;
-  assign out_east.cost         = cost_out;
-  assign out_west.cost         = cost_out;
-  assign out_north.cost        = cost_out;
-  assign out_south.cost        = cost_out;
-  assign out_up.cost           = cost_out;
-  assign out_down.cost         = cost_out;
+  assign out_east.cost         = cost_to[PORT_EAST];
+  assign out_west.cost         = cost_to[PORT_WEST];
+  assign out_north.cost        = cost_to[PORT_NORTH];
+  assign out_south.cost        = cost_to[PORT_SOUTH];
+  assign out_up.cost           = cost_to[PORT_UP];
+  assign out_down.cost         = cost_to[PORT_DOWN];
 
-  // Cost sideband and link status from the neighbors
-  // A link is up once the far router is alive and its input is ready. The vertical link reports
-  // its session state as alive, so a bond bring-up also counts.
+  // Cost sideband from the neighbors
   cost_msg_t  [NUM_PORTS-1:0] cost_in;
-  port_mask_t                 link_up;
 
   assign cost_in[PORT_LOCAL]   = '0;
   assign cost_in[PORT_EAST]    = in_east.cost;
@@ -170,14 +207,6 @@ module bn_router
   assign cost_in[PORT_SOUTH]   = in_south.cost;
   assign cost_in[PORT_UP]      = in_up.cost;
   assign cost_in[PORT_DOWN]    = in_down.cost;
-
-  assign link_up[PORT_LOCAL]   = 1'b0;
-  assign link_up[PORT_EAST]    = in_east.alive && out_east.ready;
-  assign link_up[PORT_WEST]    = in_west.alive && out_west.ready;
-  assign link_up[PORT_NORTH]   = in_north.alive && out_north.ready;
-  assign link_up[PORT_SOUTH]   = in_south.alive && out_south.ready;
-  assign link_up[PORT_UP]      = in_up.alive && out_up.ready;
-  assign link_up[PORT_DOWN]    = in_down.alive && out_down.ready;
 
   assign to_ni_tgt.wake        = tx_wake[PORT_LOCAL];
   assign to_ni_init.wake       = tx_wake[PORT_LOCAL];
@@ -188,6 +217,8 @@ module bn_router
   assign out_up.wake           = tx_wake[PORT_UP];
   assign out_down.wake         = tx_wake[PORT_DOWN];
 
+  // The tile drives the power flags from its always-on domain, so the router's own copies only
+  // say that it is out of reset
   assign to_ni_tgt.alive       = up_q;
   assign to_ni_init.alive      = up_q;
   assign out_east.alive        = up_q;
@@ -196,16 +227,58 @@ module bn_router
   assign out_south.alive       = up_q;
   assign out_up.alive          = up_q;
   assign out_down.alive        = up_q;
+  assign to_ni_tgt.sleep       = 1'b0;
+  assign to_ni_init.sleep      = 1'b0;
+  assign out_east.sleep        = 1'b0;
+  assign out_west.sleep        = 1'b0;
+  assign out_north.sleep       = 1'b0;
+  assign out_south.sleep       = 1'b0;
+  assign out_up.sleep          = 1'b0;
+  assign out_down.sleep        = 1'b0;
+  assign from_ni_init.hold     = 1'b0;
+  assign from_ni_tgt.hold      = 1'b0;
+  assign in_east.hold          = 1'b0;
+  assign in_west.hold          = 1'b0;
+  assign in_north.hold         = 1'b0;
+  assign in_south.hold         = 1'b0;
+  assign in_up.hold            = 1'b0;
+  assign in_down.hold          = 1'b0;
+
+  // Credits are advertised only to a sender that is alive and awake, and a sender that goes
+  // down is owed its whole depth again. The vertical link keeps its own account across the bond.
+  port_mask_t advertise;
+  port_mask_t restart;
+
+  assign advertise[PORT_LOCAL] = 1'b0;
+  assign restart[PORT_LOCAL]   = 1'b0;
+
+  always_comb begin
+    for (int p = int'(PORT_EAST); p < NUM_PORTS; p++) begin
+      if ((port_e'(p) == PORT_UP) || (port_e'(p) == PORT_DOWN)) begin
+        advertise[p] = 1'b1;
+        restart[p]   = 1'b0;
+      end else begin
+        advertise[p] = far_alive[p] && !far_sleep[p];
+        restart[p]   = !far_alive[p];
+      end
+    end
+  end
+
+  logic [NUM_VCS-1:0] local_advertise;
+  logic [NUM_VCS-1:0] local_restart;
+
+  assign local_advertise = ({NUM_VCS{from_ni_init.alive && !from_ni_init.sleep}} & REQ_VCS)
+      | ({NUM_VCS{from_ni_tgt.alive && !from_ni_tgt.sleep}} & RSP_VCS);
+  assign local_restart = ({NUM_VCS{!from_ni_init.alive}} & REQ_VCS)
+      | ({NUM_VCS{!from_ni_tgt.alive}} & RSP_VCS);
 
   // Inputs not used by this router yet
   logic unused_link;
   assign unused_link = ^{
       from_ni_init.cost,
       from_ni_init.wake,
-      from_ni_init.alive,
       from_ni_tgt.cost,
       from_ni_tgt.wake,
-      from_ni_tgt.alive,
       in_east.wake,
       in_west.wake,
       in_north.wake,
@@ -213,7 +286,18 @@ module bn_router
       in_up.wake,
       in_down.wake,
       to_ni_tgt.credit & RSP_VCS,
-      to_ni_init.credit & REQ_VCS
+      to_ni_init.credit & REQ_VCS,
+      to_ni_tgt.hold,
+      to_ni_init.hold,
+      out_east.hold,
+      out_west.hold,
+      out_north.hold,
+      out_south.hold,
+      out_up.hold,
+      out_down.hold,
+      cost_to[PORT_LOCAL],
+      advertise[PORT_LOCAL],
+      restart[PORT_LOCAL]
   };
 
   logic unused_cfg;
@@ -255,7 +339,8 @@ module bn_router
       ) u_inport (
           .clk         (clk),
           .rst_n       (rst_n),
-          .warm_i      (warm_i),
+          .advertise_i (local_advertise),
+          .restart_i   (local_restart),
           .node_i      (node_i),
           .mode_i      (cfg_i.route_mode),
           .sel_i       (cfg_i.sel_mode),
@@ -287,7 +372,8 @@ module bn_router
       ) u_inport (
           .clk         (clk),
           .rst_n       (rst_n),
-          .warm_i      (warm_i),
+          .advertise_i ({NUM_VCS{advertise[p]}}),
+          .restart_i   ({NUM_VCS{restart[p]}}),
           .node_i      (node_i),
           .mode_i      (cfg_i.route_mode),
           .sel_i       (cfg_i.sel_mode),
@@ -312,11 +398,41 @@ module bn_router
     end
   end
 
+  // Find heads that wait for a closed output
+  port_mask_t head_waits;
+  port_mask_t wait_wake_q;
+
+  always_comb begin
+    head_waits = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (req_valid[p][v] && req_head[p][v]) head_waits[req_out[p][v]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_wake_q <= '0;
+    end else begin
+      wait_wake_q <= head_waits & closed;
+    end
+  end
+
   // Wake requests by output
   always_comb begin
-    tx_wake = '0;
+    tx_wake = wait_wake_q;
     for (int p = 0; p < NUM_PORTS; p++) begin
       tx_wake = tx_wake | port_wake[p];
+    end
+  end
+
+  // Start no new packet on a closed output
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] out_open;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      out_open[p] = closed[p] ? '0 : out_free[p];
     end
   end
 
@@ -328,7 +444,7 @@ module bn_router
       .req_head_i      (req_head),
       .req_tail_i      (req_tail),
       .req_out_i       (req_out),
-      .out_free_i      (out_free),
+      .out_free_i      (out_open),
       .out_credit_i    (out_credit_nz),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
@@ -346,7 +462,6 @@ module bn_router
   ) u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),
-      .warm_i      (warm_i),
       .grant_i     (out_grant),
       .grant_in_i  (out_grant_in),
       .grant_vc_i  (out_grant_vc),
@@ -361,6 +476,7 @@ module bn_router
       .free_o      (out_free),
       .credit_nz_o (out_credit_nz),
       .count_o     (out_count),
+      .drained_o   (drained_o),
       .idle_o      (xbar_idle)
   );
 
@@ -401,8 +517,8 @@ module bn_router
       .clamp_i      (cfg_i.cost_clamp),
       .hyst_i       (cfg_i.cost_hyst),
       .routed_i     (routed_o),
-      .link_up_i    (link_up),
-      .asleep_i     (~link_up),
+      .link_up_i    (~closed & ~port_mask_t'(1 << PORT_LOCAL)),
+      .asleep_i     (closed & ~tx_wake),
       .cost_i       (cost_in),
       .lookup_dst_i (lookup_dst),
       .cost_o       (cost_out),

@@ -9,7 +9,6 @@ module bn_xbar_out
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
-    input  logic                                             warm_i,
     input  logic  [NUM_PORTS-1:0]                            grant_i,
     input  port_e [NUM_PORTS-1:0]                            grant_in_i,
     input  logic  [NUM_PORTS-1:0][   VC_W-1:0]               grant_vc_i,
@@ -24,6 +23,7 @@ module bn_xbar_out
     output logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               free_o,
     output logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_nz_o,
     output logic  [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_o,
+    output logic  [NUM_PORTS-1:0]                            drained_o,
     output logic                                             idle_o
 );
 
@@ -45,12 +45,16 @@ module bn_xbar_out
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_state
     logic state_clk;
 
-    // Clock an output's VC state only while it is allocated, sent on or credited
+    // Clock an output's VC state only while it is allocated, sent on, credited or cleared
+    logic clear_due;
+
+    assign clear_due = !ready_i[o] && (count_q[o] != '0);
+
     bn_clk_gate u_cg (
-        .clk    (clk),
-        .en     (!rst_n || (alloc_i[o] != '0) || (sent[o] != '0) || (credit_i[o] != '0)),
+        .clk(clk),
+        .en(!rst_n || (alloc_i[o] != '0) || (sent[o] != '0) || (credit_i[o] != '0) || clear_due),
         .test_en(1'b0),
-        .gclk   (state_clk)
+        .gclk(state_clk)
     );
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -69,10 +73,10 @@ module bn_xbar_out
         end
       end
 
-      // Start full after power-off, because every credit was home when the router went down
+      // A receiver that goes down takes back every credit
       always_ff @(posedge state_clk) begin
-        if (!rst_n) begin
-          count <= (warm_i && ready_i[o]) ? CREDIT_W'(out_depth(port_e'(o))) : '0;
+        if (!rst_n || !ready_i[o]) begin
+          count <= '0;
         end else if (credit_i[o][v] != sent[o][v]) begin
           count <= credit_i[o][v] ? count + 1'b1 : count - 1'b1;
         end
@@ -185,6 +189,13 @@ module bn_xbar_out
         out_vc_o[o]    = s2_vc_q[o];
         out_flit_o[o]  = s2_flit[o];
       end
+    end
+  end
+
+  // Nothing allocated or on its way out, per output
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      drained_o[o] = (busy_q[o] == '0) && !s2_valid_q[o] && !out_valid_q[o];
     end
   end
 

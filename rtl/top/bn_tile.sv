@@ -254,14 +254,37 @@ module bn_tile
   logic router_en;
   logic router_rst_n;
   logic pwr_rst_n;
-  logic warm;
   logic iso;
   logic arrive;
   logic wake;
-  logic quiet;
+  logic touch;
   logic sleep;
+  logic links_on;
+  logic router_up;
+  logic hold_all;
+  logic hold_none;
   logic router_idle_raw;
+  logic router_ready_raw;
   logic [ROUTED_W-1:0] routed_raw;
+  port_mask_t drained_raw;
+  port_mask_t drained;
+
+  // Neighbor flags by router port, registered where they enter the tile
+  port_mask_t present;
+  port_mask_t far_alive_q;
+  port_mask_t far_sleep_q;
+  port_mask_t far_ready_q;
+  port_mask_t far_hold_q;
+  logic [NUM_HORIZ-1:0] hold_q;
+  port_mask_t far_sleep;
+  port_mask_t far_hold;
+  port_mask_t link_up;
+  logic [4*NUM_PORTS-1:0] router_flags;
+  logic [4*NUM_PORTS-1:0] router_flags_q;
+  logic up_far_sleep;
+  logic up_far_hold;
+  logic down_far_sleep;
+  logic down_far_hold;
 
   // Gather the horizontal links by direction
   link_fwd_t [NUM_HORIZ-1:0] horiz_fwd_in;
@@ -286,34 +309,66 @@ module bn_tile
   assign north_bwd_o             = horiz_bwd_out[DIR_NORTH];
   assign south_bwd_o             = horiz_bwd_out[DIR_SOUTH];
 
+  // Find the ports that face a neighbor
+  assign present[PORT_LOCAL]     = 1'b0;
+  assign present[PORT_EAST]      = node_i.x != COORD_W'(MESH_X - 1);
+  assign present[PORT_WEST]      = node_i.x != '0;
+  assign present[PORT_NORTH]     = node_i.y != COORD_W'(MESH_Y - 1);
+  assign present[PORT_SOUTH]     = node_i.y != '0;
+  assign present[PORT_UP]        = !up_absent_i;
+  assign present[PORT_DOWN]      = !down_absent_i;
+
+  // Register the horizontal neighbors' flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      far_alive_q <= '0;
+      far_sleep_q <= '0;
+      far_ready_q <= '0;
+      far_hold_q  <= '0;
+    end else begin
+      for (int dir = 0; dir < NUM_HORIZ; dir++) begin
+        far_alive_q[dir+1] <= present[dir+1] && horiz_fwd_in[dir].alive;
+        far_sleep_q[dir+1] <= present[dir+1] && horiz_fwd_in[dir].sleep;
+        far_ready_q[dir+1] <= present[dir+1] && horiz_bwd_in[dir].ready;
+        far_hold_q[dir+1]  <= present[dir+1] && horiz_bwd_in[dir].hold;
+      end
+    end
+  end
+
   // Connect the horizontal links through the isolation clamps
   for (genvar d = 0; d < NUM_HORIZ; d++) begin : g_horiz
     link_fwd_t fwd_raw;
+    link_fwd_t fwd_iso;
     link_bwd_t bwd_raw;
+    link_bwd_t bwd_iso;
 
     assign in_link[d].valid   = horiz_fwd_in[d].valid;
     assign in_link[d].vc      = horiz_fwd_in[d].vc;
     assign in_link[d].flit    = horiz_fwd_in[d].flit;
     assign in_link[d].cost    = horiz_fwd_in[d].cost;
     assign in_link[d].wake    = horiz_fwd_in[d].wake;
-    assign in_link[d].alive   = horiz_fwd_in[d].alive;
+    assign in_link[d].alive   = far_alive_q[d+1];
+    assign in_link[d].sleep   = far_sleep_q[d+1];
     assign bwd_raw.credit     = in_link[d].credit;
     assign bwd_raw.ready      = in_link[d].ready;
+    assign bwd_raw.hold       = in_link[d].hold;
     assign fwd_raw.valid      = out_link[d].valid;
     assign fwd_raw.vc         = out_link[d].vc;
     assign fwd_raw.flit       = out_link[d].flit;
     assign fwd_raw.cost       = out_link[d].cost;
     assign fwd_raw.wake       = out_link[d].wake;
     assign fwd_raw.alive      = out_link[d].alive;
+    assign fwd_raw.sleep      = out_link[d].sleep;
     assign out_link[d].credit = horiz_bwd_in[d].credit;
-    assign out_link[d].ready  = horiz_bwd_in[d].ready;
+    assign out_link[d].ready  = far_ready_q[d+1];
+    assign out_link[d].hold   = far_hold_q[d+1];
 
     bn_iso_clamp #(
         .WIDTH($bits(link_fwd_t))
     ) u_iso_fwd (
         .iso_en(iso),
         .d     (fwd_raw),
-        .q     (horiz_fwd_out[d])
+        .q     (fwd_iso)
     );
 
     bn_iso_clamp #(
@@ -321,8 +376,21 @@ module bn_tile
     ) u_iso_bwd (
         .iso_en(iso),
         .d     (bwd_raw),
-        .q     (horiz_bwd_out[d])
+        .q     (bwd_iso)
     );
+
+    // Drive the power flags from the always-on domain
+    always_comb begin
+      horiz_fwd_out[d]       = fwd_iso;
+      horiz_fwd_out[d].alive = links_on;
+      horiz_fwd_out[d].sleep = sleep;
+      horiz_bwd_out[d]       = bwd_iso;
+      horiz_bwd_out[d].ready = links_on;
+      horiz_bwd_out[d].hold  = hold_q[d];
+    end
+
+    logic unused_flags;
+    assign unused_flags = ^{fwd_iso.alive, fwd_iso.sleep, bwd_iso.ready, bwd_iso.hold};
   end
 
   // Router clock and reset
@@ -344,7 +412,6 @@ module bn_tile
   ) u_router (
       .clk         (router_clk),
       .rst_n       (router_rst_n),
-      .warm_i      (warm),
       .node_i      (node_i),
       .cfg_i       (cfg_i),
       .from_ni_init(r_from_init),
@@ -364,6 +431,7 @@ module bn_tile
       .in_down     (r_in_down),
       .out_down    (r_out_down),
       .routed_o    (routed_raw),
+      .drained_o   (drained_raw),
       .idle_o      (router_idle_raw)
   );
 
@@ -372,6 +440,8 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_from_init (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (1'b0),
       .from_sender(init_to_router),
       .to_receiver(r_from_init)
   );
@@ -380,6 +450,8 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_from_tgt (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (1'b0),
       .from_sender(tgt_to_router),
       .to_receiver(r_from_tgt)
   );
@@ -388,6 +460,8 @@ module bn_tile
       .ROUTER_SENDS(1'b1)
   ) u_iso_to_init (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (sleep),
       .from_sender(r_to_init),
       .to_receiver(router_to_init)
   );
@@ -396,6 +470,8 @@ module bn_tile
       .ROUTER_SENDS(1'b1)
   ) u_iso_to_tgt (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (sleep),
       .from_sender(r_to_tgt),
       .to_receiver(router_to_tgt)
   );
@@ -404,6 +480,8 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_in_up (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (1'b0),
       .from_sender(up_in),
       .to_receiver(r_in_up)
   );
@@ -412,6 +490,8 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_in_down (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (1'b0),
       .from_sender(down_in),
       .to_receiver(r_in_down)
   );
@@ -420,6 +500,8 @@ module bn_tile
       .ROUTER_SENDS(1'b1)
   ) u_iso_out_up (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (sleep),
       .from_sender(r_out_up),
       .to_receiver(router_up_out)
   );
@@ -428,6 +510,8 @@ module bn_tile
       .ROUTER_SENDS(1'b1)
   ) u_iso_out_down (
       .iso_i      (iso),
+      .on_i       (links_on),
+      .answer_i   (sleep),
       .from_sender(r_out_down),
       .to_receiver(router_down_out)
   );
@@ -440,7 +524,7 @@ module bn_tile
       .q     (routed_o)
   );
 
-  // A router without power counts as idle
+  // A router without power counts as idle and drained
   bn_iso_clamp #(
       .WIDTH      (1),
       .CLAMP_VALUE(1'b1)
@@ -448,6 +532,23 @@ module bn_tile
       .iso_en(iso),
       .d     (router_idle_raw),
       .q     (router_idle)
+  );
+
+  bn_iso_clamp #(
+      .WIDTH      (NUM_PORTS),
+      .CLAMP_VALUE({NUM_PORTS{1'b1}})
+  ) u_iso_drained (
+      .iso_en(iso),
+      .d     (drained_raw),
+      .q     (drained)
+  );
+
+  bn_iso_clamp #(
+      .WIDTH(1)
+  ) u_iso_ready (
+      .iso_en(iso),
+      .d     (r_from_init.ready),
+      .q     (router_ready_raw)
   );
 
   // Collect what the router must be clocked for
@@ -470,12 +571,52 @@ module bn_tile
     end
   end
 
-  // Neighbor acknowledgement of power-off
-  // No neighbor hands over its acknowledgement yet, so the sequence waits in the drain step.
-  assign quiet = 1'b0;
+  // Gather the neighbors' flags by port
+  always_comb begin
+    far_sleep = far_sleep_q;
+    far_hold = far_hold_q;
+    link_up = far_alive_q & far_ready_q;
+    far_sleep[PORT_UP] = present[PORT_UP] && up_far_sleep;
+    far_sleep[PORT_DOWN] = present[PORT_DOWN] && down_far_sleep;
+    far_hold[PORT_UP] = present[PORT_UP] && up_far_hold;
+    far_hold[PORT_DOWN] = present[PORT_DOWN] && down_far_hold;
+    link_up[PORT_UP] = up_link_up_o;
+    link_up[PORT_DOWN] = down_link_up_o;
+  end
 
-  logic unused_sleep;
-  assign unused_sleep = sleep;
+  // Clock a stopped router for every flag change it must see
+  // The router clears an output's credits when its receiver goes down and owes an input its
+  // whole depth when its sender does. This is not work, so the idle count keeps running.
+  assign router_flags = {far_alive_q, far_ready_q, far_sleep, link_up};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      router_flags_q <= '0;
+    end else begin
+      router_flags_q <= router_flags;
+    end
+  end
+
+  assign touch = router_flags != router_flags_q;
+
+  // Answer each neighbor's sleep once nothing is on its way to it
+  // A credit returned in this cycle is still in flight, so the answer waits a cycle for it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else begin
+      for (int dir = 0; dir < NUM_HORIZ; dir++) begin
+        hold_q[dir] <= far_sleep_q[dir+1] && drained[dir+1] && (horiz_bwd_out[dir].credit == '0);
+      end
+    end
+  end
+
+  // Sum up the answers to this router's sleep
+  assign hold_all  = router_to_init.hold && router_to_tgt.hold && ((far_hold | ~present) == '1);
+  assign hold_none = !router_to_init.hold && !router_to_tgt.hold && ((far_hold & present) == '0);
+
+  // The router is up once every link toward an awake neighbor is
+  assign router_up = router_ready_raw && ((link_up | far_sleep | ~present) == '1);
 
   // Power controller
   bn_pwr u_pwr (
@@ -486,13 +627,15 @@ module bn_tile
       .idle_i          (idle_o),
       .arrive_i        (arrive),
       .wake_i          (wake),
-      .router_up_i     (r_from_init.ready),
-      .quiet_i         (quiet),
+      .touch_i         (touch),
+      .router_up_i     (router_up),
+      .hold_all_i      (hold_all),
+      .hold_none_i     (hold_none),
       .router_en_o     (router_en),
       .router_rst_n_o  (pwr_rst_n),
-      .warm_o          (warm),
       .iso_o           (iso),
       .sleep_o         (sleep),
+      .links_on_o      (links_on),
       .state_o         (pwr_state_o),
       .pctl_off_req_o  (pctl_off_req_o),
       .pctl_off_ack_i  (pctl_off_ack_i)
@@ -556,46 +699,58 @@ module bn_tile
 
   // Vertical links
   bn_vlink u_vlink_up (
-      .clk           (clk),
-      .rst_link_n    (rst_link_n),
-      .rst_n         (rst_n),
-      .router_state_i(pwr_state_o),
-      .router_en_i   (router_en),
-      .from_router   (up_out),
-      .to_router     (up_in),
-      .fwd_o         (up_fwd_o),
-      .bwd_i         (up_bwd_i),
-      .fwd_i         (up_fwd_i),
-      .bwd_o         (up_bwd_o),
-      .link_up_o     (up_link_up_o),
-      .edge_o        (up_edge_o),
-      .idle_o        (up_idle)
+      .clk             (clk),
+      .rst_link_n      (rst_link_n),
+      .rst_n           (rst_n),
+      .router_en_i     (router_en),
+      .router_on_i     (links_on),
+      .router_rst_n_i  (router_rst_n),
+      .router_drained_i(drained[PORT_UP]),
+      .sleep_i         (sleep),
+      .from_router     (up_out),
+      .to_router       (up_in),
+      .fwd_o           (up_fwd_o),
+      .bwd_i           (up_bwd_i),
+      .fwd_i           (up_fwd_i),
+      .bwd_o           (up_bwd_o),
+      .far_sleep_o     (up_far_sleep),
+      .far_hold_o      (up_far_hold),
+      .link_up_o       (up_link_up_o),
+      .edge_o          (up_edge_o),
+      .idle_o          (up_idle)
   );
 
   bn_vlink u_vlink_down (
-      .clk           (clk),
-      .rst_link_n    (rst_link_n),
-      .rst_n         (rst_n),
-      .router_state_i(pwr_state_o),
-      .router_en_i   (router_en),
-      .from_router   (down_out),
-      .to_router     (down_in),
-      .fwd_o         (down_fwd_o),
-      .bwd_i         (down_bwd_i),
-      .fwd_i         (down_fwd_i),
-      .bwd_o         (down_bwd_o),
-      .link_up_o     (down_link_up_o),
-      .edge_o        (down_edge_o),
-      .idle_o        (down_idle)
+      .clk             (clk),
+      .rst_link_n      (rst_link_n),
+      .rst_n           (rst_n),
+      .router_en_i     (router_en),
+      .router_on_i     (links_on),
+      .router_rst_n_i  (router_rst_n),
+      .router_drained_i(drained[PORT_DOWN]),
+      .sleep_i         (sleep),
+      .from_router     (down_out),
+      .to_router       (down_in),
+      .fwd_o           (down_fwd_o),
+      .bwd_i           (down_bwd_i),
+      .fwd_i           (down_fwd_i),
+      .bwd_o           (down_bwd_o),
+      .far_sleep_o     (down_far_sleep),
+      .far_hold_o      (down_far_hold),
+      .link_up_o       (down_link_up_o),
+      .edge_o          (down_edge_o),
+      .idle_o          (down_idle)
   );
 
-  // Count a vertical link as idle only once it is up, unless the stack has no tier on that side.
-  // The vlink's own edge flag also rises for a far tier held long in reset, so it is not used.
+  // Count a vertical link as idle once it is up and drained, or down while one end sleeps, unless
+  // the stack has no tier on that side. The vlink's own edge flag also rises for a far tier held
+  // long in reset, so it is not used.
   logic up_quiet;
   logic down_quiet;
 
-  assign up_quiet = up_absent_i || (up_link_up_o && up_idle);
-  assign down_quiet = down_absent_i || (down_link_up_o && down_idle);
+  assign up_quiet = up_absent_i || ((up_link_up_o || up_far_sleep || !links_on) && up_idle);
+  assign down_quiet = down_absent_i
+      || ((down_link_up_o || down_far_sleep || !links_on) && down_idle);
 
   assign idle_o = router_idle & init_idle & tgt_idle & up_quiet & down_quiet;
 

@@ -11,12 +11,14 @@ package bn_top_pkg;
     cost_msg_t       cost;
     logic            wake;
     logic            alive;
+    logic            sleep;
   } link_fwd_t;
 
   // Receiver to sender half of a horizontal link
   typedef struct packed {
     logic [NUM_VCS-1:0] credit;
     logic               ready;
+    logic               hold;
   } link_bwd_t;
 
   // Horizontal directions as indexed in the tile

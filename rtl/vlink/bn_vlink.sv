@@ -6,14 +6,19 @@ module bn_vlink
     input  logic         clk,
     input  logic         rst_n,
     input  logic         rst_link_n,
-    input  pwr_state_e   router_state_i,
     input  logic         router_en_i,
+    input  logic         router_on_i,
+    input  logic         router_rst_n_i,
+    input  logic         router_drained_i,
+    input  logic         sleep_i,
            bn_link_if.rx from_router,
            bn_link_if.tx to_router,
     output bond_fwd_t    fwd_o,
     input  bond_bwd_t    bwd_i,
     input  bond_fwd_t    fwd_i,
     output bond_bwd_t    bwd_o,
+    output logic         far_sleep_o,
+    output logic         far_hold_o,
     output logic         link_up_o,
     output logic         edge_o,
     output logic         idle_o
@@ -26,10 +31,15 @@ module bn_vlink
   logic bond_zero;
   logic primed;
   logic tx_idle;
+  logic tx_empty;
   logic rx_idle;
   logic tx_quiet;
   logic rx_quiet;
   logic far_wake;
+  logic far_sleep;
+  logic far_hold;
+  logic asleep;
+  logic settled;
   logic link_en;
   logic link_clk;
 
@@ -52,57 +62,68 @@ module bn_vlink
       && (bwd_i == '0);
 
   // Link state
+  // A router that powers off ends the session as a link reset of this end would.
   bn_vlink_ctrl u_ctrl (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rst_link_n (rst_link_n),
+      .rst_link_n (rst_link_n && router_on_i),
       .far_alive_i(fwd_i.alive),
       .bond_zero_i(bond_zero),
       .primed_i   (primed),
       .alive_o    (alive),
       .up_o       (link_up),
       .clear_o    (clear),
+      .settled_o  (settled),
       .edge_o     (far_edge)
   );
+
+  // One end sleeps, so the session stays down until it wakes
+  assign asleep = far_sleep || !router_on_i;
 
   // Sender toward the far tier
   // Toward the router each side is up whenever this tier is out of link reset, so the router
   // never sees a bond session end. Credits stay consistent across it here.
   bn_vlink_tx u_tx (
-      .clk          (link_clk),
-      .aon_clk      (clk),
-      .rst_n        (rst_n),
-      .tier_up_i    (rst_link_n),
-      .up_i         (link_up),
-      .clear_i      (clear),
-      .edge_i       (far_edge),
-      .from_router  (from_router),
-      .entry_o      (fwd_o.entry),
-      .wptr_gray_o  (fwd_o.wptr_gray),
-      .rptr_gray_i  (bwd_i.rptr_gray),
-      .credit_gray_i(bwd_i.credit_gray),
-      .idle_o       (tx_idle),
-      .quiet_o      (tx_quiet)
+      .clk           (link_clk),
+      .aon_clk       (clk),
+      .rst_n         (rst_n),
+      .router_rst_n_i(router_rst_n_i),
+      .tier_up_i     (rst_link_n),
+      .up_i          (link_up),
+      .clear_i       (clear),
+      .edge_i        (far_edge),
+      .asleep_i      (asleep && settled),
+      .from_router   (from_router),
+      .entry_o       (fwd_o.entry),
+      .wptr_gray_o   (fwd_o.wptr_gray),
+      .rptr_gray_i   (bwd_i.rptr_gray),
+      .credit_gray_i (bwd_i.credit_gray),
+      .empty_o       (tx_empty),
+      .idle_o        (tx_idle),
+      .quiet_o       (tx_quiet)
   );
 
   // Receiver from the far tier
   bn_vlink_rx u_rx (
-      .clk          (link_clk),
-      .aon_clk      (clk),
-      .rst_n        (rst_n),
-      .tier_up_i    (rst_link_n),
-      .up_i         (link_up),
-      .clear_i      (clear),
-      .edge_i       (far_edge),
-      .wake_i       (far_wake),
-      .to_router    (to_router),
-      .entry_i      (fwd_i.entry),
-      .wptr_gray_i  (fwd_i.wptr_gray),
-      .rptr_gray_o  (bwd_o.rptr_gray),
-      .credit_gray_o(bwd_o.credit_gray),
-      .primed_o     (primed),
-      .idle_o       (rx_idle),
-      .quiet_o      (rx_quiet)
+      .clk           (link_clk),
+      .aon_clk       (clk),
+      .rst_n         (rst_n),
+      .router_rst_n_i(router_rst_n_i),
+      .tier_up_i     (rst_link_n),
+      .up_i          (link_up),
+      .clear_i       (clear),
+      .edge_i        (far_edge),
+      .asleep_i      (asleep && settled),
+      .far_sleep_i   (far_sleep),
+      .wake_i        (far_wake),
+      .to_router     (to_router),
+      .entry_i       (fwd_i.entry),
+      .wptr_gray_i   (fwd_i.wptr_gray),
+      .rptr_gray_o   (bwd_o.rptr_gray),
+      .credit_gray_o (bwd_o.credit_gray),
+      .primed_o      (primed),
+      .idle_o        (rx_idle),
+      .quiet_o       (rx_quiet)
   );
 
   // Stretch the router's wake over the bond
@@ -133,17 +154,52 @@ module bn_vlink
       .q    (far_wake)
   );
 
+  // Synchronize the far sleep and the far answer to ours
+  bn_sync2 #(
+      .WIDTH(1)
+  ) u_sleep_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (fwd_i.sleep),
+      .q    (far_sleep)
+  );
+
+  bn_sync2 #(
+      .WIDTH(1)
+  ) u_hold_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (bwd_i.hold),
+      .q    (far_hold)
+  );
+
+  // Answer the far sleep once nothing is left in the crossing FIFO as this end sees it
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= far_sleep && router_drained_i && tx_empty && !from_router.valid
+          && !from_router.cost.valid;
+    end
+  end
+
   // Drive the bond flags
   assign fwd_o.alive = alive;
   assign fwd_o.wake  = wake_count != '0;
-  assign fwd_o.sleep = (router_state_i == PWR_GATED) || (router_state_i == PWR_OFF);
+  assign fwd_o.sleep = sleep_i;
   assign bwd_o.alive = alive;
-  assign bwd_o.awake = router_state_i == PWR_ACTIVE;
+  assign bwd_o.hold  = hold_q;
+
+  // Flags toward the router
+  assign far_sleep_o = far_sleep;
+  assign far_hold_o  = far_hold;
 
   // The router's alive and the router input's ready carry nothing the link needs
   logic unused_flags;
 
-  assign unused_flags = from_router.alive ^ to_router.ready ^ fwd_i.sleep ^ bwd_i.awake;
+  assign unused_flags = from_router.alive ^ from_router.sleep ^ to_router.ready ^ to_router.hold;
 
   // Report status
   assign link_up_o = link_up;

@@ -10,6 +10,7 @@ module bn_vlink_ctrl (
     output logic alive_o,
     output logic up_o,
     output logic clear_o,
+    output logic settled_o,
     output logic edge_o
 );
 
@@ -119,7 +120,9 @@ module bn_vlink_ctrl (
 
   // Drive the status
   assign alive_o = (state != LINK_DOWN) && rst_link_n;
-  assign up_o    = (state == LINK_UP) && rst_link_n;
+  assign up_o = (state == LINK_UP) && rst_link_n;
   assign clear_o = (state == LINK_DOWN) && (down_count >= COUNT_W'(QUIET_WAIT));
+  assign settled_o = (state == LINK_READY)
+      || ((state == LINK_DOWN) && (down_count == COUNT_W'(QUIET_WAIT + SETTLE_WAIT)));
 
 endmodule

@@ -6,10 +6,13 @@ module bn_vlink_rx
     input  logic                                         clk,
     input  logic                                         aon_clk,
     input  logic                                         rst_n,
+    input  logic                                         router_rst_n_i,
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
     input  logic                                         edge_i,
+    input  logic                                         asleep_i,
+    input  logic                                         far_sleep_i,
     input  logic                                         wake_i,
            bn_link_if.tx                                 to_router,
     input  vlink_entry_t                                 entry_i,
@@ -144,6 +147,7 @@ module bn_vlink_rx
   end
 
   assign to_router.wake  = wake_i;
+  assign to_router.sleep = far_sleep_i;
   // Report the session as alive so the router resends its cost table on every bring-up
   assign to_router.alive = tier_up_i && up_i;
 
@@ -154,9 +158,10 @@ module bn_vlink_rx
     assign flit_to_router[v] = to_router.valid && (to_router.vc == v);
     assign flit_from_bond[v] = flit_to_router[v] && bond_flit;
 
-    // Lend a credit in the cycle it comes back from the router
+    // Lend a credit in the cycle it comes back from the router, but none to a far router that
+    // asks to sleep
     assign unlent = lent_t'(own[v]) - lent[v] + lent_t'(to_router.credit[v]);
-    assign lend[v] = up_i && !cut[v] && !hold_lend && (unlent > 0);
+    assign lend[v] = up_i && !far_sleep_i && !cut[v] && !hold_lend && (unlent > 0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -166,7 +171,12 @@ module bn_vlink_rx
         open_packet[v] <= 1'b0;
         cut[v]         <= 1'b0;
       end else begin
-        own[v] <= own[v] + count_t'(to_router.credit[v]) - count_t'(flit_to_router[v]);
+        // A router reset after power-off advertises its whole depth again
+        if (!router_rst_n_i) begin
+          own[v] <= '0;
+        end else begin
+          own[v] <= own[v] + count_t'(to_router.credit[v]) - count_t'(flit_to_router[v]);
+        end
 
         // Take back what the far sender held once the session ends
         if (!up_i) begin
@@ -210,7 +220,7 @@ module bn_vlink_rx
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !router_rst_n_i) begin
       primed_o <= 1'b0;
     end else if (all_own) begin
       primed_o <= 1'b1;
@@ -227,12 +237,13 @@ module bn_vlink_rx
     end
   end
 
-  assign idle_o = up_i && (wptr_sync == rptr_gray) && credits_lent && (cut == '0);
+  assign idle_o = (up_i && (wptr_sync == rptr_gray) && credits_lent && (cut == '0))
+      || (asleep_i && !up_i && (cut == '0));
 
   // Report when a stopped clock would change nothing
   // On a running link there is no entry to read and nothing to lend. Facing the stack end no
   // packet may wait for its poisoned tail.
-  assign quiet_o = (starve_count == '0) && (cut == '0)
-      && ((idle_o && !clear_i) || (!up_i && edge_i && (open_packet == '0)));
+  assign quiet_o = router_rst_n_i && (starve_count == '0) && (cut == '0)
+      && ((idle_o && !clear_i) || (!up_i && (edge_i || asleep_i) && (open_packet == '0)));
 
 endmodule

@@ -6,15 +6,18 @@ module bn_vlink_tx
     input  logic                                         clk,
     input  logic                                         aon_clk,
     input  logic                                         rst_n,
+    input  logic                                         router_rst_n_i,
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
     input  logic                                         edge_i,
+    input  logic                                         asleep_i,
            bn_link_if.rx                                 from_router,
     output vlink_entry_t                                 entry_o,
     output logic         [VLINK_PTR_W-1:0]               wptr_gray_o,
     input  logic         [VLINK_PTR_W-1:0]               rptr_gray_i,
     input  logic         [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray_i,
+    output logic                                         empty_o,
     output logic                                         idle_o,
     output logic                                         quiet_o
 );
@@ -57,6 +60,9 @@ module bn_vlink_tx
   count_t credit_sync[NUM_VCS];
   count_t held[NUM_VCS];
   count_t held_next[NUM_VCS];
+  count_t refund[NUM_VCS];
+  logic [NUM_VCS-1:0] refund_nz;
+  logic [NUM_VCS-1:0] repay;
   owe_t owe[NUM_VCS];
   owe_t owe_next[NUM_VCS];
   logic [NUM_VCS-1:0] owe_positive;
@@ -140,14 +146,23 @@ module bn_vlink_tx
     );
 
     // Take one returned credit a cycle; a second one seen in the same cycle waits
-    assign arrival[v] = up_i && (credit_sync[v] != delivered_gray[v]);
+    assign arrival[v]   = up_i && (credit_sync[v] != delivered_gray[v]);
 
     // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
     // The sign of the owe count is kept in flops because this path runs on into the router's
-    // allocator in the same cycle.
+    // allocator in the same cycle. Credits kept for a router that was powered off are repaid
+    // first, and they do not change the owe count because the far end already backs them.
+    assign refund_nz[v] = refund[v] != '0;
+
     always_comb begin
-      if (up_i) begin
+      repay[v] = 1'b0;
+      if (!router_rst_n_i) begin
+        pulse[v] = 1'b0;
+      end else if (refund_nz[v]) begin
+        pulse[v] = 1'b1;
+        repay[v] = 1'b1;
+      end else if (up_i) begin
         pulse[v] = owe_positive[v] || (owe_zero[v] && arrival[v]);
       end else begin
         pulse[v] = edge_i && ((held[v] != count_t'(DEPTH_VERT)) || flit_here);
@@ -161,9 +176,20 @@ module bn_vlink_tx
     // back those before any more are passed on.
     always_comb begin
       if (!up_i) begin
-        owe_next[v] = -owe_t'(held_next[v]);
+        owe_next[v] = -owe_t'(held_next[v]) - owe_t'(refund[v]) + owe_t'(repay[v]);
       end else begin
-        owe_next[v] = owe[v] + owe_t'(arrival[v]) + owe_t'(drop[v]) - owe_t'(pulse[v]);
+        owe_next[v] = owe[v] + owe_t'(arrival[v]) + owe_t'(drop[v]) - owe_t'(pulse[v] && !repay[v]);
+      end
+    end
+
+    // Keep the router's credits while its domain is reset after a power-off
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        refund[v] <= '0;
+      end else if (!router_rst_n_i) begin
+        refund[v] <= refund[v] + held[v];
+      end else if (repay[v]) begin
+        refund[v] <= refund[v] - 1'b1;
       end
     end
 
@@ -177,7 +203,7 @@ module bn_vlink_tx
         open_packet[v]    <= 1'b0;
         discard[v]        <= 1'b0;
       end else begin
-        held[v] <= held_next[v];
+        held[v] <= router_rst_n_i ? held_next[v] : '0;
 
         // Count credits returned by the far end
         if (clear_i) begin
@@ -205,6 +231,7 @@ module bn_vlink_tx
 
   assign from_router.credit = pulse;
   assign from_router.ready  = tier_up_i;
+  assign from_router.hold   = 1'b0;
 
   // Report idle
   logic credits_home;
@@ -212,29 +239,44 @@ module bn_vlink_tx
   always_comb begin
     credits_home = 1'b1;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if ((held[v] != count_t'(DEPTH_VERT)) || (owe[v] != '0) || arrival[v] || discard[v]) begin
+      if ((held[v] != count_t'(DEPTH_VERT)) || (owe[v] != '0) || arrival[v] || discard[v]
+          || refund_nz[v]) begin
         credits_home = 1'b0;
       end
     end
   end
 
-  assign idle_o = up_i && (wptr_gray == rptr_sync) && credits_home;
+  // A session held down by a sleeping end is idle once the router's credits are home
+  logic down_home;
+
+  always_comb begin
+    down_home = asleep_i && !up_i;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if ((held[v] != count_t'(DEPTH_VERT)) || discard[v] || refund_nz[v]) down_home = 1'b0;
+    end
+  end
+
+  assign empty_o = wptr_gray == rptr_sync;
+  assign idle_o  = (up_i && empty_o && credits_home) || down_home;
 
   // Report when a stopped clock would change nothing
   // On a running link no credit may wait or be owed. Facing the stack end, the router's credits
   // must all be home. Either way no packet may be in the middle of a discard.
   logic quiet_up;
   logic quiet_edge;
+  logic quiet_asleep;
 
   always_comb begin
-    quiet_up   = up_i && !clear_i;
-    quiet_edge = !up_i && edge_i && !from_router.valid;
+    quiet_up     = up_i && !clear_i;
+    quiet_edge   = !up_i && edge_i && !from_router.valid;
+    quiet_asleep = !up_i && asleep_i && !from_router.valid;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (arrival[v] || !owe_zero[v] || discard[v]) quiet_up = 1'b0;
-      if ((held[v] != count_t'(DEPTH_VERT)) || discard[v]) quiet_edge = 1'b0;
+      if (arrival[v] || !owe_zero[v] || discard[v] || refund_nz[v]) quiet_up = 1'b0;
+      if ((held[v] != count_t'(DEPTH_VERT)) || discard[v] || refund_nz[v]) quiet_edge = 1'b0;
+      if (discard[v] || refund_nz[v]) quiet_asleep = 1'b0;
     end
   end
 
-  assign quiet_o = quiet_up || quiet_edge;
+  assign quiet_o = router_rst_n_i && (quiet_up || quiet_edge || quiet_asleep);
 
 endmodule

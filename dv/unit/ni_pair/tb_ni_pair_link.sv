@@ -43,6 +43,8 @@ module tb_ni_pair_link
     cycle = 0;
     down.cost = '0;
     down.wake = 1'b0;
+    down.sleep = 1'b0;
+    up.hold = 1'b0;
   end
 
   always @(posedge clk) begin

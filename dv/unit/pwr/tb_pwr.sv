@@ -28,11 +28,12 @@ module tb_pwr;
   logic wake;
   logic router_up;
   logic quiet;
+  logic hold_all;
   logic router_en;
   logic router_rst_n;
-  logic warm;
   logic iso;
   logic sleep;
+  logic links_on;
   pwr_state_e state;
   logic pctl_off_req;
   logic pctl_off_ack;
@@ -50,13 +51,15 @@ module tb_pwr;
       .idle_i(idle),
       .arrive_i(arrive),
       .wake_i(wake),
+      .touch_i(1'b0),
       .router_up_i(router_up),
-      .quiet_i(quiet),
+      .hold_all_i(hold_all),
+      .hold_none_i(!hold_all),
       .router_en_o(router_en),
       .router_rst_n_o(router_rst_n),
-      .warm_o(warm),
       .iso_o(iso),
       .sleep_o(sleep),
+      .links_on_o(links_on),
       .state_o(state),
       .pctl_off_req_o(pctl_off_req),
       .pctl_off_ack_i(pctl_off_ack)
@@ -91,8 +94,7 @@ module tb_pwr;
   int unsigned idle_count;
   int unsigned reset_count;
   bit after_off;
-  bit warm_known;
-  bit abort_lag;
+  bit sleep_m;
   int unsigned transitions[M_NUM][M_NUM];
   int unsigned resets_in[M_NUM];
 
@@ -156,6 +158,11 @@ module tb_pwr;
     errors++;
   endfunction
 
+  // Neighbors that answer at once
+  // With the answer under manual control, a router that aborted is answered straight away, so
+  // its sleep falls and it can drain again.
+  assign hold_all = quiet || (!auto_quiet && sleep && model inside {M_ACTIVE, M_GATED, M_BRING_UP});
+
   // Step the model on the inputs of the cycle that ends at this edge
   always @(posedge clk) begin
     model_e next;
@@ -164,10 +171,8 @@ module tb_pwr;
     next = model;
     quiet_cycle = idle && !wake && !arrive;
     gate_commit = model == M_ACTIVE && gate_threshold != 0 && idle_count + 1 == 32'(gate_threshold);
-    abort_lag <= 1'b0;
     if (!rst_n) begin
       if (checking) resets_in[model]++;
-      warm_known = !(model inside {M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET});
       next = M_POWER_UP;
       idle_count = 0;
       after_off = 1'b0;
@@ -176,7 +181,8 @@ module tb_pwr;
         M_ACTIVE: begin
           idle_count = quiet_cycle ? idle_count + 1 : 0;
           if (gate_threshold != 0 && idle_count >= 32'(gate_threshold)) next = M_GATED;
-          else if (gate_threshold == 0 && off_threshold != 0 && idle_count >= 32'(off_threshold))
+          else if (gate_threshold == 0 && off_threshold != 0 && idle_count >= 32'(off_threshold)
+                   && !sleep_m && !hold_all)
             next = M_DRAIN;
         end
         M_GATED: begin
@@ -185,25 +191,25 @@ module tb_pwr;
             idle_count = 0;
           end else begin
             idle_count++;
-            if (off_threshold != 0 && idle_count >= 32'(off_threshold)) next = M_DRAIN;
+            if (off_threshold != 0 && idle_count >= 32'(off_threshold) && !sleep_m && !hold_all)
+              next = M_DRAIN;
           end
         end
         M_DRAIN: begin
-          if (wake || arrive) begin
+          if (wake || arrive || !idle) begin
             next = M_ACTIVE;
             idle_count = 0;
-            if (wake && idle && quiet) cover_drain_commit_wake++;
-            if (arrive && idle && quiet) cover_drain_commit_arrive++;
-          end else if (idle && quiet) begin
+            if (wake && idle && hold_all) cover_drain_commit_wake++;
+            if (arrive && idle && hold_all) cover_drain_commit_arrive++;
+          end else if (hold_all) begin
             next = M_ISOLATE;
           end
         end
         M_ISOLATE: begin
-          if (wake) begin
+          if (wake || arrive || !idle || !hold_all) begin
             next = M_ACTIVE;
             idle_count = 0;
-            abort_lag <= 1'b1;
-            cover_isolate_wake++;
+            if (wake) cover_isolate_wake++;
           end else begin
             next = M_OFF_REQ;
           end
@@ -212,7 +218,7 @@ module tb_pwr;
           if (wake) cover_off_req_wake++;
           if (pctl_off_ack) next = M_OFF;
         end
-        M_OFF: if (wake) next = M_POWER_UP;
+        M_OFF: if (wake || arrive) next = M_POWER_UP;
         M_POWER_UP: begin
           if (!pctl_off_ack) begin
             next = M_RESET;
@@ -224,7 +230,7 @@ module tb_pwr;
           if (reset_count >= RESET_CYCLES) next = M_BRING_UP;
         end
         default: begin
-          if (router_up) begin
+          if (router_up && !sleep_m) begin
             next = M_ACTIVE;
             idle_count = 0;
           end
@@ -235,12 +241,12 @@ module tb_pwr;
       if (gate_commit && wake) cover_gate_commit_wake++;
       if (gate_commit && arrive) cover_gate_commit_arrive++;
       if (model == M_GATED && model_q != M_GATED && wake) cover_gate_first_wake++;
-      if (model == M_OFF_REQ && next == M_OFF) begin
-        after_off  = 1'b1;
-        warm_known = 1'b1;
-      end
+      if (model == M_OFF_REQ && next == M_OFF) after_off = 1'b1;
       if (next == M_ACTIVE) after_off = 1'b0;
     end
+    // Sleep rises with the drain and falls once every hold reads 1 outside the off sequence
+    if (!rst_n || next == M_DRAIN) sleep_m = 1'b1;
+    else if (model inside {M_ACTIVE, M_GATED, M_BRING_UP} && hold_all) sleep_m = 1'b0;
     if (checking && next != model) begin
       transitions[model][next]++;
       $display("cycle %0d: model %s -> %s", cycle, model_name(model), model_name(next));
@@ -257,13 +263,13 @@ module tb_pwr;
   always @(negedge clk) begin
     if (trace)
       $display(
-          "trace %0d: rst_n %b idle %b arrive %b wake %b quiet %b up %b ack %b | model %s | state %0d en %b rst %b warm %b iso %b sleep %b req %b",
+          "trace %0d: rst_n %b idle %b arrive %b wake %b hold %b up %b ack %b | model %s | state %0d en %b rst %b links %b iso %b sleep %b req %b",
           cycle,
           rst_n,
           idle,
           arrive,
           wake,
-          quiet,
+          hold_all,
           router_up,
           pctl_off_ack,
           model_name(
@@ -272,7 +278,7 @@ module tb_pwr;
           state,
           router_en,
           router_rst_n,
-          warm,
+          links_on,
           iso,
           sleep,
           pctl_off_req
@@ -285,16 +291,13 @@ module tb_pwr;
         error($sformatf("pctl_off_req_o %b in %s", pctl_off_req, model_name(model)));
       if (iso !== (model inside {M_ISOLATE, M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET}))
         error($sformatf("iso_o %b in %s", iso, model_name(model)));
-      if (sleep !== (model inside {M_DRAIN, M_ISOLATE, M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET})
-          && !(model == M_ACTIVE && abort_lag && sleep === 1'b1))
-        error($sformatf("sleep_o %b in %s", sleep, model_name(model)));
+      if (sleep !== sleep_m) error($sformatf("sleep_o %b in %s", sleep, model_name(model)));
+      if (links_on !== !(model inside {M_OFF_REQ, M_OFF, M_POWER_UP, M_RESET}))
+        error($sformatf("links_on_o %b in %s", links_on, model_name(model)));
       if (model inside {M_ACTIVE, M_GATED, M_DRAIN, M_ISOLATE, M_BRING_UP} && router_rst_n !== 1'b1)
         error($sformatf("router_rst_n_o %b in %s", router_rst_n, model_name(model)));
       if (model == M_RESET && router_rst_n !== 1'b0)
         error($sformatf("router_rst_n_o %b in RESET", router_rst_n));
-      if (model == M_RESET && warm_known && warm !== after_off)
-        error($sformatf("warm_o %b in RESET %s a power-off", warm, after_off ? "after" : "without"
-              ));
       if (model inside {M_ACTIVE, M_RESET, M_BRING_UP} && router_en !== 1'b1)
         error($sformatf("router_en_o %b in %s", router_en, model_name(model)));
       if (model inside {M_GATED, M_DRAIN} && router_en !== arrive)

@@ -93,7 +93,6 @@ module tb_router;
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .warm_i      (1'b0),
       .node_i      (node),
       .cfg_i       (cfg),
       .from_ni_init(in_if[0]),
@@ -113,6 +112,7 @@ module tb_router;
       .out_up      (out_if[6]),
       .out_down    (out_if[7]),
       .routed_o    (routed),
+      .drained_o   (),
       .idle_o      (idle)
   );
 
@@ -138,6 +138,8 @@ module tb_router;
     assign mon_cost[l]      = out_if[l].cost;
     assign in_if[l].wake    = 1'b0;
     assign in_if[l].alive   = 1'b1;
+    assign in_if[l].sleep   = 1'b0;
+    assign out_if[l].hold   = 1'b0;
     assign in_credit[l]     = in_if[l].credit;
     assign mon_valid[l]     = out_if[l].valid;
     assign mon_vc[l]        = out_if[l].vc;

@@ -98,6 +98,18 @@ module tb_tile_pwr;
       south_bwd_o;
   bond_fwd_t up_fwd_o, up_fwd_i = '0, down_fwd_o, down_fwd_i = '0;
   bond_bwd_t up_bwd_i = '0, up_bwd_o, down_bwd_i = '0, down_bwd_o;
+
+  // Neighbors in the plane are powered off: they ask to sleep and hold
+  initial begin
+    east_fwd_i.sleep  = 1'b1;
+    west_fwd_i.sleep  = 1'b1;
+    north_fwd_i.sleep = 1'b1;
+    south_fwd_i.sleep = 1'b1;
+    east_bwd_i.hold   = 1'b1;
+    west_bwd_i.hold   = 1'b1;
+    north_bwd_i.hold  = 1'b1;
+    south_bwd_i.hold  = 1'b1;
+  end
   logic pctl_off_req_o, pctl_off_ack_i = 0;
   logic [2:0] routed_o;
   pwr_state_e pwr_state_o;

@@ -238,7 +238,7 @@ module tb_vlink;
     always @(bwd[s].alive) bwd_far[s].alive <= #(skew_alive) bwd[s].alive;
     always @(fwd[s].wake) fwd_far[s].wake <= fwd[s].wake;
     always @(fwd[s].sleep) fwd_far[s].sleep <= fwd[s].sleep;
-    always @(bwd[s].awake) bwd_far[s].awake <= bwd[s].awake;
+    always @(bwd[s].hold) bwd_far[s].hold <= bwd[s].hold;
     always @(fwd[s].entry) fwd_far[s].entry <= #(skew_data) fwd[s].entry;
     for (genvar b = 0; b < VLINK_PTR_W; b++) begin : g_ptr
       always @(fwd[s].wptr_gray[b]) begin
@@ -261,8 +261,13 @@ module tb_vlink;
       .clk           (clk[0]),
       .rst_n         (rst_n[0]),
       .rst_link_n    (rst_link_n[0]),
-      .router_state_i(PWR_ACTIVE),
       .router_en_i   (1'b1),
+      .router_on_i   (1'b1),
+      .router_rst_n_i(1'b1),
+      .router_drained_i(1'b1),
+      .sleep_i       (1'b0),
+      .far_sleep_o   (),
+      .far_hold_o    (),
       .from_router   (from_router[0]),
       .to_router     (to_router[0]),
       .fwd_o         (fwd[0]),
@@ -278,8 +283,13 @@ module tb_vlink;
       .clk           (clk[1]),
       .rst_n         (rst_n[1]),
       .rst_link_n    (rst_link_n[1]),
-      .router_state_i(PWR_ACTIVE),
       .router_en_i   (1'b1),
+      .router_on_i   (1'b1),
+      .router_rst_n_i(1'b1),
+      .router_drained_i(1'b1),
+      .sleep_i       (1'b0),
+      .far_sleep_o   (),
+      .far_hold_o    (),
       .from_router   (from_router[1]),
       .to_router     (to_router[1]),
       .fwd_o         (fwd[1]),
@@ -303,8 +313,13 @@ module tb_vlink;
       .clk           (clk[0]),
       .rst_n         (rst_n[0]),
       .rst_link_n    (rst_link_n[0]),
-      .router_state_i(PWR_ACTIVE),
       .router_en_i   (1'b1),
+      .router_on_i   (1'b1),
+      .router_rst_n_i(1'b1),
+      .router_drained_i(1'b1),
+      .sleep_i       (1'b0),
+      .far_sleep_o   (),
+      .far_hold_o    (),
       .from_router   (edge_from_router),
       .to_router     (edge_to_router),
       .fwd_o         (),

@@ -85,6 +85,13 @@ Missed targets
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
        rate. ``vlink/loop_drift`` is listed as known failing.
+   * - Router flop-cycles under enable at 5 % load
+     - Missed: 32.09 % against 15 % (``make enable-count``, before the
+       power-off handshake was merged). The router's own clock gate is
+       enabled in 99.75 % of the cycles at 5 % load, and 5,985 of its
+       20,104 flops have no finer enable below that gate. Why the router
+       clock runs in almost every cycle at this load has not been found.
+       The figure was 3.44 % before the cost network joined the router.
    * - Tile size
      - 238,317 cells, 35,814 flops and 63 register-file macros after
        ``make synth`` with the cost network, against about 60,000 cells and
@@ -194,10 +201,14 @@ Weaknesses found and not yet fixed
        ``mesh_small/pwr_commit_gate`` fails its cover check. It is listed
        as known failing.
    * - Tile power
-     - ``make power`` has not been run, because it needs the tile netlist
-       of ``make synth``. The load run's VCD holds the whole testbench
-       (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
-       to ``$dumpvars``.
+     - ``make power`` gives 65.7 mW for one tile at 5 % load, but only the
+       tile's ports and a few nets (5,354 of 851,139 pins) take their
+       activity from the VCD, because the synthesized netlist is flat and
+       its flops are unnamed. Every other pin uses activity that OpenSTA
+       propagates, the clock tree is ideal, and 53.7 mW comes from the PDK's
+       placeholder register-file libraries. The load run's VCD holds the
+       whole testbench (4.7 GB for 4,000 cycles), because Verilator ignores
+       the scope given to ``$dumpvars``.
    * - Mutant survivors and rows not yet run
      - M25 (``bn_cost``: the S4 valid flop leaving reset set) survives
        ``router_balanced_cost`` and the ``cost`` reset and idle runs, because

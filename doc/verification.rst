@@ -811,8 +811,9 @@ is not judged until both tiers have been out of reset for 8 cycles.
        are awake and idle. A read of one router's own slice wakes it, and a
        reset of the tier then wakes all of them with no traffic. The
        handshake monitor must see no ``sleep`` raised on a ``hold`` that is
-       still high, and the cover count (``sleep`` raised again within 16
-       cycles of its fall, after the far ``hold`` fell) must be non-zero.
+       still high, and the cover count (``sleep`` raised again within 6
+       cycles of the far ``hold`` falling, so the router waited on it) must
+       be non-zero.
      - C1
    * - ``pwr_load``
      - Uniform traffic at 5 % offered load, 3:1 reads to writes, for the
@@ -884,19 +885,30 @@ Results
      - Scoreboard clean, 117 gate and 101 wake events
    * - Router flop-cycles under enable at 5 % load (``make enable-count``)
      - 15 % or less
-     - 3.44 % (155.7 million of 4,521 million router flop-cycles, 16 tiles,
-       20,000 cycles at a measured 0.050 flits/cycle/node). The router has
-       14,128 flops, 14,119 of them behind 121 clock gates. The whole tile,
-       NIs included, is at 53.89 %.
+     - 32.09 %, missed (2,064 million of 6,433 million router flop-cycles,
+       16 tiles, 20,000 cycles at a measured 0.050 flits/cycle/node). The
+       router has 20,104 flops. The router's own clock gate was enabled in
+       19,950 of the 20,000 cycles, and 5,985 flops sit directly behind it
+       with no finer gate, which gives 1,910 million of the flop-cycles.
+       The whole tile, NIs included, is at 64.65 %.
    * - Tile power at the slow corner (``make power``)
      - reported
-     - Not run yet, because it needs the netlist of ``make synth``
+     - 65.7 mW for tier 1, tile 0 over cycles 1,300 to 5,300 of the load
+       run: register-file macros 53.7 mW, sequential 6.5 mW, combinational
+       5.4 mW, clock 0.15 mW, leakage 8.7 mW of the total. Only 5,354 of
+       851,139 pins took their activity from the VCD (the tile's ports and
+       the few nets whose names survive flattening). OpenSTA propagates the
+       rest from them and from its default activity, and the clock tree is
+       ideal before layout, so the figure is an estimate of the netlist
+       from ``make synth``, not a sign-off number. The macro power comes
+       from the PDK's placeholder register-file libraries.
 
-The mesh figures were measured before the last change to ``bn_pwr``'s
-power-up sequence. ``pwr_idle_gate`` and ``pwr_wake_gated`` were run with
-``make test``, the others in the 2x2x4 testbench built for ``make
-enable-count``, which adds only the enable counters. The 4x4x4 power runs
-have not been built.
+``make enable-count`` and ``make power`` were run on the design before the
+neighbor handshake for power-off was merged, on one build of the 2x2x4 mesh
+with the enable counters and a VCD of tier 1, tile 0 (4,000 cycles, 4.7 GB,
+because Verilator writes the whole testbench whatever scope is given). The
+other mesh figures were measured before the last change to ``bn_pwr``'s
+power-up sequence. The 4x4x4 power runs have not been built.
 
 Protocol model counterexamples
 ------------------------------

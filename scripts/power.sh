@@ -9,7 +9,7 @@ work=$build/power
 tile_dir=$build/synth/bn_tile
 netlist=$tile_dir/results/asap7/bn_tile/base/1_2_yosys.v
 vcd=$build/enable_count/tile.vcd
-scope=${VCD_SCOPE:-TOP/tb_mesh_small/u_mesh/g_tier[1]/u_tier/g_tile[0]/u_tile}
+scope=${VCD_SCOPE:-tb_mesh_small/u_mesh/g_tier[1]/u_tier/g_tile[0]/u_tile}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 mkdir -p "$work"

@@ -44,7 +44,7 @@
   // Sleep and hold on the bond, checked as raw outputs of the two tiers
   localparam int unsigned BOND_HOLD_BIT = 20;
   localparam int unsigned HANDSHAKE_GRACE = 8;
-  localparam int unsigned STALE_WINDOW = 16;
+  localparam int unsigned STALE_WINDOW = 6;
   int unsigned link_errors[MESH_Z][T][2];
   int unsigned link_stale_hits[MESH_Z][T][2];
   int unsigned link_cycles[MESH_Z][T][2];
@@ -94,7 +94,7 @@
                          $time, ZX, t, ZY);
               end
               if (sleep_fell != 0 && hold_fell > sleep_fell
-                  && $time - sleep_fell <= time'(STALE_WINDOW * PERIOD))
+                  && $time - hold_fell <= time'(STALE_WINDOW * PERIOD))
                 link_stale_hits[z][t][dir]++;
             end
             if (!sleep_now && sleep_before) begin
@@ -171,7 +171,7 @@
       end
     end
     for (int n = 0; n < int'(N); n++) errors += req_hold_errors[n];
-    $display("handshake: %0d link-cycles judged, %0d errors, %0d drains soon after a hold fell",
+    $display("handshake: %0d link-cycles judged, %0d errors, %0d drains waiting on a hold",
              cycles, errors, pwr_stale_hits());
     check(cycles != 0, "the bond handshake monitor ran");
     check(errors == 0, "sleep, hold and power-off requests on the bond kept their order");
@@ -221,13 +221,32 @@
     end
   end
 
-  // Count vertical links between two tiers that moved, asked for a wake or report an awake end
+  // Count vertical links between two tiers that moved or asked for a wake lately
   function automatic int unsigned pwr_links_awake(bit report);
     int unsigned awake;
     awake = 0;
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
         time last;
+        last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t]
+                                                          : bond_changed[z+1][t];
+        if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
+          awake++;
+          if (report)
+            $display("link tier %0d-%0d tile %0d: active %0d cycles ago", z, z + 1, t,
+                     pwr_cycles(last, $time));
+        end
+      end
+    end
+    return awake;
+  endfunction
+
+  // A clock-gated router drives sleep 0, so no link between two gated routers may hold
+  function automatic int unsigned pwr_links_not_gated(bit report);
+    int unsigned count;
+    count = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
+      for (int t = 0; t < int'(T); t++) begin
         bond_fwd_t lower_fwd;
         bond_bwd_t lower_bwd;
         bond_fwd_t upper_fwd;
@@ -236,19 +255,18 @@
         lower_bwd = bond_bwd_t'(up_bwd_o[z][t]);
         upper_fwd = bond_fwd_t'(down_fwd_o[z+1][t]);
         upper_bwd = bond_bwd_t'(down_bwd_o[z+1][t]);
-        last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t] : bond_changed[z+1][t];
-        if ($time - last < time'(STILL_CYCLES * PERIOD) || !lower_fwd.sleep || !upper_fwd.sleep
-            || lower_bwd.awake || upper_bwd.awake) begin
-          awake++;
+        if (tile_pwr[z*T+t] != PWR_GATED || tile_pwr[(z+1)*T+t] != PWR_GATED) continue;
+        if (lower_fwd.sleep || upper_fwd.sleep || lower_bwd.hold || upper_bwd.hold
+            || !lower_fwd.alive || !upper_fwd.alive) begin
+          count++;
           if (report)
-            $display(
-                "link tier %0d-%0d tile %0d: active %0d cycles ago, sleep %0d %0d, awake %0d %0d",
-                z, z + 1, t, pwr_cycles(last, $time), lower_fwd.sleep, upper_fwd.sleep,
-                lower_bwd.awake, upper_bwd.awake);
+            $display("link tier %0d-%0d tile %0d: sleep %0d %0d, hold %0d %0d, alive %0d %0d", z,
+                     z + 1, t, lower_fwd.sleep, upper_fwd.sleep, lower_bwd.hold, upper_bwd.hold,
+                     lower_fwd.alive, upper_fwd.alive);
         end
       end
     end
-    return awake;
+    return count;
   endfunction
 
   // Check that every router and vertical link is asleep
@@ -439,6 +457,8 @@
     $display("%0t cycle %0d: traffic done, idle for %0d cycles", $time, cycle, IDLE_GATE_CYCLES);
     wait_cycles(IDLE_GATE_CYCLES);
     pwr_check_all_asleep($sformatf("after %0d idle cycles", IDLE_GATE_CYCLES));
+    check(pwr_links_not_gated(1'b1) == 0,
+          "every link between gated routers is up with sleep and hold at 0");
     slowest = 0;
     for (int n = 0; n < N; n++) begin
       if (pwr_left_active[n] > idle_from && pwr_cycles(idle_from, pwr_left_active[n]) > slowest)
@@ -752,14 +772,14 @@
     pwr_request_latency(node, node, 1'b0, 32'h0000_7000, 0, cycles);
     pwr_wait_all_off("after the read in the short-threshold tier");
     after_read = pwr_stale_hits();
-    $display("stale hold: %0d drains soon after a hold fell, after a read woke node %0d",
+    $display("stale hold: %0d drains waited on a hold, after a read woke node %0d",
              after_read, node);
 
     // Reset the tier while it is off, so that every router there wakes with no traffic
     pulse_reset(MESH_Z'(1) << tier, 1'b0, 20);
     pwr_wait_all_off("after the reset of the short-threshold tier");
     after_reset = pwr_stale_hits() - after_read;
-    $display("cover stale hold: %0d drains soon after a hold fell after the read, %0d after reset",
+    $display("cover stale hold: %0d drains waited on a hold after the read, %0d after reset",
              after_read, after_reset);
     check(after_read + after_reset != 0,
           "a router drained again while a bond hold from its last power cycle was high");

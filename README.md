@@ -71,7 +71,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile size | about 60,000 cells (plan) | 238,317 cells, 35,814 flops, 63 register-file macros (with the cost network, before clock gating) | `make synth` |
 | Mesh size | | not counted again with the cost network | `make synth` |
 | Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
-| Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
+| Router flop-cycles under enable, 5% load | 15% or less | 32.09% at 0.050 flits/cycle/node, missed: the router's clock runs 99.75% of cycles and 5,985 of its 20,104 flops have no finer gate | `make enable-count` |
+| Tile power, slow corner, 5% load | reported | 65.7 mW for one tile (53.7 mW of it in the register-file macros), from the synthesized netlist with 5,354 pins annotated from the VCD | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh | `make test`, mesh_small/pwr_idle_gate |
 | Mutants | 30 over ten units | 30 rows over the ten units: 23 killed, 1 proved equivalent (M24), 2 waived (M03, M14), 1 survivor (M25) and 3 register-block rows not run yet. The 26 rows that pass run in CI | `make mutants-ci` |
@@ -100,7 +101,7 @@ Other targets, outside CI:
 | `make pnr` | Stock OpenROAD flow on the tile from syn/config.mk and syn/bn_tile.sdc (not run yet) |
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |
 | `make enable-count` | Router flop-cycles under enable at 5% load, from the synthesized tile's clock-gate domains and a mesh run |
-| `make power` | OpenSTA power of one tile from the 5% load run's VCD (not run yet) |
+| `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
 | `make mutants` | Runs every row of the mutant table |
 
 ## Layout

@@ -186,20 +186,31 @@ Weaknesses found and not yet fixed
        (the third rising edge after the pin), so the test checks that the
        first accepted write is kept, not the cycle in which it is accepted.
    * - Power-off runs on the mesh
-     - Power-off cannot be entered yet. Wake from Off, power-off under
-       random traffic, the power-off commit sweep and a reset while off
-       also need 65,536 idle cycles per step at the reset value of
-       ``OFF_THRESHOLD``, so they run only in ``make test-full`` (4x4x4)
-       and are listed as known failing.
+     - The 2x2x4 runs ``pwr_wake_off``, ``pwr_off_path``, ``pwr_random_off``,
+       ``pwr_reset_off``, ``pwr_commit_off`` and ``pwr_stale_hold`` lower
+       ``OFF_THRESHOLD`` to 800 through the register port and are in the
+       per-landing list, with 4x4x4 versions in ``make test-full``. They
+       have not yet run against the neighbor handshake, so they stay listed
+       as known failing until they do.
+   * - Stale ``hold`` at the top level (``PWR-10``)
+     - The stale answer lasts only the two bond synchronizers, about six
+       cycles after ``sleep`` falls, and every wake that the mesh testbench
+       can cause brings traffic or a cost-table resend that keeps the router
+       busy for longer. ``pwr_stale_hold`` requires its cover count to be
+       non-zero, so it fails if its stimulus misses the window. The unit
+       testbench of ``bn_pwr`` drives both hold inputs from one signal and
+       cannot present a stale hold either.
    * - Commit-cycle cover at the top level
-     - The mesh sweep sees the commit only through ``pwr_state_o``, so its
-       cover counts a handshake in the cycle the state changes or the
-       first delay at which the router sleeps. The exact colliding cycle
-       is covered in the ``pwr`` unit tests. Since the cost network joined
-       the tile, its bring-up resend moves the cycle at which a router
-       first goes idle, the sweep window no longer reaches the commit, and
-       ``mesh_small/pwr_commit_gate`` fails its cover check. It is listed
-       as known failing.
+     - ``pwr_commit_gate`` and ``pwr_commit_off`` now find the commit cycle
+       from a calibration read and sweep around it, because the cost
+       network's bring-up resend had moved the cycle out of the old fixed
+       window. The mesh sweep sees the commit only through ``pwr_state_o``
+       and ``pctl_off_req``. ``mesh_small/pwr_commit_gate`` has not run
+       since the change and stays listed as known failing until it passes.
+   * - Horizontal handshake at the top level
+     - The mesh testbench checks ``sleep`` and ``hold`` only on the bond,
+       because the horizontal links are inside the tier, so rules P2 and
+       P3 on horizontal links are not checked there.
    * - Tile power
      - ``make power`` gives 65.7 mW for one tile at 5 % load, but only the
        tile's ports and a few nets (5,354 of 851,139 pins) take their

@@ -1051,6 +1051,6 @@ the known-issues list:
   whole mesh) have not run, because no 4x4x4 build has finished.
 * Throughput (A2): the open-loop load generator and the saturation sweep are
   not written, so no saturation figure exists.
-* Power-off (A4 and C1): the power-off runs and the neighbor handshake
-  counterexample ``PWR-10`` wait for the neighbor handshake, and ``make
-  power`` has not been run.
+* Power-off (A4 and C1): the power-off runs and ``pwr_stale_hold``
+  (``PWR-10``) are written but have not yet run against the neighbor
+  handshake.

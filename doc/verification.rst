@@ -877,9 +877,14 @@ Results
        hop in x or y 10, one hop up or down 12, corner to corner 28, the
        same as through awake routers
    * - Commit-cycle sweep (``mesh_small/pwr_commit_gate``)
-     - cover count non-zero, no loss
-     - 1 same-cycle hit and 1 awake-to-asleep boundary over 40 delays,
-       every read answered
+     - both cover counts non-zero, no loss
+     - Not run since the sweep was aimed from a calibration read. The
+       last run of the old fixed window missed the commit cycle.
+   * - Power-off runs (``mesh_small/pwr_wake_off``, ``pwr_off_path``,
+       ``pwr_random_off``, ``pwr_reset_off``, ``pwr_commit_off``,
+       ``pwr_stale_hold``)
+     - as in the table above, wake from Off reported
+     - Not run yet against the neighbor handshake
    * - Random traffic with gating (``mesh_small/pwr_random_gate``)
      - no loss, gating seen
      - Scoreboard clean, 117 gate and 101 wake events

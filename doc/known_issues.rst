@@ -94,6 +94,13 @@ Missed targets
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
        rate. ``vlink/loop_drift`` is listed as known failing.
+   * - Router flop-cycles under enable at 5 % load
+     - Missed: 32.09 % against 15 % (``make enable-count``, before the
+       power-off handshake was merged). The router's own clock gate is
+       enabled in 99.75 % of the cycles at 5 % load, and 5,985 of its
+       20,104 flops have no finer enable below that gate. Why the router
+       clock runs in almost every cycle at this load has not been found.
+       The figure was 3.44 % before the cost network joined the router.
    * - Tile size
      - 246,392 cells, 35,768 flops, 191 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
@@ -190,25 +197,40 @@ Weaknesses found and not yet fixed
        (the third rising edge after the pin), so the test checks that the
        first accepted write is kept, not the cycle in which it is accepted.
    * - Power-off runs on the mesh
-     - Power-off cannot be entered yet. Wake from Off, power-off under
-       random traffic, the power-off commit sweep and a reset while off
-       also need 65,536 idle cycles per step at the reset value of
-       ``OFF_THRESHOLD``, so they run only in ``make test-full`` (4x4x4)
-       and are listed as known failing.
+     - The 2x2x4 runs ``pwr_wake_off``, ``pwr_off_path``, ``pwr_random_off``,
+       ``pwr_reset_off``, ``pwr_commit_off`` and ``pwr_stale_hold`` lower
+       ``OFF_THRESHOLD`` to 800 through the register port and are in the
+       per-landing list, with 4x4x4 versions in ``make test-full``. They
+       have not yet run against the neighbor handshake, so they stay listed
+       as known failing until they do.
+   * - Stale ``hold`` at the top level (``PWR-10``)
+     - The stale answer lasts only the two bond synchronizers, about six
+       cycles after ``sleep`` falls, and every wake that the mesh testbench
+       can cause brings traffic or a cost-table resend that keeps the router
+       busy for longer. ``pwr_stale_hold`` requires its cover count to be
+       non-zero, so it fails if its stimulus misses the window. The unit
+       testbench of ``bn_pwr`` drives both hold inputs from one signal and
+       cannot present a stale hold either.
    * - Commit-cycle cover at the top level
-     - The mesh sweep sees the commit only through ``pwr_state_o``, so its
-       cover counts a handshake in the cycle the state changes or the
-       first delay at which the router sleeps. The exact colliding cycle
-       is covered in the ``pwr`` unit tests. Since the cost network joined
-       the tile, its bring-up resend moves the cycle at which a router
-       first goes idle, the sweep window no longer reaches the commit, and
-       ``mesh_small/pwr_commit_gate`` fails its cover check. It is listed
-       as known failing.
+     - ``pwr_commit_gate`` and ``pwr_commit_off`` now find the commit cycle
+       from a calibration read and sweep around it, because the cost
+       network's bring-up resend had moved the cycle out of the old fixed
+       window. The mesh sweep sees the commit only through ``pwr_state_o``
+       and ``pctl_off_req``. ``mesh_small/pwr_commit_gate`` has not run
+       since the change and stays listed as known failing until it passes.
+   * - Horizontal handshake at the top level
+     - The mesh testbench checks ``sleep`` and ``hold`` only on the bond,
+       because the horizontal links are inside the tier, so rules P2 and
+       P3 on horizontal links are not checked there.
    * - Tile power
-     - ``make power`` has not been run, because it needs the tile netlist
-       of ``make synth``. The load run's VCD holds the whole testbench
-       (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
-       to ``$dumpvars``.
+     - ``make power`` gives 65.7 mW for one tile at 5 % load, but only the
+       tile's ports and a few nets (5,354 of 851,139 pins) take their
+       activity from the VCD, because the synthesized netlist is flat and
+       its flops are unnamed. Every other pin uses activity that OpenSTA
+       propagates, the clock tree is ideal, and 53.7 mW comes from the PDK's
+       placeholder register-file libraries. The load run's VCD holds the
+       whole testbench (4.7 GB for 4,000 cycles), because Verilator ignores
+       the scope given to ``$dumpvars``.
    * - Mutant rows not yet run
      - The register block's
        rows M32 to M34 are drawn but have not been run, because each needs

@@ -1002,6 +1002,17 @@ from its port handshake to the slice port (the first flit) through sleeping
 routers, less the latency of the same request sent 12 cycles behind a warm
 request on the same path, which keeps every router on the path awake.
 
+The power-off runs write ``OFF_THRESHOLD`` in every tier through the
+register port (``+off_threshold``, 800 cycles on the 2x2x4 mesh and 4,000
+on the 4x4x4 mesh), so that each step takes hundreds of cycles instead of
+65,536. ``mesh/pwr_wake_off`` keeps the reset value. In these runs a
+monitor also checks the handshake on every vertical link from the raw bond
+outputs of both tiers. ``sleep`` may rise only while the far ``hold`` reads
+0 and fall only while it reads 1, ``hold`` may rise only while ``sleep``
+reads 1 and fall only while it reads 0, and ``pctl_off_req`` may rise only
+while every bond ``hold`` toward the tile reads 1 (rules P3 and P4). A link
+is not judged until both tiers have been out of reset for 8 cycles.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 56 18
@@ -1024,20 +1035,44 @@ request on the same path, which keeps every router on the path awake.
        wake and power-cycle counts and requires them to be non-zero.
      - A4, I2
    * - ``pwr_commit_gate``, ``pwr_commit_off``
-     - A node reads its own slice, then again after a delay swept across the
-       commit cycle. Every read completes within the wake bound, and the
-       cover count (a handshake in the cycle the state changes, or the delay
-       at which the router first sleeps) must be non-zero.
+     - A node reads its own slice, idles and reads again. A calibration
+       read first finds the cycle that ends with gating (the cycle before
+       ``PWR_STATE`` reads Clock-gated) or the commit to power-off (two
+       cycles before ``pctl_off_req`` rises), and the sweep then moves the
+       second read's first ARVALID cycle across it. A request up to the
+       commit cycle, or up to the isolate cycle for power-off, must keep the
+       router awake, and a later one must find the commit in the calibrated
+       cycle. Every read completes, and both cover counts (a request in the
+       commit cycle and one just past the last abort point) must be non-zero.
      - C1
    * - ``pwr_wake_off``
-     - After ``OFF_THRESHOLD`` idle cycles every tile is Off with its
-       request acknowledged. A corner-to-corner read wakes only the routers
-       on its XYZ path, and its added latency is reported.
+     - Every tile is Off with its request acknowledged. A corner-to-corner
+       read wakes exactly the routers on its path, and its added latency is
+       reported.
+     - A4
+   * - ``pwr_off_path``
+     - Three reads, each into a mesh that is off (corner to corner both ways,
+       and across a tier and the stack). The routers that left Off must be
+       exactly those on the path that the routing model gives. It takes the
+       admissible set of ``bn_route_model_pkg`` in the reset mode, and at
+       each hop the fixed pick among the ports toward awake routers, or
+       among all ports when none is awake. The request runs first, so the
+       response prefers the routers it woke. The count is printed.
      - A4
    * - ``pwr_reset_gated``, ``pwr_reset_off``
      - A tier reset while every router sleeps, traffic from the first cycle
        after it, then gating again
      - R
+   * - ``pwr_stale_hold``
+     - Counterexample ``PWR-10``. With every router off, ``OFF_THRESHOLD``
+       of one tier is set to 1, so its routers drain again as soon as they
+       are awake and idle. A read of one router's own slice wakes it, and a
+       reset of the tier then wakes all of them with no traffic. The
+       handshake monitor must see no ``sleep`` raised on a ``hold`` that is
+       still high, and the cover count (``sleep`` raised again within 6
+       cycles of the far ``hold`` falling, so the router waited on it) must
+       be non-zero.
+     - C1
    * - ``pwr_load``
      - Uniform traffic at 5 % offered load, 3:1 reads to writes, for the
        enable count below
@@ -1100,27 +1135,43 @@ Results
        hop in x or y 10, one hop up or down 12, corner to corner 28, the
        same as through awake routers
    * - Commit-cycle sweep (``mesh_small/pwr_commit_gate``)
-     - cover count non-zero, no loss
-     - 1 same-cycle hit and 1 awake-to-asleep boundary over 40 delays,
-       every read answered
+     - both cover counts non-zero, no loss
+     - Not run since the sweep was aimed from a calibration read. The
+       last run of the old fixed window missed the commit cycle.
+   * - Power-off runs (``mesh_small/pwr_wake_off``, ``pwr_off_path``,
+       ``pwr_random_off``, ``pwr_reset_off``, ``pwr_commit_off``,
+       ``pwr_stale_hold``)
+     - as in the table above, wake from Off reported
+     - Not run yet against the neighbor handshake
    * - Random traffic with gating (``mesh_small/pwr_random_gate``)
      - no loss, gating seen
      - Scoreboard clean, 117 gate and 101 wake events
    * - Router flop-cycles under enable at 5 % load (``make enable-count``)
      - 15 % or less
-     - 3.44 % (155.7 million of 4,521 million router flop-cycles, 16 tiles,
-       20,000 cycles at a measured 0.050 flits/cycle/node). The router has
-       14,128 flops, 14,119 of them behind 121 clock gates. The whole tile,
-       NIs included, is at 53.89 %.
+     - 32.09 %, missed (2,064 million of 6,433 million router flop-cycles,
+       16 tiles, 20,000 cycles at a measured 0.050 flits/cycle/node). The
+       router has 20,104 flops. The router's own clock gate was enabled in
+       19,950 of the 20,000 cycles, and 5,985 flops sit directly behind it
+       with no finer gate, which gives 1,910 million of the flop-cycles.
+       The whole tile, NIs included, is at 64.65 %.
    * - Tile power at the slow corner (``make power``)
      - reported
-     - Not run yet, because it needs the netlist of ``make synth``
+     - 65.7 mW for tier 1, tile 0 over cycles 1,300 to 5,300 of the load
+       run: register-file macros 53.7 mW, sequential 6.5 mW, combinational
+       5.4 mW, clock 0.15 mW, leakage 8.7 mW of the total. Only 5,354 of
+       851,139 pins took their activity from the VCD (the tile's ports and
+       the few nets whose names survive flattening). OpenSTA propagates the
+       rest from them and from its default activity, and the clock tree is
+       ideal before layout, so the figure is an estimate of the netlist
+       from ``make synth``, not a sign-off number. The macro power comes
+       from the PDK's placeholder register-file libraries.
 
-The mesh figures were measured before the last change to ``bn_pwr``'s
-power-up sequence. ``pwr_idle_gate`` and ``pwr_wake_gated`` were run with
-``make test``, the others in the 2x2x4 testbench built for ``make
-enable-count``, which adds only the enable counters. The 4x4x4 power runs
-have not been built.
+``make enable-count`` and ``make power`` were run on the design before the
+neighbor handshake for power-off was merged, on one build of the 2x2x4 mesh
+with the enable counters and a VCD of tier 1, tile 0 (4,000 cycles, 4.7 GB,
+because Verilator writes the whole testbench whatever scope is given). The
+other mesh figures were measured before the last change to ``bn_pwr``'s
+power-up sequence. The 4x4x4 power runs have not been built.
 
 Protocol model counterexamples
 ------------------------------
@@ -1152,9 +1203,10 @@ Each fault that a protocol model finds in an earlier rule has a test.
        the test fails if it is never hit)
      - Exists
    * - ``PWR-10``: a stale ``hold`` at DRAIN entry
-     - mesh: a router drains again while a neighbor's ``hold`` from the last
-       power cycle is still high, and must wait in Clock-gated
-     - Not written yet, because the hold flags are not built
+     - mesh_small and mesh ``pwr_stale_hold``: routers drain again right
+       after a wake and after a tier reset, with the bond handshake monitor
+       on
+     - Written, known failing until power-off is built
    * - ``PWR-11``: reset during the power controller handshake
      - pwr ``pwr_reset_states`` (reset in OFF_REQ, in OFF and while the
        acknowledge falls, then bring-up through POWER_UP, RESET and
@@ -1262,6 +1314,6 @@ the known-issues list:
   whole mesh) have not run, because no 4x4x4 build has finished.
 * Throughput (A2) on the 4x4x4 mesh: ``make saturation`` has run on the
   2x2x4 mesh only, because no 4x4x4 build has finished.
-* Power-off (A4 and C1): the power-off runs and the neighbor handshake
-  counterexample ``PWR-10`` wait for the neighbor handshake, and ``make
-  power`` has not been run.
+* Power-off (A4 and C1): the power-off runs and ``pwr_stale_hold``
+  (``PWR-10``) are written but have not yet run against the neighbor
+  handshake.

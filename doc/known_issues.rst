@@ -58,23 +58,18 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of thirty minutes
-     - Missed, and the current layout is not timed end to end. Before the
-       4x4x4 mesh joined ``make test``, ``.ci/run`` took about 39 minutes on
-       8 shared cores (28.0 through ``make test`` and 11 for ``make
-       mutants-ci``, run one after the other). The 4x4x4 build alone now
-       takes 19 minutes 51 seconds to verilate (6.8 GB) and emits 808 MB of
-       C++. Compiled file by file with four jobs on the shared machine it
-       ran at about 20 files a minute (1,266 files), so a CI run with the
-       per-landing 4x4x4 runs is expected to take over an hour. The
-       grouped compile that the runner now uses (16 units, four jobs) has
-       not been timed.
+     - Not timed end to end with the current layout. Before the 4x4x4 mesh
+       joined ``make test``, ``.ci/run`` took about 39 minutes on 8 shared
+       cores (28.0 through ``make test`` and 11 for ``make mutants-ci``, one
+       after the other). The 4x4x4 build now takes 6 minutes 55 seconds
+       (3.1 GB peak) and simulates about 200 cycles a second, and
+       ``mesh_small`` is still built as a whole, so its compile is the
+       longest step left.
    * - All 64 initiators under random traffic (4x4x4)
-     - Not run. No 4x4x4 build has finished on the shared development
-       machine. The earlier hierarchical build was stopped by the kernel's
-       out-of-memory killer at 12.3 GB, and hierarchical blocks do not take
-       effect with the installed Verilator. The ``-fno-inline`` build
-       verilates in 19 minutes 51 seconds at 6.8 GB, and its compile has not
-       finished yet. Until its build time and memory are measured, its runs
+     - Not run in CI yet. The 4x4x4 build now works (the tile is built
+       once as a library, 6 minutes 55 seconds in all), and
+       ``mesh/latency`` and ``mesh/cost_convergence`` pass on it. The
+       per-landing 4x4x4 list has not run on this build. Until its build time and memory are measured, its runs
        (``random_fill``, ``random_busy``, ``full_reset``, ``tier_reset_0``
        to ``3``, ``poweron_first_access``, ``latency``,
        ``write_behind_reads``, ``local_recovery``, ``cost_convergence``,

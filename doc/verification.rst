@@ -26,8 +26,10 @@ Builds and CI
 -------------
 
 ``make test`` verilates each testbench with ``--cc --exe --main`` and
-compiles it with ``make -j`` at ``-O1`` (``-O0`` for constructors and
-initial code). The runner starts the largest builds first (``mesh``, then
+compiles it with ``make -j`` at ``-O1``, with ``-O0`` for constructors,
+initial code and the testbench's own modules. Verilator inlines the mesh
+scenarios into one coroutine (137,000 lines at 2x2x4), which takes about
+10 minutes to compile at ``-O1`` and 54 seconds at ``-O0``. The runner starts the largest builds first (``mesh``, then
 ``mesh_small`` and ``noc_elab``) and runs each testbench's tests as soon as
 it is built, ``JOBS`` builds and ``JOBS`` runs at a time. The generated C++
 is grouped into a few large compile units (6 for a top-level testbench, 16
@@ -44,7 +46,8 @@ with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
 Verilator's hierarchical blocks (``hier_block``) are not used. With the
 installed Verilator the top level elaborates the block again instead of
 linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
-of C++ without saving any work.
+of C++ without saving any work. The ``mesh`` build makes the same split by
+hand instead.
 
 Acceptance items
 ----------------
@@ -432,13 +435,44 @@ the Interface Specification allows. Each node's generator, slice and two
 port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
-``mesh`` builds the testbench at 4x4x4 and ``mesh_small`` at 2x2x4. Both
-are built with ``-fno-inline``, so every module is compiled once as a class
-and shared by its instances. The ``mesh`` build holds the lock
-``/tmp/bn_mesh444.lock`` from verilation to link, so that only one 4x4x4
-build runs on a machine at a time. Its verilation takes 19 minutes 51
-seconds and 6.8 GB (``/usr/bin/time -v``) and emits 808 MB of C++ in 1,266
-files.
+``mesh`` builds the testbench at 4x4x4 and ``mesh_small`` at 2x2x4. The
+``mesh`` build verilates ``bn_tile`` once as a library (``--lib-create``)
+with its bound checkers and the route legality binds, from
+``dv/top/mesh/tile.f``, and links it into every one of the 64 nodes. The
+runner gives the library's wrapper the tile's parameters, and the wrapper
+stops the run if a tier passes other values than the library was built
+for. The tier and testbench are built around the wrapper with
+``-fno-inline``. The build holds the lock ``/tmp/bn_mesh444.lock`` from the
+library to the link, so that only one 4x4x4 build runs on a machine at a
+time. ``mesh_small`` is built with ``-fno-inline`` as a whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - 4x4x4 build step
+     - Time
+     - Peak memory
+   * - Tile library, verilation and compile
+     - 2 min 25 s
+     - 150 MB to verilate
+   * - Testbench around the library, verilation
+     - 1 min 17 s
+     - 817 MB
+   * - Testbench, compile and link
+     - 3 min 13 s
+     - about 2.4 GB per compiler
+   * - Whole build (``TESTS=mesh/latency``)
+     - 6 min 55 s
+     - 3.1 GB
+   * - Whole mesh with ``-fno-inline``, verilation only (for comparison)
+     - 19 min 51 s
+     - 6.8 GB
+
+The library build emits 15 MB of C++ and the testbench around it 86 MB,
+against 808 MB for the whole mesh with ``-fno-inline``. The 4x4x4 mesh
+simulates about 200 cycles a second. Times are from ``/usr/bin/time -v``
+and the runner's log on the shared 8-core machine.
 
 The scoreboard checks every transaction exactly once and in AXI ID order.
 With ``+check_late_writes=1`` it also checks that a write dropped or aborted

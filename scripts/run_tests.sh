@@ -22,9 +22,64 @@ full_size=" mesh noc_elab_full "
 # Largest builds first, so that they overlap the many small ones
 build_order=" mesh noc_elab_full mesh_small noc_elab noc "
 
+# List a file list's sources with its -f includes expanded
+expand_list() {
+  local line
+  while read -r line; do
+    case "$line" in
+      -f\ *) expand_list "${line#-f }" ;;
+      *) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
+# Build bn_tile once as a library with its bound checkers, and write a file list that
+# uses the library's wrapper in its place. The wrapper gets the tile's parameters, which
+# Verilator leaves out, and stops the run if the tier passes other values.
+build_tile_lib() {
+  local dir=$1 work=$2 params
+  params=$(grep -o '^-GMESH_[XYZ]=[0-9]*' "$dir/tile.f" | tr '\n' ' ')
+  verilator --cc --lib-create bn_tile --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt \
+    -f "$dir/tile.f" --top-module bn_tile -Mdir "$work/tile" || return 1
+  echo "verilated the tile library after $((SECONDS - start)) s"
+  make -C "$work/tile" -f Vbn_tile.mk -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 || return 1
+  echo "built the tile library after $((SECONDS - start)) s"
+
+  # Add the parameters and their check to the wrapper
+  local x y z
+  read -r x y z < <(sed 's/-GMESH_[XYZ]=//g' <<<"$params")
+  awk -v x="$x" -v y="$y" -v z="$z" '
+    /^module bn_tile \(/ && !done {
+      print "module bn_tile #("
+      print "    parameter int unsigned MESH_X = " x ","
+      print "    parameter int unsigned MESH_Y = " y ","
+      print "    parameter int unsigned MESH_Z = " z ","
+      print "    parameter logic [31:0] MAP_BASE = 32'"'"'h80000000"
+      print ") ("
+      done = 1
+      next
+    }
+    /^endmodule/ {
+      print "    initial begin"
+      print "        if (MESH_X != " x " || MESH_Y != " y " || MESH_Z != " z ")"
+      print "            $fatal(1, \"bn_tile library built for " x "x" y "x" z "\");"
+      print "    end"
+    }
+    { print }' "$work/tile/bn_tile.sv" >"$work/bn_tile_lib.sv"
+
+  # Drop the binds into bn_tile, which live inside the library
+  awk '/^bind bn_tile / { skip = 1 } !skip { print } skip && /^\);/ { skip = 0 }' \
+    rtl/chk/bn_binds.sv >"$work/bn_binds_top.sv"
+
+  # Swap the tile and its binds for the wrapper, the filtered binds and the library
+  expand_list "$dir/tb.f" | sed -e "s#^rtl/top/bn_tile.sv\$#$work/bn_tile_lib.sv#" \
+    -e "s#^rtl/chk/bn_binds.sv\$#$work/bn_binds_top.sv#" >"$work/tb_lib.f"
+  echo "$(cd "$work/tile" && pwd)/libbn_tile.a" >>"$work/tb_lib.f"
+}
+
 # Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name top obj log start status compile_jobs=2 groups=2
+  local dir=$1 name top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules
   name=$(basename "$dir")
   top=tb_$name
   obj=$build_dir/$name/obj
@@ -48,10 +103,29 @@ build_one() {
       echo "wait for $mesh_lock"
       flock 9
     fi
-    verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$dir/tb.f" --top-module "$top" \
+    list=$dir/tb.f
+    if [ -f "$dir/tile.f" ]; then
+      build_tile_lib "$dir" "$build_dir/$name" || exit 1
+      list=$build_dir/$name/tb_lib.f
+    fi
+    verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$list" --top-module "$top" \
       -Mdir "$obj" -o ../sim \
-      && echo "verilated after $((SECONDS - start)) s" \
-      && make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0
+      || exit 1
+    echo "verilated after $((SECONDS - start)) s"
+
+    # Compile the testbench's own modules at -O0. Verilator inlines their scenario tasks into
+    # one coroutine of over 100,000 lines, which takes ten times longer at -O1. These units
+    # read the plain header, because the precompiled one is valid only at its own -O level.
+    tb_objs=$(cd "$obj" && {
+      grep -l "^#include \"V${top}_tb_" "V${top}"_vm_classes_[0-9]*.cpp
+      ls "V${top}"_tb_*.cpp | grep -v Slow
+    } 2>/dev/null | sed 's/\.cpp$/.o/' | sort -u | tr '\n' ' ')
+    tb_rules=()
+    if [ -n "$tb_objs" ]; then
+      tb_rules=(--eval="$tb_objs: override OPT_FAST := -O0"
+        --eval="$tb_objs: override VK_PCH_I_FAST := -include V${top}__pch.h")
+    fi
+    make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?
   if [ "$status" -eq 0 ] && [ -x "$build_dir/$name/sim" ]; then

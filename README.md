@@ -77,7 +77,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mutants | 30 over ten units | 30 rows over the ten units: 23 killed, 1 proved equivalent (M24), 2 waived (M03, M14), 1 survivor (M25) and 3 register-block rows not run yet. The 26 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | not timed with the 4x4x4 runs; about 39 minutes before them (28.0 through `make test`, 11 for `make mutants-ci`). The 4x4x4 build verilates in 19 min 51 s at 6.8 GB peak | `.ci/run` (`make ci`); `/usr/bin/time -v` on the runner's verilator command |
+| CI run time, 8 cores | aim of 30 minutes | not timed with the 4x4x4 runs; about 39 minutes before them (28.0 through `make test`, 11 for `make mutants-ci`). The 4x4x4 build takes 6 min 55 s at 3.1 GB peak | `.ci/run` (`make ci`); `TESTS=mesh/latency make test` under `/usr/bin/time -v` |
 
 Saturation throughput is not measured, because the open-loop load sweep is not written. The 64-initiator runs, zero-load latency over three hops and cost convergence at 4x4x4 are in `dv/top/mesh`; see doc/known_issues.rst for their state.
 
@@ -89,7 +89,7 @@ You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH, as o
 make ci
 ```
 
-It runs four targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build (6.8 GB to verilate) runs on a machine at a time. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+It runs four targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. It verilates `bn_tile` once as a library for all 64 nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
 Other targets, outside CI:
 

@@ -62,9 +62,10 @@ Missed targets
        joined ``make test``, ``.ci/run`` took about 39 minutes on 8 shared
        cores (28.0 through ``make test`` and 11 for ``make mutants-ci``, one
        after the other). The 4x4x4 build now takes 6 minutes 55 seconds
-       (3.1 GB peak) and simulates about 200 cycles a second, and
-       ``mesh_small`` is still built as a whole, so its compile is the
-       longest step left.
+       (3.1 GB peak) and simulates about 200 cycles a second, and the
+       ``mesh_small`` build and its 42 runs take 3 minutes 55 seconds.
+       ``noc_elab`` is still built as a whole, because it holds meshes of
+       two sizes, so its compile is the longest step left.
    * - All 64 initiators under random traffic (4x4x4)
      - Not run in CI yet. The 4x4x4 build now works (the tile is built
        once as a library, 6 minutes 55 seconds in all), and

@@ -29,12 +29,13 @@ Builds and CI
 compiles it with ``make -j`` at ``-O1``, with ``-O0`` for constructors,
 initial code and the testbench's own modules. Verilator inlines the mesh
 scenarios into one coroutine (137,000 lines at 2x2x4), which takes about
-10 minutes to compile at ``-O1`` and 54 seconds at ``-O0``. The runner starts the largest builds first (``mesh``, then
-``mesh_small`` and ``noc_elab``) and runs each testbench's tests as soon as
-it is built, ``JOBS`` builds and ``JOBS`` runs at a time. The generated C++
-is grouped into a few large compile units (6 for a top-level testbench, 16
-for the 4x4x4 mesh), because every unit reads the whole model header
-first. A build that fails or is killed leaves no ``sim``, and each of its
+10 minutes to compile at ``-O1`` and 54 seconds at ``-O0``.
+
+The runner starts the largest builds first (``mesh``, then ``mesh_small``
+and ``noc_elab``) and runs each testbench's tests as soon as it is built,
+``JOBS`` builds and ``JOBS`` runs at a time. The generated C++ is grouped
+into a few large compile units (6 for a top-level testbench, 16 for the
+4x4x4 mesh), because every unit reads the whole model header first. A build that fails or is killed leaves no ``sim``, and each of its
 runs then fails with ``testbench did not build``.
 
 You can rebuild the 4x4x4 mesh alone with::
@@ -46,8 +47,8 @@ with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
 Verilator's hierarchical blocks (``hier_block``) are not used. With the
 installed Verilator the top level elaborates the block again instead of
 linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
-of C++ without saving any work. The ``mesh`` build makes the same split by
-hand instead.
+of C++ without saving any work. The mesh builds make the same split by
+hand instead (see the Mesh section).
 
 Acceptance items
 ----------------

@@ -38,12 +38,13 @@ Builds and CI
 compiles it with ``make -j`` at ``-O1``, with ``-O0`` for constructors,
 initial code and the testbench's own modules. Verilator inlines the mesh
 scenarios into one coroutine (137,000 lines at 2x2x4), which takes about
-10 minutes to compile at ``-O1`` and 54 seconds at ``-O0``. The runner starts the largest builds first (``mesh``, then
-``mesh_small`` and ``noc_elab``) and runs each testbench's tests as soon as
-it is built, ``JOBS`` builds and ``JOBS`` runs at a time. The generated C++
-is grouped into a few large compile units (6 for a top-level testbench, 16
-for the 4x4x4 mesh), because every unit reads the whole model header
-first. A build that fails or is killed leaves no ``sim``, and each of its
+10 minutes to compile at ``-O1`` and 54 seconds at ``-O0``.
+
+The runner starts the largest builds first (``mesh``, then ``mesh_small``
+and ``noc_elab``) and runs each testbench's tests as soon as it is built,
+``JOBS`` builds and ``JOBS`` runs at a time. The generated C++ is grouped
+into a few large compile units (6 for a top-level testbench, 16 for the
+4x4x4 mesh), because every unit reads the whole model header first. A build that fails or is killed leaves no ``sim``, and each of its
 runs then fails with ``testbench did not build``.
 
 You can rebuild the 4x4x4 mesh alone with::
@@ -55,8 +56,8 @@ with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
 Verilator's hierarchical blocks (``hier_block``) are not used. With the
 installed Verilator the top level elaborates the block again instead of
 linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
-of C++ without saving any work. The ``mesh`` build makes the same split by
-hand instead.
+of C++ without saving any work. The mesh builds make the same split by
+hand instead (see the Mesh section).
 
 Acceptance items
 ----------------
@@ -451,16 +452,17 @@ the Interface Specification allows. Each node's generator, slice and two
 port checkers sit in one harness (``dv/common/bn_node_harness.sv``), which
 the network testbench shares.
 
-``mesh`` builds the testbench at 4x4x4 and ``mesh_small`` at 2x2x4. The
-``mesh`` build verilates ``bn_tile`` once as a library (``--lib-create``)
-with its bound checkers and the route legality binds, from
-``dv/top/mesh/tile.f``, and links it into every one of the 64 nodes. The
-runner gives the library's wrapper the tile's parameters, and the wrapper
-stops the run if a tier passes other values than the library was built
-for. The tier and testbench are built around the wrapper with
-``-fno-inline``. The build holds the lock ``/tmp/bn_mesh444.lock`` from the
-library to the link, so that only one 4x4x4 build runs on a machine at a
-time. ``mesh_small`` is built with ``-fno-inline`` as a whole.
+``mesh`` builds the testbench at 4x4x4 and ``mesh_small`` at 2x2x4. Each
+verilates ``bn_tile`` once as a library (``--lib-create``) with its bound
+checkers and the route legality binds, from its own ``tile.f``, and links
+it into every node. The runner gives the library's wrapper the tile's
+parameters, and the wrapper stops the run if a tier passes other values
+than the library was built for. The tier and testbench are built around
+the wrapper with ``-fno-inline``. The ``mesh`` build holds the lock
+``/tmp/bn_mesh444.lock`` from the library to the link, so that only one
+4x4x4 build runs on a machine at a time. The ``mesh_small`` build takes 3
+minutes 10 seconds (1.4 GB peak), against 28 minutes when it was built as
+a whole.
 
 .. list-table::
    :header-rows: 1

@@ -467,8 +467,9 @@ Ports
    * - ``asleep_i`` (``port_mask_t``)
      - input
      - Bit ``p`` is 1 while neighbor ``p`` is asleep and not being woken.
-       The router drives it with the inverse of ``link_up_i`` until power
-       management is built. Bit 0 is unused.
+       The router drives it from the neighbor's ``sleep`` and link state,
+       cleared while it drives ``wake`` toward that neighbor. Bit 0 is
+       unused.
    * - ``cost_i`` (``cost_msg_t`` [``NUM_PORTS``-1:0])
      - input
      - Entry arriving from neighbor ``p`` in this cycle. Bit 0 is unused.
@@ -505,13 +506,19 @@ Power
 -----
 
 Each tile has an always-on domain and a router domain. The always-on domain
-holds ``bn_pwr``, both NIs, the vertical links and the tier's register
-block, which holds all configuration. The router domain is ``bn_router``
-alone. Its clock passes through one ``bn_clk_gate`` driven by ``bn_pwr``,
-and every output that leaves it passes through ``bn_iso_clamp`` (in
-``bn_link_iso`` for the interface links). A powered-down router reads as
-idle through its clamp. The vertical links are never powered down. Their
-data path has its own clock gate and their link state stays clocked.
+holds ``bn_pwr``, both NIs, the vertical links, the registers that carry the
+power flags across the tile edge and the tier's register block, which holds
+all configuration. The router domain is ``bn_router`` alone. Its clock
+passes through one ``bn_clk_gate`` driven by ``bn_pwr``, and every output
+that leaves it passes through ``bn_iso_clamp`` (in ``bn_link_iso`` for the
+interface links). A powered-down router reads as idle and drained through
+its clamps. The vertical links are never powered down. Their data path has
+its own clock gate and their link state stays clocked.
+
+The power flags (``alive``, ``sleep``, ``ready`` and ``hold``) never come
+from the router domain. ``bn_tile`` drives them from ``bn_pwr`` and its own
+flops after the clamps, so the one isolated cycle of an aborted commit does
+not drop a link.
 
 Clock enables
 ~~~~~~~~~~~~~
@@ -528,7 +535,8 @@ still reaches the gated flops.
    * - Group
      - Clocked while
    * - Input VC (pointers, count, owed credits, front flit), per VC
-     - A flit is written or read, or a credit is owed
+     - A flit is written or read, a credit is owed to a sender that may
+       take it, or a sender that went down must be owed its depth again
    * - Input slot table (head, tail, output, next-hop route)
      - A flit is written or its next-hop route is stored
    * - Lookahead registers
@@ -538,7 +546,8 @@ still reaches the gated flops.
    * - S2 registers of an input
      - The input has a grant or a flit in S2
    * - Output VC state and credit counters, per output
-     - The output allocates a VC, sends a flit or receives a credit
+     - The output allocates a VC, sends a flit, receives a credit, or its
+       receiver is down with credits still counted
    * - Crossbar select, per output
      - The output has a grant or a flit in S2
    * - Output register, per output
@@ -554,7 +563,8 @@ Power sequence
 ~~~~~~~~~~~~~~
 
 ``bn_pwr`` runs one sequence per tile. The reported ``PWR_STATE`` is given
-for each step.
+for each step. ``sleep_o`` is a flop of its own, outside the step, because
+it outlives an abort.
 
 .. list-table::
    :header-rows: 1
@@ -566,54 +576,85 @@ for each step.
    * - ACTIVE
      - Active
      - Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle, or to
-       DRAIN at the ``OFF_THRESHOLD``-th when that comes first
+       DRAIN at the ``OFF_THRESHOLD``-th when that comes first and the
+       drain may start
    * - GATED
      - Clock-gated
-     - Clock stopped, enabled in any cycle with an arrival. Back to ACTIVE
-       on any wake, arrival or loss of idle. To DRAIN at the
-       ``OFF_THRESHOLD``-th idle cycle
+     - Clock stopped, enabled in any cycle with an arrival or a flag change.
+       Back to ACTIVE on any wake, arrival or loss of idle. To DRAIN at the
+       ``OFF_THRESHOLD``-th idle cycle once ``sleep_o`` is low and every
+       hold reads 0
    * - DRAIN
      - Clock-gated
-     - ``sleep_o`` raised. Back to ACTIVE as from GATED. To ISOLATE once
-       every neighbor has acknowledged
+     - ``sleep_o`` raised on entry. Back to ACTIVE (abort) as from GATED.
+       To ISOLATE in a cycle with every hold at 1, the tile idle, no wake
+       and no arrival (the commit)
    * - ISOLATE
      - Off
      - Clamps on and clock stopped for one cycle. Back to ACTIVE on a wake
    * - OFF_REQ, OFF
      - Off
-     - ``pctl_off_req`` high. The router domain is held in reset as the
-       simulation model of lost power. A wake seen in OFF_REQ is kept
+     - ``pctl_off_req`` high and ``links_on_o`` low. The router domain is
+       held in reset as the simulation model of lost power. A wake seen in
+       OFF_REQ is kept
    * - POWER_UP
      - Waking
      - ``pctl_off_req`` low until ``pctl_off_ack`` falls
    * - RESET
      - Waking
-     - Router domain reset for 8 cycles with the clock running, as a warm
-       reset: inputs owe no credits and output credit counters start full,
-       because every credit was home when the router went down
+     - Router domain reset for 8 cycles with the clock running and the
+       clamps on. Every reset is a cold one: inputs owe their whole depth
+       and output credit counters start at zero
    * - WAKE
      - Waking
-     - Clamps off and ``sleep_o`` low. Until the router is ready toward its
-       NIs
+     - Clamps off and ``links_on_o`` high. To ACTIVE once ``sleep_o`` is
+       low and every link toward a neighbor that reads ``sleep`` = 0 is up
 
-Every tile reset starts the sequence at POWER_UP with ``pctl_off_req`` low,
-so a reset that finds the router powered down waits for power before the
-router domain reset. The NIs return no credit until the router's ``alive``
-is high, so none is lost while the router is still in reset. DRAIN waits for the neighbor acknowledgement, which is
-not wired yet, so a router that reaches ``OFF_THRESHOLD`` stays clock-gated
-in DRAIN until it is woken.
+``sleep_o`` resets to 1, rises on entry to DRAIN and falls in ACTIVE,
+GATED or WAKE in a cycle in which every hold reads 1. Every tile reset
+starts the sequence at POWER_UP with ``pctl_off_req`` low, so a reset that
+finds the router powered down waits for power before the router domain
+reset.
+
+Neighbor side
+~~~~~~~~~~~~~
+
+``bn_tile`` registers the horizontal neighbors' ``alive``, ``sleep``,
+``ready`` and ``hold`` where they enter the tile and hands them to the
+router on its link interfaces. The vertical links pass the far ``sleep``
+and ``hold`` through two-flop synchronizers. A router output is closed when
+its link is down or the neighbor asks to sleep. A closed output allocates
+no new VC, sends no cost entry, and a head flit that waits for it drives
+``wake`` from a register. A packet that already holds its VC finishes. The
+tile answers each horizontal neighbor with a ``hold`` flop that rises one
+cycle after the neighbor's ``sleep`` was seen with the output drained (no
+VC allocated, nothing in S2 or the output register) and no credit sent
+toward it. The vertical link does the same with its crossing FIFO empty as
+the sender sees it. Each NI answers for its own injection and credits.
+
+A router input advertises credits only while its sender is alive and not
+asleep, and reloads its owed count to the full depth while the sender is
+not alive. An output clears its credit counter while its receiver is not
+ready. The vertical ports are the exception, because the vertical link
+keeps its own account across bond sessions: a router power-off ends the
+session as a link reset of that end would, the link's count of the
+router's credits moves to a refund count during the router reset, and the
+refund is paid back one credit a cycle once the router is out of reset.
+The tile clocks a stopped router for one cycle after any flag change it
+must see, without touching the idle count.
 
 Wake path
 ~~~~~~~~~
 
 A head flit written at LT raises ``wake`` toward its chosen output in the
-next cycle, which reaches the next router two cycles before the flit. The
-NIs wake the router while a request or a slice response is waiting at their
-AXI ports. ``bn_pwr`` also counts any flit, cost entry or credit reaching
-the router as an arrival, turns the clock on for that cycle, and returns to
-ACTIVE, so lookahead wakes only matter for the power-off path. Across the
-bond the one-cycle wake is held for three cycles so that the far clock
-samples it at any phase.
+next cycle, which reaches the next router two cycles before the flit. A
+head that waits for a closed output keeps ``wake`` high. The initiator NI
+wakes the router while a request waits at its AXI port or in its queues
+(unless injection is held), and the target NI while a slice response is
+waiting. ``bn_pwr`` also counts any flit, cost entry or credit reaching the
+router as an arrival, turns the clock on for that cycle, and returns to
+ACTIVE. Across the bond the wake is held for three cycles after it falls so
+that the far clock samples it at any phase.
 
 Power controller ports
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -650,14 +691,24 @@ Power controller ports
      - in
      - 1
      - Lookahead wake from a neighbor link or either NI
+   * - ``touch_i``
+     - in
+     - 1
+     - A neighbor flag the router reads changed; enables the clock in
+       GATED and DRAIN without restarting the idle count
    * - ``router_up_i``
      - in
      - 1
-     - The router domain is out of reset and ready toward the NIs
-   * - ``quiet_i``
+     - The router domain is out of reset and every link toward an awake
+       neighbor is up
+   * - ``hold_all_i``
      - in
      - 1
-     - Every neighbor has acknowledged that it will send nothing more
+     - Every neighbor and both NIs answer ``hold`` = 1
+   * - ``hold_none_i``
+     - in
+     - 1
+     - No neighbor and neither NI answers ``hold`` = 1
    * - ``router_en_o``
      - out
      - 1
@@ -666,11 +717,6 @@ Power controller ports
      - out
      - 1
      - Router domain reset for power-up (active low, ANDed with ``rst_n``)
-   * - ``warm_o``
-     - out
-     - 1
-     - The router domain reset follows a power-off, so credits restart
-       home instead of being advertised again
    * - ``iso_o``
      - out
      - 1
@@ -678,8 +724,12 @@ Power controller ports
    * - ``sleep_o``
      - out
      - 1
-     - Power-off in progress or router not yet back; neighbors hold
-       traffic toward this router
+     - ``sleep`` on every link of the router
+   * - ``links_on_o``
+     - out
+     - 1
+     - ``alive`` and ``ready`` on every link of the router, and the
+       vertical link sessions
    * - ``state_o``
      - out
      - 2

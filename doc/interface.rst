@@ -380,7 +380,8 @@ Bond bundles
      - Wake request toward the receiver's router
    * - ``sleep``
      - 313
-     - Sender's router is clock-gated or off
+     - Sender's router asks to power off, is off or is waking (section
+       Neighbor handshake)
    * - ``wptr_gray``
      - 312:309
      - Gray-coded write pointer of the crossing FIFO
@@ -434,9 +435,10 @@ as a timing exception for this reason, in place of the usual port budgets.
    * - ``alive``
      - 21
      - Receiver out of reset and its link enabled
-   * - ``awake``
+   * - ``hold``
      - 20
-     - Receiver's router is powered and clocked (Active)
+     - Receiver's answer to the sender's ``sleep`` (section Neighbor
+       handshake)
    * - ``rptr_gray``
      - 19:16
      - Gray-coded read pointer of the crossing FIFO
@@ -681,6 +683,10 @@ Flit transfer and credits
      - sender
      - 1
      - Sender out of reset and its link up
+   * - ``sleep``
+     - sender
+     - 1
+     - Sender's router asks to power off, is off or is waking
    * - ``credit``
      - receiver
      - 4
@@ -689,6 +695,14 @@ Flit transfer and credits
      - receiver
      - 1
      - Receiver out of reset and its link up
+   * - ``hold``
+     - receiver
+     - 1
+     - Receiver's answer to the sender's ``sleep``
+
+The tile's flat link ports carry the same fields as ``link_fwd_t`` (``valid``
+to ``alive``, then ``sleep``) and ``link_bwd_t`` (``credit``, ``ready``,
+``hold``).
 
 There is no backpressure signal. A sender sends a flit on VC v only when it
 holds a credit for v, and spends the credit in the same cycle. At most one
@@ -1249,8 +1263,8 @@ A link is up when the far router is alive and its input is ready. On a
 vertical link this follows the link session. On every rising edge of any of
 its links' status the router resends its whole table (every entry in the
 mesh) to all neighbors, so each bring-up, after any reset and later after
-wake, resends the tables in both directions. Until power management is
-built, a neighbor whose link is not up counts as asleep in selection.
+wake, resends the tables in both directions. A neighbor counts as asleep in
+selection as given in section Power states.
 
 Timing
 ~~~~~~
@@ -1271,9 +1285,6 @@ Each tile's router has its own clock gate and its own power switch. The NIs,
 the vertical link state and synchronizers, and the tile's power controller
 (``bn_pwr``) stay powered and clocked. The router reads its configuration
 from the register block, so it keeps none of its own across power-off.
-Clock gating is built. Power-off is specified below but cannot yet be
-entered, because the neighbor handshake is not built, so ``pctl_off_req``
-stays 0 (see the Known Issues list).
 
 .. list-table::
    :header-rows: 1
@@ -1344,7 +1355,8 @@ A tile is idle when all of these hold:
 * Each NI has nothing to inject, nothing outstanding at the slice and all
   its credits home in both directions.
 * Each vertical link is up with its crossing FIFO read to the end and every
-  credit home, or the tile is at the stack end on that side.
+  credit home, or it is down while either end asks to sleep with every
+  credit of its router home, or the tile is at the stack end on that side.
 
 Waking
 ~~~~~~
@@ -1373,9 +1385,10 @@ idle. Wakes come from these sources:
    * - ``bn_ni_tgt``
      - While ``m_rvalid`` or ``m_bvalid`` is high
 
-Both NIs inject only while the router's ``ready`` toward them is high, and
-return ejection credits only while its ``alive`` is high. Both are high from
-the first cycle after the router domain leaves reset. After any tile reset
+Both NIs start a packet only while the router's ``ready`` toward them is
+high and its ``sleep`` is low, and return ejection credits only while its
+``alive`` is high and its ``sleep`` is low. ``alive`` and ``ready`` are high
+from the first cycle after the router domain leaves reset. After any tile reset
 the router domain stays in reset for 8 more cycles (10 when the power
 controller answers at once) and ``PWR_STATE`` reads Waking until it is
 ready.
@@ -1398,22 +1411,18 @@ The bond flags are driven as follows:
    * - Field
      - Driven
    * - ``bond_fwd_t.sleep``
-     - ``PWR_STATE`` of the sending tile is Clock-gated or Off
-   * - ``bond_bwd_t.awake``
-     - ``PWR_STATE`` of the receiving tile is Active
+     - ``sleep`` of the sending router (section Neighbor handshake). A
+       clock-gated router drives 0
+   * - ``bond_bwd_t.hold``
+     - ``hold`` of the receiving tile toward the sender
    * - ``bond_fwd_t.wake``
-     - As in the wake table above
+     - As in the wake table above, and held high while a head flit waits
+       for the far router
 
 The wake from Off is measured and reported, not targeted.
 
 Neighbor handshake
 ~~~~~~~~~~~~~~~~~~
-
-The handshake in this section is specified and model-checked but not yet
-built. Until it is, ``bn_pwr`` waits in its drain step, which reports
-Clock-gated, so no router powers off and ``pctl_off_req`` stays 0. The
-``sleep`` and ``hold`` fields it needs are not yet on ``bn_link_if``, and bit
-20 of ``bond_bwd_t`` carries ``awake`` as given in section Bond bundles.
 
 Each tile has an always-on domain (``bn_pwr``, both NIs, the link flags below
 and the vertical link synchronizers) and a router domain (``bn_router`` with

@@ -14,15 +14,6 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - Power-off neighbor handshake
-     - The ``sleep`` and ``hold`` flags between routers and toward the NIs,
-       the hold logic in the router and the link-down at the off request
-       are not built. ``bn_pwr`` therefore never leaves DRAIN, so routers
-       stop at Clock-gated and ``pctl_off_req`` stays 0.
-   * - Sleeping neighbor in cost selection
-     - ``bn_cost`` takes a neighbor as asleep only when its link is not up.
-       The neighbors' sleep flag belongs to the power-off handshake, which
-       is not built.
    * - Cost saturating at its maximum under hotspot load
      - No top-level run raises ``COST_CFG.CLAMP`` and drives the tables to
        254 under hotspot traffic. Saturation at 254 and the edge value 255
@@ -146,12 +137,17 @@ Weaknesses found and not yet fixed
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
-   * - NI credits after a tile reset while the router is off
-     - Not reachable yet, because power-off is not entered. A tile reset that
-       finds ``pctl_off_ack`` high keeps the router in reset for the
-       power-up, but the NIs advertise their ejection credits at once, and
-       those would be lost. The NIs must wait for the router's ``ready``
-       before they advertise.
+   * - Sleeping neighbor in cost selection
+     - ``bn_cost`` now takes a neighbor as asleep from its ``sleep`` flag or
+       a link that is not up, unless this router drives ``wake`` toward it.
+       No test yet checks a selection made beside a sleeping neighbor.
+   * - Power-off across the bond
+     - The handshake between two routers is tested in ``dv/unit/tile_pair``
+       on a horizontal link only. The vertical versions of the protocol
+       model's cases (PWR-03, an abort and a new drain before the old
+       ``hold`` arrives across the bond, and PWR-04, PWR-05, PWR-07 to
+       PWR-09 across the bond) have no directed test yet. They are checked
+       only by the vertical link's assertions in the mesh runs.
    * - Clock-gating measurements at 4x4x4
      - Gating of every router and vertical link after 2,000 idle cycles and
        flop-cycles under enable are measured on the 2x2x4 mesh only

@@ -689,9 +689,12 @@ Unit testbench (dv/unit/pwr)
 
 The model in ``tb_pwr.sv`` follows the protocol's nine internal states and
 checks ``state_o``, ``pctl_off_req_o``, ``iso_o``, ``sleep_o``,
-``router_rst_n_o``, ``warm_o`` and ``router_en_o`` in the middle of every
-cycle. Neighbors raise ``quiet_i`` a few cycles after ``sleep_o``, and the
-router domain reports ``router_up_i`` a few cycles after its reset ends.
+``links_on_o``, ``router_rst_n_o`` and ``router_en_o`` in the middle of every
+cycle. Neighbors raise ``hold_all_i`` a few cycles after ``sleep_o`` and drop
+it once ``sleep_o`` falls (``hold_none_i`` is its inverse), and the router
+domain reports ``router_up_i`` a few cycles after its reset ends. Where a
+test drives the answer itself, an aborted router is answered at once so
+that its ``sleep_o`` can fall.
 Add ``+trace`` to a run to print every cycle.
 
 .. list-table::
@@ -733,6 +736,85 @@ Add ``+trace`` to a run to print every cycle.
      - Random inputs within the neighbor rules, with resets, at a slow and a
        fast pace
      - A4, R
+
+Tile testbench (dv/unit/tile_pwr)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_tile_pwr.sv`` runs one ``bn_tile`` (node 0, no tier above or below)
+with a slice model, the power controller model and four plane neighbors
+that are off: each drives ``sleep`` = 1 and answers the tile's ``sleep``
+with ``hold`` after ``hold_lag`` cycles. The bound checkers cover P1 to P5
+on every link, and the testbench checks the four-phase order and the off
+request at the pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``tile_gate``
+     - Gating after idle, the wake penalty (limit 10 cycles), a reset while
+       gated, every clock stopped at the end
+     - A4
+   * - ``tile_off``, ``tile_off_fast``
+     - Three power cycles with links down at the off request, each woken by
+       a read and followed by a write; the second with a controller that
+       answers at once (PWR-06)
+     - A4
+   * - ``tile_off_sweep``
+     - A read presented 0 to 11 cycles after ``sleep`` rises, so that it
+       meets the drain, the commit, ISOLATE, OFF_REQ and Off (PWR-02).
+       A request before OFF_REQ must not reach the controller
+     - C1
+   * - ``tile_stale_hold``
+     - After a wake the neighbors' ``hold`` stays high for 250 cycles. The
+       tile must wait at Clock-gated past ``OFF_THRESHOLD`` and drain only
+       once every hold reads 0 (PWR-10)
+     - C1
+   * - ``tile_reset_off``
+     - A tile reset with the off request waiting, while off, and while power
+       returns after a wake (PWR-11), then a read and a write
+     - R
+
+Tile pair testbench (dv/unit/tile_pair)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_tile_pair.sv`` joins two tiles (a 2x1x1 mesh) through their East and
+West ports, each with its own slice model and power controller model, and
+runs the protocol model's two-router cases on a horizontal link. Every read
+must return the data the slice holds, and the bound checkers run
+throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``pair_abort_both``
+     - Both tiles drain together and each reads the other's slice 0 to 9
+       cycles after the drain (PWR-04)
+     - C1
+   * - ``pair_in_flight``
+     - A write and a read toward a tile in the cycles around its drain
+       (PWR-09)
+     - C1
+   * - ``pair_wake_beside_drain``
+     - A tile woken from Off while its neighbor drains, at 16 offsets
+       (PWR-05)
+     - C1
+   * - ``pair_gated_neighbor``
+     - A clock-gated tile beside a tile that powers off and back, then
+       traffic both ways (PWR-07)
+     - C1
+   * - ``pair_both_off``
+     - Both tiles off, a write from one to the other: the first is Active
+       while the second is still Off or Waking, and the data reads back
+       (PWR-08)
+     - C1
 
 Mesh scenarios
 ~~~~~~~~~~~~~~

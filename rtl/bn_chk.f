@@ -14,4 +14,5 @@ rtl/chk/bn_vlink_chk.sv
 rtl/chk/bn_xbar_out_chk.sv
 rtl/chk/bn_cost_chk.sv
 rtl/chk/bn_pwr_chk.sv
+rtl/chk/bn_hold_chk.sv
 rtl/chk/bn_binds.sv

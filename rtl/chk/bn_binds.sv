@@ -88,7 +88,7 @@ bind bn_tile bn_link_chk #(
     .DEPTH(bn_pkg::DEPTH_HORIZ)
 ) u_east_link_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && links_on && far_ready_q[bn_pkg::PORT_EAST]),
     .valid    (east_fwd_o.valid),
     .vc       (east_fwd_o.vc),
     .flit     (east_fwd_o.flit),
@@ -100,7 +100,7 @@ bind bn_tile bn_link_chk #(
     .DEPTH(bn_pkg::DEPTH_HORIZ)
 ) u_west_link_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && links_on && far_ready_q[bn_pkg::PORT_WEST]),
     .valid    (west_fwd_o.valid),
     .vc       (west_fwd_o.vc),
     .flit     (west_fwd_o.flit),
@@ -112,7 +112,7 @@ bind bn_tile bn_link_chk #(
     .DEPTH(bn_pkg::DEPTH_HORIZ)
 ) u_north_link_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && links_on && far_ready_q[bn_pkg::PORT_NORTH]),
     .valid    (north_fwd_o.valid),
     .vc       (north_fwd_o.vc),
     .flit     (north_fwd_o.flit),
@@ -124,7 +124,7 @@ bind bn_tile bn_link_chk #(
     .DEPTH(bn_pkg::DEPTH_HORIZ)
 ) u_south_link_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && links_on && far_ready_q[bn_pkg::PORT_SOUTH]),
     .valid    (south_fwd_o.valid),
     .vc       (south_fwd_o.vc),
     .flit     (south_fwd_o.flit),
@@ -137,7 +137,7 @@ bind bn_tile bn_link_chk #(
     .VC_USED(4'b0011)
 ) u_init_link_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && init_to_router.ready),
     .valid    (init_to_router.valid),
     .vc       (init_to_router.vc),
     .flit     (init_to_router.flit),
@@ -150,10 +150,65 @@ bind bn_tile bn_link_chk #(
     .VC_USED(4'b1100)
 ) u_tgt_link_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && tgt_to_router.ready),
     .valid    (tgt_to_router.valid),
     .vc       (tgt_to_router.vc),
     .flit     (tgt_to_router.flit),
     .credit   (tgt_to_router.credit),
     .occupancy('0)
+);
+
+// Sleep and hold on every horizontal link and on both network interface injection links
+bind bn_tile bn_hold_chk u_east_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_sleep(far_sleep_q[bn_pkg::PORT_EAST]),
+    .hold     (hold_q[bn_top_pkg::DIR_EAST]),
+    .sent     (east_fwd_o.valid || east_fwd_o.cost.valid),
+    .credit   (east_bwd_o.credit != '0)
+);
+
+bind bn_tile bn_hold_chk u_west_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_sleep(far_sleep_q[bn_pkg::PORT_WEST]),
+    .hold     (hold_q[bn_top_pkg::DIR_WEST]),
+    .sent     (west_fwd_o.valid || west_fwd_o.cost.valid),
+    .credit   (west_bwd_o.credit != '0)
+);
+
+bind bn_tile bn_hold_chk u_north_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_sleep(far_sleep_q[bn_pkg::PORT_NORTH]),
+    .hold     (hold_q[bn_top_pkg::DIR_NORTH]),
+    .sent     (north_fwd_o.valid || north_fwd_o.cost.valid),
+    .credit   (north_bwd_o.credit != '0)
+);
+
+bind bn_tile bn_hold_chk u_south_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_sleep(far_sleep_q[bn_pkg::PORT_SOUTH]),
+    .hold     (hold_q[bn_top_pkg::DIR_SOUTH]),
+    .sent     (south_fwd_o.valid || south_fwd_o.cost.valid),
+    .credit   (south_bwd_o.credit != '0)
+);
+
+bind bn_tile bn_hold_chk u_init_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_sleep(router_to_init.sleep),
+    .hold     (router_to_init.hold),
+    .sent     (init_to_router.valid),
+    .credit   (router_to_init.credit != '0)
+);
+
+bind bn_tile bn_hold_chk u_tgt_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_sleep(router_to_tgt.sleep),
+    .hold     (router_to_tgt.hold),
+    .sent     (tgt_to_router.valid),
+    .credit   (router_to_tgt.credit != '0)
 );

@@ -45,6 +45,8 @@ module bn_ni_init_chk
     input logic               rx_valid,
     input logic [   VC_W-1:0] rx_vc,
     input logic [NUM_VCS-1:0] rx_credit,
+    input logic               tx_ready,
+    input logic               rx_alive,
 
     // Slot tables
     input logic [ READ_SLOTS-1:0] read_busy,
@@ -260,8 +262,9 @@ module bn_ni_init_chk
     end
   end
 
+  // A router that goes down takes its credits back
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !tx_ready) begin
       tx_credits <= '{0, 0};
     end else begin
       for (int v = 0; v < 2; v++) begin
@@ -382,7 +385,7 @@ module bn_ni_init_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rx_alive) begin
       rx_credits <= '{0, 0};
     end else begin
       for (int v = 0; v < 2; v++) begin
@@ -452,6 +455,8 @@ bind bn_ni_init bn_ni_init_chk u_bn_ni_init_chk (
     .rx_valid          (from_router.valid),
     .rx_vc             (from_router.vc),
     .rx_credit         (from_router.credit),
+    .tx_ready          (to_router.ready),
+    .rx_alive          (from_router.alive),
     .read_busy         (u_rd.busy_q),
     .write_busy        (u_wr.busy_q),
     .read_alloc_slot   (u_rd.alloc_slot),

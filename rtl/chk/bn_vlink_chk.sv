@@ -31,7 +31,9 @@ module bn_vlink_chk
     input logic [       VC_W-1:0]               rx_vc,
     input logic                                 rx_head,
     input logic                                 rx_tail,
-    input logic                                 rx_poison
+    input logic                                 rx_poison,
+    input logic                                 far_sleep,
+    input logic                                 hold
 );
 
   typedef logic [VLINK_PTR_W-1:0] ptr_t;
@@ -174,6 +176,26 @@ module bn_vlink_chk
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !alive && !link_up)
   else $error("bn_vlink: session cleared while alive");
 
+  // Hold answers the far sleep, and nothing crosses toward a far router that it holds
+  a_hold_rises_on_sleep :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold ##1 hold |-> $past(far_sleep))
+  else $error("bn_vlink: hold raised without a far sleep");
+
+  a_hold_falls_on_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) hold ##1 !hold |-> !$past(far_sleep))
+  else $error("bn_vlink: hold lowered while the far router still asks to sleep");
+
+  a_nothing_while_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !entry_write)
+  else $error("bn_vlink: flit or cost entry written toward a far router that is held");
+
+  a_no_lend_to_sleeper :
+  assert property (@(posedge clk) disable iff (!rst_n) far_sleep |-> rx_lend == '0)
+  else $error("bn_vlink: credit lent to a far router that asks to sleep");
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold);
+
 endmodule
 
 bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
@@ -205,5 +227,7 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .rx_vc      (to_router.vc),
     .rx_head    (to_router.flit.head),
     .rx_tail    (to_router.flit.tail),
-    .rx_poison  (to_router.flit.poison)
+    .rx_poison  (to_router.flit.poison),
+    .far_sleep  (far_sleep),
+    .hold       (hold_q)
 );

@@ -1347,7 +1347,9 @@ module tb_ni_init;
     small_from_router.cost  = '0;
     small_from_router.wake  = 1'b0;
     small_from_router.alive = rst_n;
+    small_from_router.sleep = 1'b0;
     small_to_router.ready   = rst_n;
+    small_to_router.hold    = 1'b0;
   end
 
   // Take request flits from the small mesh NI and return their credits
@@ -1694,7 +1696,9 @@ module tb_ni_init;
     from_router.cost  = '0;
     from_router.wake  = 1'b0;
     from_router.alive = rst_n;
+    from_router.sleep = 1'b0;
     to_router.ready   = rst_n;
+    to_router.hold    = 1'b0;
   end
 
   initial begin

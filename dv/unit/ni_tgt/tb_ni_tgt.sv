@@ -637,7 +637,9 @@ module tb_ni_tgt;
     from_router.cost = '0;
     from_router.wake = 1'b0;
     from_router.alive = 1'b1;
+    from_router.sleep = 1'b0;
     to_router.ready = 1'b1;
+    to_router.hold = 1'b0;
     flush();
     $display("[0] %s: node %0d mode %0d seed %0d, %0d requests", test_name, node, cfg.route_mode,
              seed, num_requests);

@@ -337,8 +337,10 @@ module tb_vlink;
   assign edge_from_router.cost = '0;
   assign edge_from_router.wake = 1'b0;
   assign edge_from_router.alive = 1'b1;
+  assign edge_from_router.sleep = 1'b0;
   assign edge_to_router.credit = '0;
   assign edge_to_router.ready = 1'b1;
+  assign edge_to_router.hold = 1'b0;
 
   // Check the edge link never comes up and counts its virtual credits
   always @(posedge clk[0]) begin
@@ -406,6 +408,7 @@ module tb_vlink;
     assign from_router[s].cost = s2_cost;
     assign from_router[s].wake = 1'b0;
     assign from_router[s].alive = rst_n[s];
+    assign from_router[s].sleep = 1'b0;
 
     // Receiver buffers and credit return
     flit_t rx_buffer[NUM_VCS][$];
@@ -421,6 +424,7 @@ module tb_vlink;
 
     assign to_router[s].credit = credit_q;
     assign to_router[s].ready  = rst_n[s];
+    assign to_router[s].hold   = 1'b0;
 
     initial begin
       wait (settings_ready);

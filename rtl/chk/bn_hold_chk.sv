@@ -1,0 +1,33 @@
+// Sleep and hold checks on one link
+
+module bn_hold_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic far_sleep,
+    input logic hold,
+    input logic sent,
+    input logic credit
+);
+
+  // Hold answers the far sleep in four phases
+  a_hold_rises_on_sleep :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold ##1 hold |-> $past(far_sleep))
+  else $error("bn_hold_chk %m: hold raised without a sleep to answer");
+
+  a_hold_falls_on_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) hold ##1 !hold |-> !$past(far_sleep))
+  else $error("bn_hold_chk %m: hold lowered while the far end still asks to sleep");
+
+  // Nothing is sent toward a held router, and no credit is advertised to one that asks to sleep
+  a_nothing_while_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !sent)
+  else $error("bn_hold_chk %m: flit or cost entry sent while holding");
+
+  a_no_credit_to_sleeper :
+  assert property (@(posedge clk) disable iff (!rst_n) far_sleep && $past(far_sleep) |-> !credit)
+  else $error("bn_hold_chk %m: credit advertised to a router that asks to sleep");
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold);
+
+endmodule

@@ -142,12 +142,10 @@ Weaknesses found and not yet fixed
        a link that is not up, unless this router drives ``wake`` toward it.
        No test yet checks a selection made beside a sleeping neighbor.
    * - Power-off across the bond
-     - The handshake between two routers is tested in ``dv/unit/tile_pair``
-       on a horizontal link only. The vertical versions of the protocol
-       model's cases (PWR-03, an abort and a new drain before the old
-       ``hold`` arrives across the bond, and PWR-04, PWR-05, PWR-07 to
-       PWR-09 across the bond) have no directed test yet. They are checked
-       only by the vertical link's assertions in the mesh runs.
+     - The two-router cases run across the bond in ``dv/unit/tile_stack``
+       with both tiers on one clock only. No test crosses a phase offset
+       during a power-off, and PWR-03 (a new drain while the old ``hold``
+       is still crossing) is met by the abort sweep, not at a chosen cycle.
    * - Clock-gating measurements at 4x4x4
      - Gating of every router and vertical link after 2,000 idle cycles and
        flop-cycles under enable are measured on the 2x2x4 mesh only

@@ -785,7 +785,11 @@ Tile pair testbench (dv/unit/tile_pair)
 West ports, each with its own slice model and power controller model, and
 runs the protocol model's two-router cases on a horizontal link. Every read
 must return the data the slice holds, and the bound checkers run
-throughout.
+throughout. ``dv/unit/tile_stack`` runs the same testbench with the second
+tile above the first (a 1x1x2 mesh), joined through the bond on one clock,
+as the ``stack_`` tests. There ``stack_abort_both`` also aborts drains while
+the far ``hold`` is still in its synchronizer, which is the situation of
+PWR-03, though not at one chosen cycle.
 
 .. list-table::
    :header-rows: 1

@@ -1,12 +1,16 @@
 // Two-tile power tests
 
-module tb_tile_pair;
+module tb_tile_pair #(
+    parameter bit VERTICAL = 1'b0
+);
   import bn_pkg::*;
   import bn_top_pkg::*;
   import bn_dv_pkg::*;
 
-  localparam int unsigned PAIR_X = 2;
-  localparam logic [31:0] SLICE_STRIDE = 32'h0010_0000;
+  // Tile 1 sits East of tile 0, or above it across the bond
+  localparam int unsigned PAIR_X = VERTICAL ? 1 : 2;
+  localparam int unsigned PAIR_Z = VERTICAL ? 2 : 1;
+  localparam logic [31:0] SLICE_STRIDE = VERTICAL ? 32'h0100_0000 : 32'h0010_0000;
 
   logic clk = 1'b0;
   logic por_n;
@@ -14,8 +18,6 @@ module tb_tile_pair;
   logic rst_n;
   logic recover_i = 1'b0;
   logic port_open_i;
-  logic up_absent_i = 1'b1;
-  logic down_absent_i = 1'b1;
 
   node_t node_i[2];
   cfg_t cfg_i[2];
@@ -135,10 +137,16 @@ module tb_tile_pair;
   assign port_open_i = rst_n && rst_link_n;
 
   for (genvar i = 0; i < 2; i++) begin : g_tile
+    logic up_absent_i;
+    logic down_absent_i;
+
+    assign up_absent_i   = !VERTICAL || (i == 1);
+    assign down_absent_i = !VERTICAL || (i == 0);
+
     bn_tile #(
         .MESH_X(PAIR_X),
         .MESH_Y(1),
-        .MESH_Z(1)
+        .MESH_Z(PAIR_Z)
     ) u_tile (
       .clk(clk),
       .por_n(por_n),
@@ -268,11 +276,7 @@ module tb_tile_pair;
     assign north_bwd_i[i] = '0;
     assign south_fwd_i[i] = '0;
     assign south_bwd_i[i] = '0;
-    assign up_fwd_i[i] = '0;
-    assign up_bwd_i[i] = '0;
-    assign down_fwd_i[i] = '0;
-    assign down_bwd_i[i] = '0;
-    assign node_i[i] = '{z: '0, y: '0, x: COORD_W'(i)};
+    assign node_i[i] = VERTICAL ? '{z: COORD_W'(i), y: '0, x: '0} : '{z: '0, y: '0, x: COORD_W'(i)};
 
     // Power controller
     logic powered;
@@ -368,11 +372,35 @@ module tb_tile_pair;
     end
   end
 
-  // Wire tile 0's East port to tile 1's West port
-  assign west_fwd_i[1] = east_fwd_o[0];
-  assign east_bwd_i[0] = west_bwd_o[1];
-  assign east_fwd_i[0] = west_fwd_o[1];
-  assign west_bwd_i[1] = east_bwd_o[0];
+  // Wire tile 0's East port to tile 1's West port, or its Up bond to tile 1's Down bond. Both
+  // tiers run on one clock, so the bond is crossed at phase 0.
+  if (VERTICAL) begin : g_bond
+    assign down_fwd_i[1] = up_fwd_o[0];
+    assign up_bwd_i[0]   = down_bwd_o[1];
+    assign up_fwd_i[0]   = down_fwd_o[1];
+    assign down_bwd_i[1] = up_bwd_o[0];
+    assign down_fwd_i[0] = '0;
+    assign down_bwd_i[0] = '0;
+    assign up_fwd_i[1]   = '0;
+    assign up_bwd_i[1]   = '0;
+    assign west_fwd_i[1] = '0;
+    assign east_bwd_i[0] = '0;
+    assign east_fwd_i[0] = '0;
+    assign west_bwd_i[1] = '0;
+  end else begin : g_plane
+    assign west_fwd_i[1] = east_fwd_o[0];
+    assign east_bwd_i[0] = west_bwd_o[1];
+    assign east_fwd_i[0] = west_fwd_o[1];
+    assign west_bwd_i[1] = east_bwd_o[0];
+    assign up_fwd_i[0]   = '0;
+    assign up_bwd_i[0]   = '0;
+    assign up_fwd_i[1]   = '0;
+    assign up_bwd_i[1]   = '0;
+    assign down_fwd_i[0] = '0;
+    assign down_bwd_i[0] = '0;
+    assign down_fwd_i[1] = '0;
+    assign down_bwd_i[1] = '0;
+  end
   assign west_fwd_i[0] = '0;
   assign west_bwd_i[0] = '0;
   assign east_fwd_i[1] = '0;
@@ -487,17 +515,19 @@ module tb_tile_pair;
     end
   endtask
 
+  function automatic logic tile_sleep(int tile);
+    return (tile == 0) ? g_tile[0].u_tile.sleep : g_tile[1].u_tile.sleep;
+  endfunction
+
   // Wait for the cycle in which a tile raises sleep
   task automatic wait_sleep_rise(int tile, int limit);
     int waited = 0;
     logic was;
-    was = east_fwd_o[0].sleep;
     do begin
-      was = (tile == 0) ? east_fwd_o[0].sleep : west_fwd_o[1].sleep;
+      was = tile_sleep(tile);
       wait_cycles(1);
       waited++;
-    end while (!(!was && ((tile == 0) ? east_fwd_o[0].sleep : west_fwd_o[1].sleep))
-               && waited < limit);
+    end while (!(!was && tile_sleep(tile)) && waited < limit);
     if (waited >= limit) begin
       errors++;
       $display("[%0d] ERROR tile %0d never raised sleep", cycles, tile);
@@ -606,10 +636,12 @@ module tb_tile_pair;
 
   initial begin
     int pctl_total;
+    string scenario;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pair_abort_both";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
     rng = new(64'(plusarg_uint("seed", 1)));
-    $display("test %s", test_name);
-    case (test_name)
+    $display("test %s, tile 1 %s tile 0", test_name, VERTICAL ? "above" : "East of");
+    case (scenario)
       "pair_in_flight": run_in_flight();
       "pair_wake_beside_drain": run_wake_beside_drain();
       "pair_gated_neighbor": run_gated_neighbor();

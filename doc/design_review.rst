@@ -34,7 +34,9 @@ First review
        with the new session. Sleep needs every output credit home, toward
        both NIs too.
      - Bring-up after reset: vlink ``reset_low``, ``reset_high``,
-       ``reset_both``. Sleep and wake: no test yet (power not built).
+       ``reset_both``. Sleep and wake: tile_pair and tile_stack
+       ``pair_gated_neighbor``, ``stack_gated_neighbor``, ``pair_both_off``,
+       ``stack_both_off`` with ``bn_link_chk`` and ``bn_vlink_chk``.
    * - DR-02
      - A sleeping router is read as 255 in V, so every cost behind it
        saturates and each sleep or wake causes mesh-wide cost traffic.
@@ -68,7 +70,8 @@ First review
        idle and a wake aborts it until the off request is issued.
      - ``bn_pwr_chk`` (``a_arrival_clocked``, ``a_commit_yields``) armed in
        every mesh and noc run; pwr ``pwr_commit_gate`` and ``pwr_commit_off``
-       put a wake on the commit cycle at unit level.
+       put a wake on the commit cycle at unit level, and tile_pwr
+       ``tile_off_sweep`` sweeps a request across the power-off commit.
    * - DR-06
      - Software writes XYZ while routers are off, and they wake with a
        retained balanced copy while the NIs route in XYZ. A packet at
@@ -81,7 +84,8 @@ First review
      - mesh_small ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``,
        ``csr_access``; assertions ``a_first_hop`` (``bn_ni_init_chk``) and
        ``a_mode_change`` (``bn_csr_chk``) in every top-level run. Sleep and
-       wake: no test yet (power not built).
+       wake: the router keeps no configuration across power-off; no run
+       changes the mode while a router is off.
    * - DR-07
      - Tier 0's mode is written while tier 1 carries traffic. A packet
        routed by a conventional router reaches a balanced one needing a
@@ -167,7 +171,10 @@ First review
      - Minor
      - Only a neighbor that is asleep and not being woken counts as the
        worst choice.
-     - No test yet (power and cost not built).
+     - No test yet. ``bn_cost`` takes ``asleep_i`` from the neighbor's
+       ``sleep`` and link state, cleared while this router drives
+       ``wake`` toward it, but no run checks a selection beside a sleeping
+       neighbor.
    * - DR-18
      - A request head that keeps failing VC allocation starves the response
        half of the Local port when the pointer moves only on grants.
@@ -180,8 +187,8 @@ First review
      - After any reset bn_pwr brings the router up by the wake sequence and
        the NIs hold until it is awake.
      - Every tile reset in the mesh and noc runs now passes through the
-       power-up steps. A reset while the router is off is not tested,
-       because power-off cannot be entered.
+       power-up steps. tile_pwr ``tile_reset_off`` resets the tile with the
+       off request waiting, while off and while power returns.
    * - DR-20
      - The NI read-data array is written and read in one cycle, and the
        write staging buffer is over 4,096 bits.
@@ -253,7 +260,8 @@ Second review
      - Minor
      - A waking router brings up only links to powered neighbors. The others
        stay down with traffic held and hop-count costs until they wake.
-     - No test yet (power not built).
+     - tile_pair ``pair_both_off`` and tile_stack ``stack_both_off``: the
+       woken tile is Active while its neighbor is still off.
 
 Review of the reset and link-session changes
 --------------------------------------------

@@ -173,11 +173,13 @@ Weaknesses found and not yet fixed
        (the third rising edge after the pin), so the test checks that the
        first accepted write is kept, not the cycle in which it is accepted.
    * - Power-off runs on the mesh
-     - Power-off cannot be entered yet. Wake from Off, power-off under
-       random traffic, the power-off commit sweep and a reset while off
-       also need 65,536 idle cycles per step at the reset value of
-       ``OFF_THRESHOLD``, so they run only in ``make test-full`` (4x4x4)
-       and are listed as known failing.
+     - Wake from Off, power-off under random traffic, the power-off commit
+       sweep and a reset while off need 65,536 idle cycles per step at the
+       reset value of ``OFF_THRESHOLD``, so they run only in
+       ``make test-full`` (4x4x4). They have not been run since the
+       neighbor handshake was built and stay listed as known failing.
+       Power-off is tested on one and two tiles in ``dv/unit/tile_pwr``,
+       ``dv/unit/tile_pair`` and ``dv/unit/tile_stack``.
    * - Commit-cycle cover at the top level
      - The mesh sweep sees the commit only through ``pwr_state_o``, so its
        cover counts a handshake in the cycle the state changes or the

@@ -736,6 +736,12 @@ Add ``+trace`` to a run to print every cycle.
      - Random inputs within the neighbor rules, with resets, at a slow and a
        fast pace
      - A4, R
+   * - ``pwr_stale_hold``
+     - After each of four power cycles the answer to the old request stays
+       up for 10 to 13 cycles after ``sleep_o`` falls, with every hold at 1
+       or only some of them, at ``OFF_THRESHOLD`` 1. ``sleep_o`` must not
+       rise again until ``hold_none_i`` is 1 (PWR-10)
+     - C1
 
 Tile testbench (dv/unit/tile_pwr)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -29,6 +29,8 @@ module tb_pwr;
   logic router_up;
   logic quiet;
   logic hold_all;
+  logic hold_none;
+  bit stale_hold;
   logic router_en;
   logic router_rst_n;
   logic iso;
@@ -54,7 +56,7 @@ module tb_pwr;
       .touch_i(1'b0),
       .router_up_i(router_up),
       .hold_all_i(hold_all),
-      .hold_none_i(!hold_all),
+      .hold_none_i(hold_none),
       .router_en_o(router_en),
       .router_rst_n_o(router_rst_n),
       .iso_o(iso),
@@ -163,6 +165,9 @@ module tb_pwr;
   // its sleep falls and it can drain again.
   assign hold_all = quiet || (!auto_quiet && sleep && model inside {M_ACTIVE, M_GATED, M_BRING_UP});
 
+  // An answer to the last request that is still high reads as neither all nor none
+  assign hold_none = !hold_all && !stale_hold;
+
   // Step the model on the inputs of the cycle that ends at this edge
   always @(posedge clk) begin
     model_e next;
@@ -182,7 +187,7 @@ module tb_pwr;
           idle_count = quiet_cycle ? idle_count + 1 : 0;
           if (gate_threshold != 0 && idle_count >= 32'(gate_threshold)) next = M_GATED;
           else if (gate_threshold == 0 && off_threshold != 0 && idle_count >= 32'(off_threshold)
-                   && !sleep_m && !hold_all)
+                   && !sleep_m && hold_none)
             next = M_DRAIN;
         end
         M_GATED: begin
@@ -191,7 +196,7 @@ module tb_pwr;
             idle_count = 0;
           end else begin
             idle_count++;
-            if (off_threshold != 0 && idle_count >= 32'(off_threshold) && !sleep_m && !hold_all)
+            if (off_threshold != 0 && idle_count >= 32'(off_threshold) && !sleep_m && hold_none)
               next = M_DRAIN;
           end
         end
@@ -652,6 +657,36 @@ module tb_pwr;
       if (resets_in[s] == 0) error($sformatf("no reset seen in %s", model_name(model_e'(s))));
   endtask
 
+  // A hold still high from the last power cycle when the next drain is due (PWR-10)
+  task automatic run_stale_hold();
+    int unsigned early;
+    start(16'd0, 24'd1);
+    early = 0;
+    for (int round = 0; round < 4; round++) begin
+      auto_quiet = 1'b1;
+      go_off();
+      idle_for(3);
+      wake_once();
+      while (sleep !== 1'b0) step();
+      // Even rounds keep every hold at 1, odd rounds only some of them
+      auto_quiet = 1'b0;
+      quiet = !round[0];
+      stale_hold = round[0];
+      $display("sleep fell; the answer stays %s for %0d cycles", round[0] ? "mixed" : "all 1",
+               10 + round);
+      repeat (10 + round) begin
+        step();
+        if (sleep || model == M_DRAIN) early++;
+      end
+      quiet = 1'b0;
+      stale_hold = 1'b0;
+      wait_model(M_DRAIN, 20, "drain once every hold reads 0");
+    end
+    auto_quiet = 1'b1;
+    go_off();
+    if (early != 0) error($sformatf("sleep rose %0d times while a hold still read 1", early));
+  endtask
+
   // Random inputs within the rules the router and its neighbors keep
   task automatic run_random(int unsigned cycles);
     int unsigned busy_pct;
@@ -705,6 +740,7 @@ module tb_pwr;
 
     case (scenario)
       "sleep_wake": run_sleep_wake();
+      "stale_hold": run_stale_hold();
       "thresholds": run_thresholds();
       "commit_gate": run_commit_gate();
       "commit_off": run_commit_off();

@@ -52,8 +52,9 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - Router clock gating after 16 idle cycles (GATE_THRESHOLD), with flits, cost entries and credits enabling their own capture, fine-grained clock gates on every input VC, slot table, storage array, pipeline and output register and allocator group, and vertical link data paths stopped with their router.
 - One APB4 register block per tier with the routing and selection mode, cost and power settings, an injection hold, tier status and per-router counters. A mode write is accepted only when every tier is held and idle, and a tier that leaves power-on reset alone takes the mode of the running tiers.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
+- Router power-off after OFF_THRESHOLD idle cycles through a four-phase sleep and hold handshake with every neighbor and both NIs, isolation, and a four-phase request to the tile power controller. Only the routers on a packet's path wake.
 
-Not built yet: the neighbor handshake that power-off needs, so routers go no deeper than clock-gated and `pctl_off_req` stays 0. The full list is in doc/known_issues.rst.
+Known failures and open items are listed in doc/known_issues.rst.
 
 ## Measured results
 

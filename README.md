@@ -74,6 +74,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Cost convergence, idle network | 64 x diameter | 40 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
 | Router flop-cycles under enable, 5% load | 15% or less | 3.44% at 0.050 flits/cycle/node (14,119 of 14,128 router flops behind 121 clock gates) | `make enable-count` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
+| Wake from Off, AXI read to the tile's own slice | reported, not targeted | 31 cycles with a controller that answers in one cycle, 36 to 51 with ramps of 3 to 20 cycles (18 to an active tile) | `make test`, tile_pwr/tile_off_fast and tile_pwr/tile_off |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh | `make test`, mesh_small/pwr_idle_gate |
 | Mutants | 30 over ten units | 30 rows over the ten units: 23 killed, 1 proved equivalent (M24), 2 waived (M03, M14), 1 survivor (M25) and 3 register-block rows not run yet. The 26 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |

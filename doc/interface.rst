@@ -1381,7 +1381,8 @@ idle. Wakes come from these sources:
      - The same pulse, held for 3 cycles on ``bond_fwd_t.wake`` and passed
        through a two-flop synchronizer, so it arrives as a pulse of 3 cycles
    * - ``bn_ni_init``
-     - While ``s_arvalid`` or ``s_awvalid`` is high
+     - While ``s_arvalid`` or ``s_awvalid`` is high, or an accepted request
+       waits to be injected and injection is not held
    * - ``bn_ni_tgt``
      - While ``m_rvalid`` or ``m_bvalid`` is high
 

@@ -202,6 +202,8 @@ module bn_ni_init
   );
 
   // Injection
+  // A new packet also waits while the answer to the router's last sleep is still high.
+  logic hold_q;
   logic inject_hold;
   logic inject_busy;
 
@@ -272,7 +274,6 @@ module bn_ni_init
       || (!inject_hold && (rq_valid || write_pending));
 
   // Answer the router's sleep once no packet is under way and no credit is on its way
-  logic hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

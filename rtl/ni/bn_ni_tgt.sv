@@ -144,7 +144,10 @@ module bn_ni_tgt
   );
 
   // Responses toward the router
+  // A new packet also waits while the answer to the router's last sleep is still high.
   logic rsp_idle;
+  logic open_q;
+  logic hold_q;
 
   bn_ni_tgt_rsp u_rsp (
       .clk       (clk),
@@ -171,8 +174,6 @@ module bn_ni_tgt
   );
 
   // Answer the router's sleep once no response packet is under way and no credit is on its way
-  logic open_q;
-  logic hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

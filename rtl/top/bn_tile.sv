@@ -336,6 +336,8 @@ module bn_tile
   end
 
   // Connect the horizontal links through the isolation clamps
+  // The router keeps an output closed until its hold toward that neighbor has fallen, so nothing
+  // is sent in the cycle after the neighbor's sleep falls while the hold still reads 1.
   for (genvar d = 0; d < NUM_HORIZ; d++) begin : g_horiz
     link_fwd_t fwd_raw;
     link_fwd_t fwd_iso;
@@ -348,7 +350,7 @@ module bn_tile
     assign in_link[d].cost    = horiz_fwd_in[d].cost;
     assign in_link[d].wake    = horiz_fwd_in[d].wake;
     assign in_link[d].alive   = far_alive_q[d+1];
-    assign in_link[d].sleep   = far_sleep_q[d+1];
+    assign in_link[d].sleep   = far_sleep_q[d+1] || hold_q[d];
     assign bwd_raw.credit     = in_link[d].credit;
     assign bwd_raw.ready      = in_link[d].ready;
     assign bwd_raw.hold       = in_link[d].hold;

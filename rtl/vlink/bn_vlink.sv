@@ -38,6 +38,7 @@ module bn_vlink
   logic far_wake;
   logic far_sleep;
   logic far_hold;
+  logic hold_q;
   logic asleep;
   logic settled;
   logic link_en;
@@ -114,7 +115,7 @@ module bn_vlink
       .clear_i       (clear),
       .edge_i        (far_edge),
       .asleep_i      (asleep && settled),
-      .far_sleep_i   (far_sleep),
+      .far_sleep_i   (far_sleep || hold_q),
       .wake_i        (far_wake),
       .to_router     (to_router),
       .entry_i       (fwd_i.entry),
@@ -176,7 +177,6 @@ module bn_vlink
   // Answer the far sleep once nothing is left in the crossing FIFO as this end sees it
   // A session that is down has nothing in flight, and its pointers clear at each end at a
   // different time, so they are not compared then.
-  logic hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

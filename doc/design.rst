@@ -630,7 +630,10 @@ tile answers each horizontal neighbor with a ``hold`` flop that rises one
 cycle after the neighbor's ``sleep`` was seen with the output drained (no
 VC allocated, nothing in S2 or the output register) and no credit sent
 toward it. The vertical link does the same with its crossing FIFO empty as
-the sender sees it. Each NI answers for its own injection and credits.
+the sender sees it. Each NI answers for its own injection and credits. An
+output stays closed while its own ``hold`` is still 1, because the hold flop
+falls one cycle after the neighbor's ``sleep`` and nothing may be sent while
+it reads 1.
 
 A router input advertises credits only while its sender is alive and not
 asleep, and reloads its owed count to the full depth while the sender is

@@ -87,14 +87,14 @@
         upper_fwd = bond_fwd_t'(down_fwd_o[z+1][t]);
         upper_bwd = bond_bwd_t'(down_bwd_o[z+1][t]);
         last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t] : bond_changed[z+1][t];
-        if ($time - last < time'(STILL_CYCLES * PERIOD) || !lower_fwd.sleep || !upper_fwd.sleep
-            || lower_bwd.awake || upper_bwd.awake) begin
+        if ($time - last < time'(STILL_CYCLES * PERIOD) || lower_fwd.sleep || upper_fwd.sleep
+            || lower_bwd.hold || upper_bwd.hold) begin
           awake++;
           if (report)
             $display(
                 "link tier %0d-%0d tile %0d: active %0d cycles ago, sleep %0d %0d, awake %0d %0d",
                 z, z + 1, t, pwr_cycles(last, $time), lower_fwd.sleep, upper_fwd.sleep,
-                lower_bwd.awake, upper_bwd.awake);
+                lower_bwd.hold, upper_bwd.hold);
         end
       end
     end

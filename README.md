@@ -52,8 +52,9 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - Router clock gating after 16 idle cycles (GATE_THRESHOLD), with flits, cost entries and credits enabling their own capture, fine-grained clock gates on every input VC, slot table, storage array, pipeline and output register and allocator group, and vertical link data paths stopped with their router.
 - One APB4 register block per tier with the routing and selection mode, cost and power settings, an injection hold, tier status and per-router counters. A mode write is accepted only when every tier is held and idle, and a tier that leaves power-on reset alone takes the mode of the running tiers.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
+- Router power-off after OFF_THRESHOLD idle cycles through a four-phase sleep and hold handshake with every neighbor and both NIs, isolation, and a four-phase request to the tile power controller. Only the routers on a packet's path wake.
 
-Not built yet: the neighbor handshake that power-off needs, so routers go no deeper than clock-gated and `pctl_off_req` stays 0. The full list is in doc/known_issues.rst.
+Known failures and open items are listed in doc/known_issues.rst.
 
 ## Measured results
 
@@ -77,6 +78,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Router flop-cycles under enable, 5% load | 15% or less | 32.09% at 0.050 flits/cycle/node, missed: the router's clock runs 99.75% of cycles and 5,985 of its 20,104 flops have no finer gate | `make enable-count` |
 | Tile power, slow corner, 5% load | reported | 65.7 mW for one tile (53.7 mW of it in the register-file macros), from the synthesized netlist with 5,354 pins annotated from the VCD | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
+| Wake from Off, AXI read to the tile's own slice | reported, not targeted | 31 cycles with a controller that answers in one cycle, 36 to 51 with ramps of 3 to 20 cycles (18 to an active tile) | `make test`, tile_pwr/tile_off_fast and tile_pwr/tile_off |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh | `make test`, mesh_small/pwr_idle_gate |
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |

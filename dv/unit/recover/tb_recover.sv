@@ -227,6 +227,19 @@ module tb_recover;
     end
   end
 
+  // Count every entry into recovery from the running state, which aborts what was injected
+  int unsigned reentries[TIERS];
+
+  for (genvar z = 0; z < TIERS; z++) begin : g_reentry
+    logic recover_q;
+    logic link_q;
+    always @(posedge clk[z]) begin
+      recover_q <= recover[z];
+      link_q <= link_n[z];
+      if (link_q && link_n[z] && !recover_q && recover[z]) reentries[z]++;
+    end
+  end
+
   task automatic wait_cycles(input int unsigned n);
     repeat (n) @(posedge clk[0]);
   endtask
@@ -471,6 +484,51 @@ module tb_recover;
     end
   endtask
 
+  // Power-on of the whole stack with the tiers released in each order and spacing, and the
+  // tiles kept busy for a while after each release as link bring-up does. Every tier must leave
+  // recovery once and never enter it again, because a second entry aborts what it has injected.
+  task automatic poweron_orders();
+    int unsigned orders[3][TIERS];
+    orders = '{'{0, 1, 2, 3}, '{3, 2, 1, 0}, '{1, 2, 0, 3}};
+    for (int o = 0; o < 3; o++) begin
+      for (int unsigned gap = 0; gap <= 12; gap += 2) begin
+        for (int unsigned bringup = 0; bringup <= 24; bringup += 12) begin
+          $display("%s: power-on, order %0d%0d%0d%0d, %0d cycles apart, busy for %0d", test_name,
+                   orders[o][0], orders[o][1], orders[o][2], orders[o][3], gap, bringup);
+          rst_n = '0;
+          por_n = '0;
+          quiet = '0;
+          wait_cycles(20);
+          for (int z = 0; z < TIERS; z++) reentries[z] = 0;
+          for (int k = 0; k < TIERS; k++) begin
+            automatic int unsigned z = orders[o][k];
+            rst_n[z] = 1'b1;
+            por_n[z] = 1'b1;
+            fork
+              begin
+                wait_cycles(bringup);
+                quiet[z] = 1'b1;
+              end
+            join_none
+            wait_cycles(gap);
+          end
+          wait fork;
+          expect_all_leave($sformatf("power-on %0d/%0d/%0d", o, gap, bringup));
+          expect_mode($sformatf("power-on %0d/%0d/%0d", o, gap, bringup), MODE_BALANCED);
+          wait_cycles(40);
+          for (int z = 0; z < TIERS; z++) begin
+            if (reentries[z] != 0) begin
+              $display(
+                  "ERROR power-on %0d/%0d/%0d: tier %0d entered recovery %0d times after leaving",
+                  o, gap, bringup, z, reentries[z]);
+              errors++;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recover";
     use_seq = $test$plusargs("seq");
@@ -503,6 +561,7 @@ module tb_recover;
       "lone_reset": lone_reset();
       "mode_merge": mode_merge();
       "por_pulse": por_pulses();
+      "poweron": poweron_orders();
       default: begin
         $display("ERROR unknown scenario %s", scenario);
         errors++;

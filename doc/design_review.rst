@@ -390,3 +390,37 @@ changes were designed. The same review of the changed plan was not held.
        its own quiet count.
      - recover ``recover_mode_merge_busy_late`` (fails on the earlier rule,
        where only the tier's own quiet exit took the reset value).
+
+Resets at the ports
+-------------------
+
+No port may accept a transfer while the logic behind it is in reset, and
+every reset must be tested alone, in mid-traffic, with an access in the
+first cycle after it ends. The link reset (``rst_link_n``) has no pin of its
+own. It leads the core reset by ``RST_LEAD`` cycles within every ``rst_n``
+and ``por_n``, and both end in the same cycle, so the runs below also cover
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Reset
+     - Covered by
+   * - ``rst_n`` of one tier
+     - mesh_small ``reset_first_rst_1`` (APB read in the link-reset lead,
+       AXI request and APB write in the first open cycle),
+       ``tier_reset_0`` to ``tier_reset_3``, ``csr_access``; regs
+       ``regs_access``
+   * - ``por_n`` of one tier
+     - mesh_small ``reset_first_por_2``, ``tier_por_2``,
+       ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``, ``csr_access``
+   * - ``rst_n`` of every tier
+     - mesh_small ``reset_first_rst_all``, ``full_reset``, ``csr_access``
+   * - ``por_n`` of every tier
+     - mesh_small ``reset_first_por_all`` (in mid-traffic),
+       ``poweron_first_access``, ``csr_access``; recover
+       ``recover_poweron``, ``recover_poweron_seq``; regs ``regs_access``
+   * - Link reset lead
+     - mesh_small ``reset_first_rst_1`` and ``reset_first_rst_all``;
+       assertions in ``bn_tile_chk`` and ``bn_csr_chk`` in every run

@@ -128,17 +128,26 @@ Weaknesses found and not yet fixed
        that a packet arriving through another port may not turn into. Its
        effect on saturation is not measured yet.
    * - Power-on abort at 4x4x4
-     - A first top-level run at 4x4x4 answered requests issued in the first
-       cycle after power-on with SLVERR and left some unanswered. The same
-       stimulus passes at 2x2x2 and 2x2x4 (``noc_elab`` first-cycle tests,
-       ``mesh_small/poweron_first_access``). It has not been reproduced,
-       because no 4x4x4 testbench build completed on the shared machine.
-       The stimulus is kept as ``noc_elab_full`` ``first_cycle_4x4x4_*``
-       (``make test-full``), with ``mesh/poweron_first_access``, which
-       is listed as known failing until it has run. The recovery exit, the mode merge and
-       short power-on pulses were checked at four tiers in the ``recover``
-       testbench, and the reset sequencer now holds the link reset for
-       2 x ``RST_LEAD`` after ``por_n`` too. No root cause is claimed.
+     - A first top-level run at 4x4x4, made before the register block and
+       the cost network were added, answered requests issued in the first
+       cycle after power-on with SLVERR and left some unanswered. For a
+       mapped burst of up to 8 beats an initiator NI makes SLVERR only in
+       two ways. Either its tier enters recovery after injecting the
+       request (an abort), or a poisoned response arrives because a
+       vertical link session ended after recovery. Nothing that differs at
+       4x4x4 was found to do either: the address decode, the sequencer's
+       2 x ``RST_LEAD`` hold after every reset, the armed recovery exit,
+       the mode merge and the abort, which marks injected slots only. The
+       ``recover_poweron`` and ``recover_poweron_seq`` runs power the stack
+       up in 63 release orders and spacings and find no second entry into
+       recovery. The stimulus passes at 2x2x4
+       (``mesh_small/poweron_first_access``, ``reset_first_por_all``). It
+       has not been reproduced at 4x4x4, because no 4x4x4 testbench build
+       has completed on the shared machine. One attempt was stopped by the
+       out-of-memory killer during the tile's hierarchical verilation.
+       ``mesh/poweron_first_access`` and ``noc_elab_full``
+       ``first_cycle_4x4x4_*`` keep the stimulus (``make test-full``). No
+       root cause is claimed.
    * - Selection mode after a lone ``por_n``
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
@@ -173,11 +182,6 @@ Weaknesses found and not yet fixed
        runs without a reset, because the testbench cannot see which packets
        a link cut. Per-router ``ROUTED_FLITS`` is exact only in XYZ mode,
        and adaptive modes check the sum over the network.
-   * - First APB transfer after a reset
-     - The register tests write back to back from the first edge after each
-       reset at two phase offsets. The spec gives only the earliest cycle
-       (the third rising edge after the pin), so the test checks that the
-       first accepted write is kept, not the cycle in which it is accepted.
    * - Power-off runs on the mesh
      - Power-off cannot be entered yet. Wake from Off, power-off under
        random traffic, the power-off commit sweep and a reset while off
@@ -198,12 +202,9 @@ Weaknesses found and not yet fixed
        of ``make synth``. The load run's VCD holds the whole testbench
        (1.7 GB for 4,000 cycles), because Verilator ignores the scope given
        to ``$dumpvars``.
-   * - Mutant survivors and rows not yet run
+   * - Mutant survivor
      - M25 (``bn_cost``: the S4 valid flop leaving reset set) survives
        ``router_balanced_cost`` and the ``cost`` reset and idle runs, because
        the stage's data flops hold zero in simulation, and needs a test
-       from random initial state. The register block's
-       rows M32 to M34 are drawn but have not been run, because each needs
-       its own ``mesh_small`` build. These rows are outside ``make
-       mutants-ci`` until they are killed. The pool has 30 rows: 4 rows left
+       from random initial state. The pool has 30 rows: 4 rows left
        it when their lines were rewritten, and a top-up draw replaced them.

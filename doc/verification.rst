@@ -393,7 +393,13 @@ status and drives each tier's quiet input. It runs a staggered power-up, a
 tier reset while another tier drains, back-to-back resets and a
 full-network reset, and checks that every tier enters recovery, that no
 tier leaves while any tier is still busy, and that every tier leaves in the
-end (items R and CP-RS-04).
+end (items R and CP-RS-04). ``recover_poweron`` (and ``recover_poweron_seq``
+through ``bn_rst_seq``) powers the whole stack up 63 ways: the tiers leave
+reset bottom first, top first or middle first, 0 to 12 cycles apart, and
+each tier's tiles stay busy for 0, 12 or 24 cycles after its release, as
+link bring-up keeps them. Every tier must leave recovery and then never
+enter it again, because a second entry aborts what the tier has injected,
+and the stack must agree on the reset mode.
 
 Top-level testbenches
 ---------------------
@@ -476,6 +482,17 @@ any initiator has more than 32 of either kind open at once.
      - R
    * - mesh_small ``tier_reset_0`` to ``tier_reset_3``, ``tier_por_2``
      - Each tier's ``rst_n`` alone and one tier's ``por_n`` in mid-traffic
+     - R
+   * - mesh_small ``reset_first_rst_1``, ``reset_first_por_2``,
+       ``reset_first_rst_all``, ``reset_first_por_all``
+     - ``rst_n`` of tier 1, ``por_n`` of tier 2, and ``rst_n`` and ``por_n``
+       of every tier, in mid-traffic. While a port is closed no AXI transfer
+       completes and no valid leaves the tier. An APB read in the link-reset
+       lead, while the core still runs, answers PSLVERR with 0. In the first
+       cycle the ports open, at least one initiator offers an AXI request
+       and an APB write to ``GATE_THRESHOLD`` is accepted and kept. The
+       write's timing is taken from the sequencer's hold count, and the
+       monitor judges the cycle from the tier's port state.
      - R
    * - mesh_small ``reset_write_order``
      - A write held at its slice across the reset of a tier between source
@@ -573,6 +590,27 @@ mode-change procedure of the Interface Specification.
        errors, dumps every offset, field, mask and reset value, and compares
        them with ``bn_csr_map_pkg``. A missing, extra or moved value fails.
      - Registers
+   * - regs ``regs_access``
+     - ``bn_csr`` at 4x4 (tier 1) and 2x2 (tier 3) at its ports: every one
+       of the 1,024 words read against the map (the 2x2 block answers
+       PSLVERR for routers 4 to 15), ones and a pattern in every writable
+       register, refused writes to every undefined and read-only offset,
+       misaligned and partial-strobe transfers, ``ROUTE`` = 3 and a
+       ``MODE`` write without ``ALL_HELD_IDLE``. Transfers in reset, a
+       write whose access phase is the first cycle after ``rst_n`` and a
+       read in the first cycle after ``por_n``.
+     - R
+   * - regs ``regs_counters``
+     - ``STATUS`` for all 32 input combinations, ``PWR_STATE``, and every
+       event counter against a count kept by the testbench over four rounds
+       of random events, with clears and a tier reset.
+     - R
+   * - regs ``regs_mode``
+     - The mode merge at the block's ports: the reset value taken on
+       leaving recovery, adoption of an offered route with ``SEL`` kept,
+       a written mode, and no change by a later offer in each case, then
+       the configuration outputs against the registers.
+     - R, DR-06
    * - mesh_small ``csr_access``
      - Reset values in every tier, every undefined offset (including the
        per-router offsets beyond the tier's routers), misaligned and

@@ -672,6 +672,130 @@
             "read aborted by the reset answered SLVERR");
   endtask
 
+  // Ports around a reset: a closed port takes nothing, and the first open cycle carries an AXI
+  // request and an APB write on every tier that was reset
+  bit rfa_armed[MESH_Z];
+  bit rfa_go[MESH_Z];
+  bit rfa_use_por;
+  int unsigned rfa_opens[MESH_Z];
+  int unsigned rfa_first_valid[MESH_Z];
+  int unsigned rfa_first_taken[MESH_Z];
+  int unsigned rfa_first_apb[MESH_Z];
+  int unsigned rfa_first_apb_ok[MESH_Z];
+  int unsigned rfa_closed_taken[MESH_Z];
+  int unsigned rfa_lead_refused[MESH_Z];
+  logic [31:0] rfa_value[MESH_Z];
+
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_rfa
+    logic open_q;
+
+    // Watch the tier's ports at every edge
+    always @(posedge clk[z]) begin
+      open_q <= g_tier[z].u_tier.port_open;
+      if (rfa_armed[z]) begin
+        for (int n = z * T; n < (z + 1) * T; n++) begin
+          if (!g_tier[z].u_tier.port_open && ((s_arvalid[n] && s_arready[n]) ||
+              (s_awvalid[n] && s_awready[n]) || (s_wvalid[n] && s_wready[n]) || m_awvalid[n] ||
+              m_wvalid[n] || m_arvalid[n] || s_bvalid[n] || s_rvalid[n]))
+            rfa_closed_taken[z]++;
+        end
+        if (g_tier[z].u_tier.port_open && !open_q) begin
+          rfa_opens[z]++;
+          for (int n = z * T; n < (z + 1) * T; n++) begin
+            if (s_arvalid[n] || s_awvalid[n]) rfa_first_valid[z]++;
+            if ((s_arvalid[n] && s_arready[n]) || (s_awvalid[n] && s_awready[n]))
+              rfa_first_taken[z]++;
+          end
+          if (psel[z] && penable[z]) begin
+            rfa_first_apb[z]++;
+            if (!pslverr[z]) rfa_first_apb_ok[z]++;
+          end
+        end
+      end
+    end
+
+    // Read in the link-reset lead, then time a write so its access phase is the first open cycle.
+    // The write starts on the falling edge before the sequencer leaves its hold; only the timing
+    // of the stimulus comes from the sequencer, and the monitor above judges the cycle.
+    initial begin
+      rfa_go[z] = 1'b0;
+      forever begin
+        logic [31:0] data;
+        bit err;
+        wait (rfa_go[z]);
+        if (!rfa_use_por) begin
+          do @(negedge clk[z]);
+          while (!(!g_tier[z].u_tier.rst_link_n && g_tier[z].u_tier.core_rst_n));
+          g_apb[z].u_drv.transfer(1'b0, bn_csr_map_pkg::REG_ID, 32'h0, 4'h0, data, err);
+          if (err && data == 32'h0) rfa_lead_refused[z]++;
+        end
+        do @(negedge clk[z]);
+        while (!(g_tier[z].u_tier.u_rst_seq.state_q == 2'd2 &&
+                 g_tier[z].u_tier.u_rst_seq.count_q == 5'd16 &&
+                 g_tier[z].u_tier.u_rst_seq.rst_sync_n));
+        g_apb[z].u_drv.transfer(1'b1, bn_csr_map_pkg::REG_GATE_THRESHOLD, rfa_value[z], 4'hF,
+                                data, err);
+        rfa_go[z] = 1'b0;
+      end
+    end
+  end
+
+  // Reset tiers in mid-traffic with accesses in the lead, in reset and in the first open cycle
+  task automatic run_reset_first_access();
+    logic [MESH_Z-1:0] mask;
+    int unsigned quota;
+    quota = plusarg_uint("quota", 20);
+    mask = plusarg_uint("all_tiers", 0) != 0 ? '1 : MESH_Z'(1) << plusarg_uint("reset_tier", 0);
+    rfa_use_por = plusarg_uint("use_por", 0) != 0;
+    for (int z = 0; z < int'(MESH_Z); z++) begin
+      rfa_armed[z] = 1'b0;
+      rfa_opens[z] = 0;
+      rfa_first_valid[z] = 0;
+      rfa_first_taken[z] = 0;
+      rfa_first_apb[z] = 0;
+      rfa_first_apb_ok[z] = 0;
+      rfa_closed_taken[z] = 0;
+      rfa_lead_refused[z] = 0;
+      rfa_value[z] = 32'h0000_0100 + 32'(z);
+    end
+    wait_cycles(plusarg_uint("start_delay", 200));
+    start_traffic(quota, '1);
+    wait_cycles(plusarg_uint("reset_at", 150));
+
+    // Arm the watchers, then reset while traffic runs
+    for (int z = 0; z < int'(MESH_Z); z++) begin
+      if (!mask[z]) continue;
+      rfa_armed[z] = 1'b1;
+      rfa_go[z] = 1'b1;
+    end
+    pulse_reset(mask, rfa_use_por, plusarg_uint("reset_len", 20));
+    start_traffic(quota, '1);
+    for (int z = 0; z < int'(MESH_Z); z++) while (rfa_go[z]) @(posedge clk[z]);
+    wait_cycles(4);
+    for (int z = 0; z < int'(MESH_Z); z++) rfa_armed[z] = 1'b0;
+
+    // Judge each reset tier
+    for (int z = 0; z < int'(MESH_Z); z++) begin
+      if (!mask[z]) continue;
+      $display("%0t: tier %0d first open cycle: %0d of %0d initiator ports offered, %0d taken",
+               $time, z, rfa_first_valid[z], T, rfa_first_taken[z]);
+      check(rfa_opens[z] == 1, $sformatf("tier %0d ports opened once (%0d)", z, rfa_opens[z]));
+      check(rfa_closed_taken[z] == 0, $sformatf(
+            "tier %0d ports quiet while closed (%0d transfers)", z, rfa_closed_taken[z]));
+      check(rfa_first_valid[z] != 0, $sformatf("tier %0d AXI request in the first open cycle", z));
+      check(rfa_first_apb[z] == 1 && rfa_first_apb_ok[z] == 1, $sformatf(
+            "tier %0d APB write in the first open cycle accepted (%0d access, %0d ok)", z,
+            rfa_first_apb[z], rfa_first_apb_ok[z]));
+      if (!rfa_use_por)
+        check(rfa_lead_refused[z] == 1, $sformatf(
+              "tier %0d APB read in the link-reset lead answered PSLVERR with 0", z));
+      csr_expect(z, bn_csr_map_pkg::REG_GATE_THRESHOLD, rfa_value[z],
+                 "GATE_THRESHOLD written in the first open cycle");
+    end
+    wait_done();
+    check(1'b1, "traffic completed after the reset");
+  endtask
+
   // Run a scenario of this group, if the name is one of them
   task automatic run_csr_scenario(string name, output bit found);
     found = 1'b1;
@@ -683,6 +807,7 @@
       "csr_mode_merge": run_csr_mode_merge();
       "csr_mode_reset_mid": run_csr_mode_reset_mid();
       "csr_stale": run_csr_stale();
+      "reset_first_access": run_reset_first_access();
       default: found = 1'b0;
     endcase
   endtask

@@ -143,8 +143,9 @@ Weaknesses found and not yet fixed
        recovery. The stimulus passes at 2x2x4
        (``mesh_small/poweron_first_access``, ``reset_first_por_all``). It
        has not been reproduced at 4x4x4, because no 4x4x4 testbench build
-       has completed on the shared machine. One attempt was stopped by the
-       out-of-memory killer during the tile's hierarchical verilation.
+       has completed and run. Earlier attempts ran out of memory on the
+       testbench's route model, whose recursive reachability search is now
+       iterative.
        ``mesh/poweron_first_access`` and ``noc_elab_full``
        ``first_cycle_4x4x4_*`` keep the stimulus (``make test-full``). No
        root cause is claimed.

@@ -462,6 +462,10 @@ any initiator has more than 32 of either kind open at once.
    * - mesh ``poweron_first_access``
      - Traffic that starts in the first cycle after power-on reset
      - R
+   * - mesh ``reset_first_por_all``
+     - ``por_n`` of every tier in mid-traffic on all 64 initiators, with the
+       checks of the ``mesh_small`` run of the same name
+     - R
    * - mesh ``latency``
      - Zero-load latency with one packet in flight, over three hops in x, in
        y and in z

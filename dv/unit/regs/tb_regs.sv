@@ -140,7 +140,7 @@ module tb_regs;
     foreach (seen[name]) if (!expected.exists(name)) error($sformatf("%s not in the map", name));
   endtask
 
-  // Register blocks under test: a full 4x4 tier and a 2x2 tier with undefined router offsets
+  // Blocks under test, a 4x4 tier and a 2x2 tier
   logic clk;
   logic [BLOCKS-1:0] por_n;
   logic [BLOCKS-1:0] rst_n;
@@ -264,7 +264,7 @@ module tb_regs;
     end
   endfunction
 
-  // Count the events of the current cycle, sampled with the design at the rising edge
+  // Count events at each rising edge
   always @(posedge clk) begin
     for (int b = 0; b < int'(BLOCKS); b++) begin
       int unsigned tiles;
@@ -281,7 +281,7 @@ module tb_regs;
     end
   end
 
-  // Expected read value of one offset, or no value where the offset is undefined
+  // Predict the read value of one offset
   function automatic bit model_read(int unsigned b, logic [11:0] addr, output logic [31:0] value);
     int unsigned tiles;
     tiles = mesh_side(b) * mesh_side(b);
@@ -316,7 +316,7 @@ module tb_regs;
     return 1'b1;
   endfunction
 
-  // Apply an accepted write to the model
+  // Apply an accepted write
   function automatic void model_write(int unsigned b, logic [11:0] addr, logic [31:0] data);
     int unsigned tiles;
     tiles = mesh_side(b) * mesh_side(b);
@@ -351,7 +351,7 @@ module tb_regs;
     mode_adopt_value[b] = MODE_BALANCED;
   endtask
 
-  // One APB transfer: setup, then the access phase, sampled just before its rising edge
+  // Run one APB transfer, sampled just before the access edge
   task automatic apb(int unsigned b, bit write, logic [11:0] addr, logic [31:0] data,
                      logic [3:0] strb, output logic [31:0] rdata, output bit err);
     @(negedge clk);
@@ -423,7 +423,7 @@ module tb_regs;
     end
   endtask
 
-  // Reset pulses on one block
+  // Pulse the resets of one block
   task automatic pulse(int unsigned b, bit power_on);
     @(negedge clk);
     if (power_on) por_n[b] = 1'b0;
@@ -446,7 +446,7 @@ module tb_regs;
       mode_match[b] = 1'b1;
       check_all(b, "after por_n");
 
-      // Scan the whole window for defined offsets
+      // Scan the whole window
       $display("%0t: block %0d, reading all 1024 words", $time, b);
       for (int w = 0; w < 1024; w++) check_read(b, 12'(4 * w), "scan");
 
@@ -465,7 +465,7 @@ module tb_regs;
         end
       end
 
-      // Refused transfers change nothing
+      // Refuse bad transfers
       $display("%0t: block %0d, refused transfers", $time, b);
       for (int w = 0; w < 1024; w++) begin
         logic [31:0] unused;
@@ -489,7 +489,7 @@ module tb_regs;
       check_write(b, REG_MODE, mode_value(ROUTE_XYZ, SEL_COST), 1'b0, "MODE while all idle");
       check_all(b, "after refused transfers");
 
-      // Every transfer in reset fails, reads 0 and changes nothing
+      // Try transfers in reset
       $display("%0t: block %0d, transfers in reset", $time, b);
       check_write(b, REG_HOLD, 32'h1, 1'b0, "HOLD before reset");
       @(negedge clk);
@@ -519,7 +519,7 @@ module tb_regs;
       model_write(b, REG_GATE_THRESHOLD, 32'h0000_0042);
       check_all(b, "after rst_n");
 
-      // A read in the first cycle after por_n returns reset values
+      // Read in the first cycle after por_n
       @(negedge clk);
       por_n[b] = 1'b0;
       rst_n[b] = 1'b0;
@@ -562,7 +562,7 @@ module tb_regs;
       end
       mode_match[b] = 1'b1;
 
-      // Random events on every tile, then read each count
+      // Drive random events, then read each count
       for (int round = 0; round < 4; round++) begin
         $display("%0t: block %0d, event round %0d", $time, b, round);
         repeat (200) begin
@@ -593,7 +593,7 @@ module tb_regs;
         check_all(b, $sformatf("after clearing in round %0d", round));
       end
 
-      // A tier reset clears every counter
+      // Clear every counter with a tier reset
       pulse(b, 1'b0);
       check_all(b, "counters after rst_n");
     end
@@ -647,13 +647,13 @@ module tb_regs;
       mode_adopt[b] = 1'b0;
       check_read(b, REG_MODE, "MODE after an offer to a written tier");
 
-      // A tier reset keeps the mode and its known state
+      // Keep the mode across a tier reset
       pulse(b, 1'b0);
       repeat (2) @(negedge clk);
       if (!mode_known[b]) error("mode not known after rst_n");
       check_all(b, "after rst_n with a written mode");
 
-      // Configuration outputs follow the registers
+      // Compare the configuration outputs
       mode_match[b] = 1'b0;
       @(negedge clk);
       if (!cfg[b].inject_hold) error("injection open with a mode disagreement");

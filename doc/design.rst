@@ -269,7 +269,10 @@ acts as an empty receiver toward the router, so the router's Up or Down
 credits stay home. The tile's idle status does not use this flag, because
 it also rises for a far tier held in reset for a long time. A vertical link
 counts as idle only once it is up, unless ``tier_id`` places the tile at
-the top or bottom of the stack on that side.
+the top or bottom of the stack on that side, or the session is down while
+the far router reads ``sleep`` = 1. The link clears its pointers for about
+12 cycles after the far router powers off, and a neighbor that counted this
+as work would abort its own drain and restart its idle count.
 
 Network interfaces
 ------------------

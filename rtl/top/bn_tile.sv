@@ -747,12 +747,16 @@ module bn_tile
   // Count a vertical link as idle once it is up and drained, or down while one end sleeps, unless
   // the stack has no tier on that side. The vlink's own edge flag also rises for a far tier held
   // long in reset, so it is not used.
+  // A session that is down toward a sleeping tier is not waited on. Its pointers clear for a few
+  // cycles after the far router powers off, and counting that as work would restart the idle
+  // count of every neighbor that is draining at the time.
   logic up_quiet;
   logic down_quiet;
 
-  assign up_quiet = up_absent_i || ((up_link_up_o || up_far_sleep || !links_on) && up_idle);
-  assign down_quiet = down_absent_i
-      || ((down_link_up_o || down_far_sleep || !links_on) && down_idle);
+  assign up_quiet = up_absent_i || (up_far_sleep && !up_link_up_o)
+      || ((up_link_up_o || !links_on) && up_idle);
+  assign down_quiet = down_absent_i || (down_far_sleep && !down_link_up_o)
+      || ((down_link_up_o || !links_on) && down_idle);
 
   assign idle_o = router_idle & init_idle & tgt_idle & up_quiet & down_quiet;
 

@@ -188,9 +188,20 @@ Weaknesses found and not yet fixed
      - The 2x2x4 runs ``pwr_wake_off``, ``pwr_off_path``, ``pwr_random_off``,
        ``pwr_reset_off``, ``pwr_commit_off`` and ``pwr_stale_hold`` lower
        ``OFF_THRESHOLD`` to 800 through the register port and are in the
-       per-landing list, with 4x4x4 versions in ``make test-full``. They
-       have not yet run against the neighbor handshake, so they stay listed
-       as known failing until they do.
+       per-landing list, with 4x4x4 versions in ``make test-full`` that
+       have not run against the neighbor handshake. In the 2x2x4 runs every
+       router reaches Off about 930 cycles after traffic ends.
+       ``pwr_wake_off`` and ``pwr_reset_off`` still fail one check. It
+       requires every bond pair to have been still for 100 cycles in the
+       cycle of the last ``pctl_off_ack``, but the pointers of the last
+       sessions to end are cleared 70 to 80 cycles before that, as the
+       link session rules require.
+   * - Tier reset with a short ``OFF_THRESHOLD``
+     - In ``mesh_small/pwr_stale_hold`` the tier whose ``OFF_THRESHOLD`` is 1
+       is reset while its neighbors are off. Its four routers then stay
+       Active for the 1,400 cycles the test waits, so they never power off
+       again and the stale-hold cover count stays 0. The cause has not been
+       found.
    * - Stale ``hold`` at the top level (``PWR-10``)
      - The stale answer lasts only the two bond synchronizers, about six
        cycles after ``sleep`` falls, and every wake that the mesh testbench
@@ -204,8 +215,7 @@ Weaknesses found and not yet fixed
        from a calibration read and sweep around it, because the cost
        network's bring-up resend had moved the cycle out of the old fixed
        window. The mesh sweep sees the commit only through ``pwr_state_o``
-       and ``pctl_off_req``. ``mesh_small/pwr_commit_gate`` has not run
-       since the change and stays listed as known failing until it passes.
+       and ``pctl_off_req``. Both pass at 2x2x4.
    * - Horizontal handshake at the top level
      - The mesh testbench checks ``sleep`` and ``hold`` only on the bond,
        because the horizontal links are inside the tier, so rules P2 and

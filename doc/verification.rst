@@ -1266,13 +1266,20 @@ Results
        same as through awake routers
    * - Commit-cycle sweep (``mesh_small/pwr_commit_gate``)
      - both cover counts non-zero, no loss
-     - Not run since the sweep was aimed from a calibration read. The
-       last run of the old fixed window missed the commit cycle.
+     - Pass. Both cover counts are 1, for Clock-gated and for power-off
+       (``pwr_commit_off``)
    * - Power-off runs (``mesh_small/pwr_wake_off``, ``pwr_off_path``,
        ``pwr_random_off``, ``pwr_reset_off``, ``pwr_commit_off``,
        ``pwr_stale_hold``)
      - as in the table above, wake from Off reported
-     - Not run yet against the neighbor handshake
+     - Every router reaches Off 853 to 935 cycles after the mesh goes idle
+       with ``OFF_THRESHOLD`` at 800. ``pwr_off_path`` wakes exactly the
+       routers on each model path (7, 8 and 5), and ``pwr_random_off``
+       passes with 32 power-offs and 16 power cycles. The wake from Off for
+       a read from node 0 to node 15 adds 457 cycles (reported).
+       ``pwr_wake_off`` and ``pwr_reset_off`` fail only their vertical link
+       stillness check, and ``pwr_stale_hold`` fails after its tier reset
+       (see the known issues)
    * - Random traffic with gating (``mesh_small/pwr_random_gate``)
      - no loss, gating seen
      - Scoreboard clean, 117 gate and 101 wake events

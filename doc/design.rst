@@ -272,7 +272,10 @@ counts as idle only once it is up, unless ``tier_id`` places the tile at
 the top or bottom of the stack on that side, or the session is down while
 the far router reads ``sleep`` = 1. The link clears its pointers for about
 12 cycles after the far router powers off, and a neighbor that counted this
-as work would abort its own drain and restart its idle count.
+as work would abort its own drain and restart its idle count. For the same
+reason the router counts the credits of its Up and Down outputs toward idle
+only while the bond session is up. After a tier reset those credits return
+only with the next session, which waits for the far router to wake.
 
 Network interfaces
 ------------------

@@ -455,6 +455,15 @@ module bn_router
       .out_alloc_o     (out_alloc)
   );
 
+  // Count the vertical outputs toward idle only while their session is up
+  port_mask_t idle_ports;
+
+  always_comb begin
+    idle_ports = '1;
+    idle_ports[PORT_UP] = link_up[PORT_UP];
+    idle_ports[PORT_DOWN] = link_up[PORT_DOWN];
+  end
+
   // Crossbar and outputs
   bn_xbar_out #(
       .VERT_OUT_UNREG    (VERT_OUT_UNREG),
@@ -470,6 +479,7 @@ module bn_router
       .in_flit_i   (s2_flit),
       .credit_i    (tx_credit),
       .ready_i     (tx_ready),
+      .idle_ports_i(idle_ports),
       .out_valid_o (tx_valid),
       .out_vc_o    (tx_vc),
       .out_flit_o  (tx_flit),

@@ -17,6 +17,7 @@ module bn_xbar_out
     input  flit_t [NUM_PORTS-1:0]                            in_flit_i,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_i,
     input  logic  [NUM_PORTS-1:0]                            ready_i,
+    input  logic  [NUM_PORTS-1:0]                            idle_ports_i,
     output logic  [NUM_PORTS-1:0]                            out_valid_o,
     output logic  [NUM_PORTS-1:0][   VC_W-1:0]               out_vc_o,
     output flit_t [NUM_PORTS-1:0]                            out_flit_o,
@@ -200,12 +201,14 @@ module bn_xbar_out
   end
 
   // Output side idle
-  // An output whose receiver is not ready is a mesh edge and never gets its credits.
+  // An output whose receiver is not ready is a mesh edge and never gets its credits. A vertical
+  // output with no bond session is left out as well, because after a tier reset its credits come
+  // back only with the next session, and that waits for the far router to wake.
   always_comb begin
     idle_o = (s2_valid_q == '0) && (out_valid_q == '0);
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (ready_i[o]) begin
+        if (ready_i[o] && idle_ports_i[o]) begin
           idle_o = idle_o && (count_q[o][v] == CREDIT_W'(out_depth(port_e'(o))));
         end
       end

@@ -195,13 +195,8 @@ Weaknesses found and not yet fixed
        requires every bond pair to have been still for 100 cycles in the
        cycle of the last ``pctl_off_ack``, but the pointers of the last
        sessions to end are cleared 70 to 80 cycles before that, as the
-       link session rules require.
-   * - Tier reset with a short ``OFF_THRESHOLD``
-     - In ``mesh_small/pwr_stale_hold`` the tier whose ``OFF_THRESHOLD`` is 1
-       is reset while its neighbors are off. Its four routers then stay
-       Active for the 1,400 cycles the test waits, so they never power off
-       again and the stale-hold cover count stays 0. The cause has not been
-       found.
+       link session rules require. ``pwr_stale_hold`` fails only its cover
+       count (next entry).
    * - Stale ``hold`` at the top level (``PWR-10``)
      - The stale answer lasts only the two bond synchronizers, about six
        cycles after ``sleep`` falls, and every wake that the mesh testbench

@@ -1277,9 +1277,10 @@ Results
        routers on each model path (7, 8 and 5), and ``pwr_random_off``
        passes with 32 power-offs and 16 power cycles. The wake from Off for
        a read from node 0 to node 15 adds 457 cycles (reported).
-       ``pwr_wake_off`` and ``pwr_reset_off`` fail only their vertical link
-       stillness check, and ``pwr_stale_hold`` fails after its tier reset
-       (see the known issues)
+       After a reset of the tier whose ``OFF_THRESHOLD`` is 1 its routers
+       are off again within 175 cycles. ``pwr_wake_off`` and
+       ``pwr_reset_off`` fail only their vertical link stillness check, and
+       ``pwr_stale_hold`` only its cover count (see the known issues)
    * - Random traffic with gating (``mesh_small/pwr_random_gate``)
      - no loss, gating seen
      - Scoreboard clean, 117 gate and 101 wake events

@@ -21,7 +21,7 @@ units=(
   "ni_init|rtl/ni/bn_ni_init*.sv|ni_init/ni_init_mix"
   "ni_tgt|rtl/ni/bn_ni_tgt*.sv|ni_tgt/ni_tgt_random_1"
   "pwr|rtl/pwr/bn_pwr*.sv|pwr/pwr_sleep_wake"
-  "csr|rtl/csr/bn_csr*.sv|mesh_small/csr_access"
+  "csr|rtl/csr/bn_csr*.sv|regs/regs_access"
 )
 
 # Fixed operator list, tried in this order on each drawn line

@@ -14,26 +14,10 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - Cost saturating at its maximum under hotspot load at 4x4x4
-     - ``mesh/cost_saturation`` has not run (see the 4x4x4 entry below).
-       ``mesh_small/cost_saturation`` passes at 2x2x4: the tables reach 254
-       with ``COST_CFG.CLAMP`` at 255 and recover to the hop counts.
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
    * - Coverage (``make coverage``)
      - Not collected. No line, branch or cover-point figure is claimed.
-   * - Cost convergence on the 4x4x4 mesh
-     - ``mesh/cost_convergence`` has not run yet (see the 4x4x4 entry
-       below). The 2x2x4 run (``mesh_small/cost_convergence``) covers the
-       rule at a diameter of 5.
-   * - Zero-load latency in every routing mode at 4x4x4
-     - ``mesh/latency_modes`` has not run (see the 4x4x4 entry below).
-       ``mesh_small/latency_modes`` passes in all five routing and selection
-       modes at 2x2x4, over one hop in x and y.
-   * - Forced early turn (corner case C4) at 4x4x4
-     - ``mesh/turn_corner`` has not run (see the 4x4x4 entry below).
-       ``mesh_small/turn_corner`` passes at 2x2x4, where every forbidden
-       turn sits at the first hop.
 
 Missed targets
 --------------
@@ -45,47 +29,25 @@ Missed targets
    * - Item
      - Reason and effect
    * - CI time of thirty minutes
-     - Not timed end to end with the current layout. Before the 4x4x4 mesh
-       joined ``make test``, ``.ci/run`` took about 39 minutes on 8 shared
-       cores (28.0 through ``make test`` and 11 for ``make mutants-ci``, one
-       after the other). The 4x4x4 build now takes 6 minutes 55 seconds
-       (3.1 GB peak) and simulates about 200 cycles a second, and the
-       ``mesh_small`` build and its 42 runs take 3 minutes 55 seconds.
-       ``noc_elab`` is still built as a whole, because it holds meshes of
-       two sizes, so its compile is the longest step left.
-   * - All 64 initiators under random traffic (4x4x4)
-     - Not run in CI yet. The 4x4x4 build now works (the tile is built
-       once as a library, 6 minutes 55 seconds in all), and
-       ``mesh/latency`` and ``mesh/cost_convergence`` pass on it. The
-       per-landing 4x4x4 runs are in ``dv/top/mesh/tests.txt`` (``make
-       test``): ``random_fill``, ``full_reset``, ``tier_reset_0`` to ``3``,
-       ``poweron_first_access``, ``poweron_first_access_all``,
-       ``latency_modes``, ``cost_convergence``, ``cost_saturation`` and
-       ``turn_corner``.
-   * - Saturation on the 4x4x4 mesh
-     - Not judged. The three 4x4x4 runs of ``make saturation``
-       (``dv/top/mesh/tests_sat.txt``) need a 4x4x4 build, and none has
-       finished (see the entry above), so the 0.30 flits/cycle/node target
-       and the mode comparison at full size are not measured. Only the
-       2x2x4 sweep (``TESTS=mesh_small make saturation``) has run. The
-       simulation speed of the 4x4x4 mesh is not known, so the sweep is
-       sized from the 2x2x4 runs (about 170 cycles per second at 2x2x4
-       under load) and whether it ends in about 30 minutes is not measured.
-   * - Multi-hop horizontal latency
-     - ``mesh/latency_modes`` measures three hops in x, y and z, but it has
-       not run yet (see the 4x4x4 entry). ``mesh_small/latency`` measures one
-       horizontal hop only.
+     - @CI_TIME@
+   * - Router flop-cycles under enable at 5 % load
+     - @ENABLE@
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
        rate. ``vlink/loop_drift`` is listed as known failing.
-   * - Router flop-cycles under enable at 5 % load
-     - Missed: 32.09 % against 15 % (``make enable-count``, before the
-       power-off handshake was merged). The router's own clock gate is
-       enabled in 99.75 % of the cycles at 5 % load, and 5,985 of its
-       20,104 flops have no finer enable below that gate. Why the router
-       clock runs in almost every cycle at this load has not been found.
-       The figure was 3.44 % before the cost network joined the router.
+   * - Balanced mode saturates below conventional mode
+     - The requirement asks for the comparison to be printed and a loss to
+       be listed. ``make saturation`` on the 4x4x4 mesh gave a saturation
+       load of 0.467 against 0.546 flits/cycle/node under uniform traffic,
+       0.213 against 0.252 under transpose and 0.338 against 0.351 under
+       hotspot, for balanced mode with cost selection against conventional
+       mode with buffer-level selection. The 2x2x4 sweep shows the same
+       order (0.653 against 0.668, 0.438 against 0.453, 0.615 against
+       0.617). Balanced mode with cost selection meets its own target
+       (0.30 or more under uniform traffic). No cause is claimed. Candidates
+       are the cost table's use of the Local-port admissible set (DR-16) and
+       ranks that lag the buffers under load.
    * - Tile size
      - 246,392 cells, 35,768 flops, 191 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
@@ -100,9 +62,12 @@ Missed targets
        input budget of 750 ps although they never change in operation, and
        run through allocation into the input buffers' clock-gate enables.
        Between registers the worst slack is +782.7 ps.
-       No placed timing exists (see ``make pnr``).
+       No placed timing exists (see ``make pnr``). The power-off changes
+       added a refund check to the vertical credit path into allocation
+       and a session term to the router's idle output after that synthesis
+       run; neither has been timed.
    * - ``make pnr``
-     - Not run. A whole tile of about 238,000 cells does not fit the
+     - Not run. A whole tile of about 246,000 cells does not fit the
        machine's memory, and a unit-by-unit run was not set up. No layout,
        routing or sign-off timing result is claimed.
    * - Gate-level run from X of the synthesized tile
@@ -123,37 +88,21 @@ Weaknesses found and not yet fixed
        for a packet entering from Local, so a router can advertise a path
        that a packet arriving through another port may not turn into. Its
        effect on saturation is not measured yet.
-   * - Balanced mode saturates below conventional mode at 2x2x4
-     - ``TESTS=mesh_small make saturation`` (seeds 81 to 83) gave a
-       saturation load of 0.653 against 0.668 flits/cycle/node under uniform
-       traffic, 0.438 against 0.453 under transpose and 0.615 against 0.617
-       under hotspot, for balanced mode with cost selection against
-       conventional mode with buffer-level selection. Two more uniform seeds
-       gave 0.627 against 0.673 and 0.625 against 0.700, so the uniform loss
-       holds on every seed run. No cause is claimed, and the comparison at
-       4x4x4 is not made yet.
-   * - Power-on abort at 4x4x4
+   * - Power-on fault seen once at 4x4x4
      - A first top-level run at 4x4x4, made before the register block and
        the cost network were added, answered requests issued in the first
-       cycle after power-on with SLVERR and left some unanswered. For a
-       mapped burst of up to 8 beats an initiator NI makes SLVERR only in
-       two ways. Either its tier enters recovery after injecting the
-       request (an abort), or a poisoned response arrives because a
-       vertical link session ended after recovery. Nothing that differs at
-       4x4x4 was found to do either: the address decode, the sequencer's
-       2 x ``RST_LEAD`` hold after every reset, the armed recovery exit,
-       the mode merge and the abort, which marks injected slots only. The
+       cycle after power-on with SLVERR and left some unanswered. It does
+       not reproduce on the current RTL: ``mesh/poweron_first_access`` (the
+       original stimulus), ``mesh/poweron_first_access_all`` (every
+       initiator in the first cycle), ``mesh/reset_first_por_all`` and the
+       ``noc_elab_full`` ``first_cycle_4x4x4_*`` runs pass in every landing.
+       The same runs also pass with the reset sequencer's later change (the
+       link reset held 2 x ``RST_LEAD`` after ``por_n``) taken out in a
+       scratch copy, so that change is not shown to be the fix. The
        ``recover_poweron`` and ``recover_poweron_seq`` runs power the stack
        up in 63 release orders and spacings and find no second entry into
-       recovery. The stimulus passes at 2x2x4
-       (``mesh_small/poweron_first_access``, ``reset_first_por_all``). It
-       has not been reproduced at 4x4x4, because no 4x4x4 testbench build
-       has completed and run. Earlier attempts ran out of memory on the
-       testbench's route model, whose recursive reachability search is now
-       iterative.
-       ``mesh/poweron_first_access`` and ``noc_elab_full``
-       ``first_cycle_4x4x4_*`` keep the stimulus (``make test-full``). No
-       root cause is claimed.
+       recovery. No root cause is claimed, because the failing build is not
+       kept and the fault could not be reproduced.
    * - Selection mode after a lone ``por_n``
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
@@ -170,11 +119,6 @@ Weaknesses found and not yet fixed
        with both tiers on one clock only. No test crosses a phase offset
        during a power-off, and PWR-03 (a new drain while the old ``hold``
        is still crossing) is met by the abort sweep, not at a chosen cycle.
-   * - Clock-gating measurements at 4x4x4
-     - Gating of every router and vertical link after 2,000 idle cycles and
-       flop-cycles under enable are measured on the 2x2x4 mesh only
-       (``mesh_small/pwr_idle_gate``, ``make enable-count``). The 4x4x4
-       run ``mesh/pwr_idle_gate`` has not run (see the 4x4x4 entry).
    * - Late-write check after a reset
      - ``+check_late_writes`` is set only in the local-recovery runs and the
        4x4x4 reset runs. An earlier form that also judged writes still waiting in
@@ -227,9 +171,3 @@ Weaknesses found and not yet fixed
        placeholder register-file libraries. The load run's VCD holds the
        whole testbench (4.7 GB for 4,000 cycles), because Verilator ignores
        the scope given to ``$dumpvars``.
-   * - Mutant rows not yet run
-     - The register block's
-       rows M32 to M34 are drawn but have not been run, because each needs
-       its own ``mesh_small`` build. These rows are outside ``make
-       mutants-ci`` until they are killed. The pool has 30 rows: 4 rows left
-       it when their lines were rewritten, and a top-up draw replaced them.

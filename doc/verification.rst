@@ -634,7 +634,7 @@ any initiator has more than 32 of either kind open at once.
      - ``make test``, mesh_small ``cost_convergence``
    * - Convergence after a hotspot burst, 4x4x4
      - 576 cycles or fewer
-     - not run
+     - 124 cycles (node 28), peak table value 68 during the burst
      - ``make test``, mesh ``cost_convergence``
    * - Saturation at 254 under hotspot load, then recovery, 2x2x4
      - 320 cycles or fewer once every count is zero
@@ -642,12 +642,12 @@ any initiator has more than 32 of either kind open at once.
      - ``make test``, mesh_small ``cost_saturation``
    * - Saturation at 254 under hotspot load, then recovery, 4x4x4
      - 576 cycles or fewer once every count is zero
-     - not run
+     - peak 254, recovered in 67 cycles (node 53)
      - ``make test``, mesh ``cost_saturation``
    * - Saturation under uniform traffic, balanced mode with cost selection
      - 0.30 flits/cycle/node or more (4x4x4)
-     - not run at 4x4x4. 0.653 at 2x2x4 (see Sustained load and saturation)
-     - ``make saturation``, mesh ``sat_uniform``
+     - 0.467 at 4x4x4 (0.653 at 2x2x4), see Sustained load and saturation
+     - ``make saturation``, mesh ``sat_uniform``; ``make test``, mesh ``sat_uniform_target``
 
 ``make test-full`` adds three soak runs at 4x4x4 (``random_soak``,
 ``random_soak_errors`` and ``full_reset_soak``) with quotas four to ten
@@ -685,30 +685,30 @@ request, write response). On the 2x2x4 mesh (``make test``, mesh_small
      - 6 or fewer
      - 4 or fewer
    * - Balanced, cost selection
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3
+     - 3
+     - 5
+     - 2 to 3
    * - Balanced, buffer-level selection
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3
+     - 3
+     - 5
+     - 2 to 3
    * - Conventional, cost selection
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3
+     - 3
+     - 5
+     - 2 to 3
    * - Conventional, buffer-level selection
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3
+     - 3
+     - 5
+     - 2 to 3
    * - XYZ
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3
+     - 3
+     - 5
+     - 2 to 3
 
 Sustained load and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -851,9 +851,54 @@ traffic (three seeds), 3 % under transpose and less than 1 % under hotspot, and
 this is on the known-issues list. The 0.30 target applies to the 4x4x4 mesh
 only.
 
-The 4x4x4 sweep (``make saturation``, mesh ``sat_uniform``,
-``sat_transpose`` and ``sat_hotspot``) has not run, because no 4x4x4 build
-has finished, so the 0.30 target is not judged yet.
+.. list-table:: Saturation, 4x4x4 mesh (``make saturation``, seeds 71 to 73)
+   :header-rows: 1
+   :widths: 16 28 18 20 18
+
+   * - Pattern
+     - Mode
+     - Zero-load latency (cycles)
+     - Saturation load (flits/cycle/node)
+     - Largest accepted (flits/cycle/node)
+   * - uniform
+     - balanced, cost selection
+     - 56.2
+     - 0.467
+     - 0.446
+   * - uniform
+     - conventional, buffer level
+     - 57.3
+     - 0.546
+     - 0.524
+   * - transpose
+     - balanced, cost selection
+     - 72.1
+     - 0.213
+     - 0.196
+   * - transpose
+     - conventional, buffer level
+     - 77.2
+     - 0.252
+     - 0.241
+   * - hotspot
+     - balanced, cost selection
+     - 57.5
+     - 0.338
+     - 0.298
+   * - hotspot
+     - conventional, buffer level
+     - 57.5
+     - 0.351
+     - 0.319
+
+Balanced mode with cost selection meets the 0.30 target under uniform
+traffic at 4x4x4, and saturates below conventional mode with buffer-level
+selection on all three patterns, by 14 % under uniform traffic, 15 % under
+transpose and 4 % under hotspot. The loss is on the known-issues list. The
+three runs take about seven minutes together on the shared machine once the
+mesh is built. On every landing, ``mesh sat_uniform_target`` measures
+balanced mode with cost selection at 0.20 and 0.30 flits/cycle/node under
+uniform traffic and fails if it saturates at or below 0.30.
 
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1489,11 +1534,6 @@ the known-issues list:
 * Mutants: ``make mutants-draw`` has drawn the table in
   ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
   This plan records no mutant score.
-* The 4x4x4 runs in ``dv/top/mesh/tests_full.txt`` (the 64-initiator
-  acceptance, latency over three hops, cost convergence and gating of the
-  whole mesh) have not run, because no 4x4x4 build has finished.
-* Throughput (A2) on the 4x4x4 mesh: ``make saturation`` has run on the
-  2x2x4 mesh only, because no 4x4x4 build has finished.
-* Power-off (A4 and C1): the power-off runs and ``pwr_stale_hold``
-  (``PWR-10``) are written but have not yet run against the neighbor
-  handshake.
+* The 4x4x4 power-off runs and soak runs in ``dv/top/mesh/tests_full.txt``
+  (``make test-full``) are run by hand, not on every landing. Their state is
+  in the known-issues list.

@@ -125,6 +125,10 @@ build_one() {
       tb_rules=(--eval="$tb_objs: override OPT_FAST := -O0"
         --eval="$tb_objs: override VK_PCH_I_FAST := -include V${top}__pch.h")
     fi
+    # Build the precompiled headers first, because a target-specific -O0 would otherwise also
+    # reach a header that make builds as a prerequisite of a testbench unit.
+    make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 "V${top}__pch.h.fast.gch" \
+      "V${top}__pch.h.slow.gch" || exit 1
     make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?

@@ -62,30 +62,32 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| Horizontal hop, zero load | 3 or fewer | 3 in each of the five routing and selection modes | `make test`, router/router_latency and mesh_small/latency_modes |
-| Vertical hop, zero load | 6 or fewer | 5 end to end per hop (3 in the link at fixed phase, 4 under drift) | `make test`, mesh_small/latency and vlink tests |
-| NI latency, each way | 4 or fewer | 2 to 3 | `make test`, ni_init/ni_init_latency, mesh_small/latency |
+| Horizontal hop, zero load | 3 or fewer | 3 per hop over three hops in x and in y on the 4x4x4 mesh, in each of the five routing and selection modes | `make test`, mesh/latency_modes |
+| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 4x4x4 mesh, in every mode (3 in the link at fixed phase, 4 under drift) | `make test`, mesh/latency_modes and vlink tests |
+| NI latency, each way | 4 or fewer | 2 to 3 in every mode | `make test`, mesh/latency_modes, ni_init/ni_init_latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +213.7 ps (from the tier strap `down_absent_i` through allocation to an input clock-gate enable), +782.7 ps between registers, WNS and TNS 0 | `make synth` |
 | Tile size | about 60,000 cells (plan) | 246,392 cells, 35,768 flops, 191 clock gates, 63 register-file macros | `make synth` |
 | Mesh size | | 15,802,756 cells, 2,294,448 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
-| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | not measured at 4x4x4, because no 4x4x4 build has finished. 0.653 on the 2x2x4 mesh | `make saturation` (mesh_small/sat_uniform) |
-| Saturation against conventional mode with buffer-level selection, 2x2x4 | printed per pattern | uniform 0.653 against 0.668, transpose 0.438 against 0.453, hotspot 0.615 against 0.617 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh_small/sat_*) |
-| Cost convergence, idle network | 64 x diameter | 38 cycles on the 2x2x4 mesh (bound 320) after a hotspot burst | `make test`, mesh_small/cost_convergence |
-| Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 19 cycles on the 2x2x4 mesh | `make test`, mesh_small/cost_saturation |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
+| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh/sat_*) |
+| Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
+| Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 67 cycles on the 4x4x4 mesh (19 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 32.09% at 0.050 flits/cycle/node, missed: the router's clock runs 99.75% of cycles and 5,985 of its 20,104 flops have no finer gate | `make enable-count` |
 | Tile power, slow corner, 5% load | reported | 65.7 mW for one tile (53.7 mW of it in the register-file macros), from the synthesized netlist with 5,354 pins annotated from the VCD | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off, AXI read to the tile's own slice | reported, not targeted | 31 cycles with a controller that answers in one cycle, 36 to 51 with ramps of 3 to 20 cycles (18 to an active tile) | `make test`, tile_pwr/tile_off_fast and tile_pwr/tile_off |
-| Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh | `make test`, mesh_small/pwr_idle_gate |
+| Every router and vertical link gated after 2,000 idle cycles | all | all 16 routers and every vertical link of the 2x2x4 mesh; the 4x4x4 run is in `make test-full` | `make test`, mesh_small/pwr_idle_gate |
+| 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, each tier reset alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
+| Router power-off, idle 2x2x4 mesh | every router reaches Off | all 16 routers Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads) | `make test`, mesh_small/pwr_random_off, pwr_off_path |
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | not timed with the 4x4x4 runs; about 39 minutes before them (28.0 through `make test`, 11 for `make mutants-ci`). The 4x4x4 build takes 6 min 55 s at 3.1 GB peak | `.ci/run` (`make ci`); `TESTS=mesh/latency make test` under `/usr/bin/time -v` |
 
-The 64-initiator runs, zero-load latency over three hops in every routing mode, cost convergence and saturation and the forced-turn runs at 4x4x4 are in `dv/top/mesh/tests.txt`, so `make test` runs them, but no 4x4x4 build has finished yet; see doc/known_issues.rst for their state.
+The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 
 ## Using it
 

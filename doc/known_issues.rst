@@ -132,18 +132,19 @@ Weaknesses found and not yet fixed
        a link cut. Per-router ``ROUTED_FLITS`` is exact only in XYZ mode,
        and adaptive modes check the sum over the network.
    * - Power-off runs on the mesh
-     - The 2x2x4 runs ``pwr_wake_off``, ``pwr_off_path``, ``pwr_random_off``,
-       ``pwr_reset_off``, ``pwr_commit_off`` and ``pwr_stale_hold`` lower
-       ``OFF_THRESHOLD`` to 800 through the register port and are in the
-       per-landing list, with 4x4x4 versions in ``make test-full`` that
-       have not run against the neighbor handshake. In the 2x2x4 runs every
-       router reaches Off about 930 cycles after traffic ends.
-       ``pwr_wake_off`` and ``pwr_reset_off`` still fail one check. It
-       requires every bond pair to have been still for 100 cycles in the
-       cycle of the last ``pctl_off_ack``, but the pointers of the last
-       sessions to end are cleared 70 to 80 cycles before that, as the
-       link session rules require. ``pwr_stale_hold`` fails only its cover
-       count (next entry).
+     - The 2x2x4 runs lower ``OFF_THRESHOLD`` to 800 and the 4x4x4 runs
+       (``make test-full``) to 4,000 through the register port, except
+       ``mesh/pwr_wake_off``, which keeps the reset value. ``pwr_off_path``,
+       ``pwr_commit_off`` and ``pwr_random_off`` pass at 2x2x4, and
+       ``pwr_off_path``, ``pwr_commit_off`` and ``pwr_stale_hold`` pass at
+       4x4x4. ``pwr_wake_off`` and ``pwr_reset_off`` fail one check at both
+       sizes. It requires every bond pair to have been still for 100 cycles
+       at the last ``pctl_off_ack``, but the pointers of the last sessions
+       to end are cleared 70 to 80 cycles before that, as the link session
+       rules require, so the check and the specification disagree and the
+       check has not been changed. ``mesh/pwr_random_off`` sends every
+       router to Off but wakes none of them again within the run, so its
+       check on power cycles fails; the run is not yet sized for 4x4x4.
    * - Stale ``hold`` at the top level (``PWR-10``)
      - The stale answer lasts only the two bond synchronizers, about six
        cycles after ``sleep`` falls, and every wake that the mesh testbench

@@ -30,8 +30,6 @@ Missed targets
      - Reason and effect
    * - CI time of thirty minutes
      - @CI_TIME@
-   * - Router flop-cycles under enable at 5 % load
-     - @ENABLE@
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full

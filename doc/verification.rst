@@ -1373,12 +1373,13 @@ Results
      - Scoreboard clean, 117 gate and 101 wake events
    * - Router flop-cycles under enable at 5 % load (``make enable-count``)
      - 15 % or less
-     - 32.09 %, missed (2,064 million of 6,433 million router flop-cycles,
-       16 tiles, 20,000 cycles at a measured 0.050 flits/cycle/node). The
-       router has 20,104 flops. The router's own clock gate was enabled in
-       19,950 of the 20,000 cycles, and 5,985 flops sit directly behind it
-       with no finer gate, which gives 1,910 million of the flop-cycles.
-       The whole tile, NIs included, is at 64.65 %.
+     - 6.10 % (372 million of 6,110 million router flop-cycles, 16 tiles,
+       20,000 cycles at 0.050 flits/cycle/node). The router has 19,094
+       flops, 19,078 of them behind a clock gate. Before the cost tables were
+       put behind their own gates (one per eight entries), 5,985 flops sat
+       directly on the router's clock, which ran in 99.75 % of the cycles,
+       and the figure was 32.09 %. The whole tile, NIs included, is at
+       52.44 %.
    * - Tile power at the slow corner (``make power``)
      - reported
      - 65.7 mW for tier 1, tile 0 over cycles 1,300 to 5,300 of the load

@@ -83,6 +83,14 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
+   * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
+     - Data corruption, so it blocks a release. A read from node 16 to
+       node 3 that is in flight when tier 0 is reset completes with data
+       that no slice read returned. The tile idle count, the router's
+       vertical credit idle and the bond ``hold`` condition were each
+       restored to their earlier form in turn, and the fault stayed the
+       same to the cycle, so none of them is the cause. The other tier
+       resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

@@ -87,8 +87,10 @@ Weaknesses found and not yet fixed
        that no slice read returned. The tile idle count, the router's
        vertical credit idle and the bond ``hold`` condition were each
        restored to their earlier form in turn, and the fault stayed the
-       same to the cycle, so none of them is the cause. The other tier
-       resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
+       same to the cycle, so none of them is the cause. The run passed on
+       the tree before the later power-off changes to the links (the first
+       form of the neighbor handshake), and fails since them. The other
+       tier resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

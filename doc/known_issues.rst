@@ -28,8 +28,6 @@ Missed targets
 
    * - Item
      - Reason and effect
-   * - CI time of thirty minutes
-     - @CI_TIME@
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full

@@ -59,6 +59,13 @@ linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
 of C++ without saving any work. The mesh builds make the same split by
 hand instead (see the Mesh section).
 
+A ``.ci/run`` on a clean clone of this tree took 18 minutes 18 seconds on
+the 8-core development machine (``/usr/bin/time -v``): lint, elab, 240 test
+runs (235 passed, 5 known failing) and 30 mutant rows. The longest builds
+within it were ``noc_elab`` (980 seconds) and ``noc_elab_full`` (850
+seconds), which still build the whole network, and the 4x4x4 mesh (563
+seconds).
+
 Acceptance items
 ----------------
 

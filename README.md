@@ -85,7 +85,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | not timed with the 4x4x4 runs; about 39 minutes before them (28.0 through `make test`, 11 for `make mutants-ci`). The 4x4x4 build takes 6 min 55 s at 3.1 GB peak | `.ci/run` (`make ci`); `TESTS=mesh/latency make test` under `/usr/bin/time -v` |
+| CI run time, 8 cores | aim of 30 minutes | 18 min 18 s for `.ci/run` on a clean clone (lint, elab, 240 test runs and 30 mutants side by side; 235 passed, 5 known failing), 2.6 GB peak per process. The 4x4x4 build took 563 s and `noc_elab` 980 s within it | `.ci/run` under `/usr/bin/time -v` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 

@@ -62,9 +62,9 @@ hand instead (see the Mesh section).
 A ``.ci/run`` on a clean clone of this tree took 18 minutes 18 seconds on
 the 8-core development machine (``/usr/bin/time -v``): lint, elab, 240 test
 runs (235 passed, 5 known failing) and 30 mutant rows. The longest builds
-within it were ``noc_elab`` (980 seconds) and ``noc_elab_full`` (850
-seconds), which still build the whole network, and the 4x4x4 mesh (563
-seconds).
+within it were ``noc_elab`` (980 seconds), which still builds the whole
+network at two sizes, and ``noc_elab_full`` (850 seconds) and the 4x4x4
+mesh (563 seconds), both built around the tile library.
 
 Acceptance items
 ----------------

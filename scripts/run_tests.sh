@@ -13,10 +13,10 @@ build_dir=${BUILD_DIR:-build}/test
 jobs=${JOBS:-4}
 test_timeout=${TEST_TIMEOUT:-600}
 known_file=dv/known_failing.txt
-mesh_lock=/tmp/bn_mesh444.lock
+mesh_lock=${MESH_LOCK:-/tmp/bn_mesh444.lock}
 verilator_flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
-# Full-size testbenches take several GB each, so only one builds on the machine at a time
+# Full-size testbenches take several GB each, so only one builds at a time per lock (MESH_LOCK)
 full_size=" mesh noc_elab_full "
 
 # Largest builds first, so that they overlap the many small ones

@@ -3,134 +3,86 @@
 module tb_tile_pwr;
   import bn_pkg::*;
   import bn_top_pkg::*;
-  logic
-      clk = 0,
-      por_n,
-      rst_link_n,
-      rst_n,
-      recover_i = 0,
-      port_open_i,
-      up_absent_i = 1,
-      down_absent_i = 1;
-  node_t node_i = '0;
-  cfg_t  cfg_i;
-  logic s_awvalid = 0, s_awready;
-  logic [3:0] s_awid = 0;
-  logic [31:0] s_awaddr = 0;
-  logic [7:0] s_awlen = 0;
-  logic [2:0] s_awsize = 5;
-  logic [1:0] s_awburst = 1;
-  logic s_awlock = 0;
-  logic [3:0] s_awcache = 0;
-  logic [2:0] s_awprot = 0;
-  logic [3:0] s_awqos = 0;
-  logic s_wvalid = 0, s_wready;
-  logic [255:0] s_wdata = 0;
-  logic [31:0] s_wstrb = '1;
-  logic s_wlast = 1;
-  logic s_bvalid, s_bready = 1;
-  logic [3:0] s_bid;
-  logic [1:0] s_bresp;
-  logic s_arvalid = 0, s_arready;
-  logic [3:0] s_arid = 0;
-  logic [31:0] s_araddr = 0;
-  logic [7:0] s_arlen = 0;
-  logic [2:0] s_arsize = 5;
-  logic [1:0] s_arburst = 1;
-  logic s_arlock = 0;
-  logic [3:0] s_arcache = 0;
-  logic [2:0] s_arprot = 0;
-  logic [3:0] s_arqos = 0;
-  logic s_rvalid, s_rready = 1;
-  logic [3:0] s_rid;
-  logic [255:0] s_rdata;
-  logic [1:0] s_rresp;
-  logic s_rlast;
-  logic m_awvalid, m_awready = 1;
-  logic [3:0] m_awid;
-  logic [31:0] m_awaddr;
-  logic [7:0] m_awlen;
-  logic [2:0] m_awsize;
-  logic [1:0] m_awburst;
-  logic m_awlock;
-  logic [3:0] m_awcache;
-  logic [2:0] m_awprot;
-  logic [3:0] m_awqos;
-  logic m_wvalid, m_wready = 1;
-  logic [255:0] m_wdata;
-  logic [31:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid = 0, m_bready;
-  logic [3:0] m_bid = 0;
-  logic [1:0] m_bresp = 0;
-  logic m_arvalid, m_arready = 1;
-  logic [3:0] m_arid;
-  logic [31:0] m_araddr;
-  logic [7:0] m_arlen;
-  logic [2:0] m_arsize;
-  logic [1:0] m_arburst;
-  logic m_arlock;
-  logic [3:0] m_arcache;
-  logic [2:0] m_arprot;
-  logic [3:0] m_arqos;
-  logic m_rvalid = 0, m_rready;
-  logic [3:0] m_rid = 0;
-  logic [255:0] m_rdata = 0;
-  logic [1:0] m_rresp = 0;
-  logic m_rlast = 0;
-  link_fwd_t
-      east_fwd_i = '0,
-      east_fwd_o,
-      west_fwd_i = '0,
-      west_fwd_o,
-      north_fwd_i = '0,
-      north_fwd_o,
-      south_fwd_i = '0,
-      south_fwd_o;
-  link_bwd_t
-      east_bwd_i = '0,
-      east_bwd_o,
-      west_bwd_i = '0,
-      west_bwd_o,
-      north_bwd_i = '0,
-      north_bwd_o,
-      south_bwd_i = '0,
-      south_bwd_o;
-  bond_fwd_t up_fwd_o, up_fwd_i = '0, down_fwd_o, down_fwd_i = '0;
-  bond_bwd_t up_bwd_i = '0, up_bwd_o, down_bwd_i = '0, down_bwd_o;
+  import bn_dv_pkg::*;
 
-  logic pctl_off_req_o, pctl_off_ack_i;
-  logic [2:0] routed_o;
+  logic clk = 1'b0;
+  logic por_n;
+  logic rst_link_n;
+  logic rst_n;
+  logic port_open_i;
+  cfg_t cfg_i;
+  link_fwd_t east_fwd_i = '0;
+  link_fwd_t east_fwd_o;
+  link_fwd_t west_fwd_i = '0;
+  link_fwd_t west_fwd_o;
+  link_fwd_t north_fwd_i = '0;
+  link_fwd_t north_fwd_o;
+  link_fwd_t south_fwd_i = '0;
+  link_fwd_t south_fwd_o;
+  link_bwd_t east_bwd_i = '0;
+  link_bwd_t east_bwd_o;
+  link_bwd_t west_bwd_i = '0;
+  link_bwd_t west_bwd_o;
+  link_bwd_t north_bwd_i = '0;
+  link_bwd_t north_bwd_o;
+  link_bwd_t south_bwd_i = '0;
+  link_bwd_t south_bwd_o;
+  bond_fwd_t up_fwd_o;
+  bond_bwd_t up_bwd_o;
+  bond_fwd_t down_fwd_o;
+  bond_bwd_t down_bwd_o;
+  logic pctl_off_req_o;
+  logic pctl_off_ack_i;
+  int unsigned pctl_offs;
+  int unsigned pctl_ons;
+  int unsigned pctl_errors;
   pwr_state_e pwr_state_o;
-  logic
-      idle_o,
-      held_o,
-      up_link_up_o,
-      down_link_up_o,
-      up_edge_o,
-      down_edge_o,
-      stale_o,
-      decerr_o,
-      poison_o;
+  logic idle_o;
 
-  bn_tile dut (.*);
-
-  // Power controller
-  logic pctl_powered;
-  int unsigned pctl_offs, pctl_ons, pctl_aborts, pctl_errors;
-
-  bn_pctl_model u_pctl (
+  // Node 0 with no tier above or below
+  bn_tile_bench u_bench (
       .clk(clk),
+      .por_n(por_n),
+      .rst_link_n(rst_link_n),
       .rst_n(rst_n),
+      .node_i('0),
+      .cfg_i(cfg_i),
+      .recover_i(1'b0),
+      .port_open_i(port_open_i),
+      .up_absent_i(1'b1),
+      .down_absent_i(1'b1),
       .index_i(0),
-      .seed_i(1),
-      .off_req(pctl_off_req_o),
-      .off_ack(pctl_off_ack_i),
-      .powered(pctl_powered),
-      .off_count(pctl_offs),
-      .on_count(pctl_ons),
-      .abort_count(pctl_aborts),
-      .errors(pctl_errors)
+      .east_fwd_i(east_fwd_i),
+      .east_bwd_o(east_bwd_o),
+      .east_fwd_o(east_fwd_o),
+      .east_bwd_i(east_bwd_i),
+      .west_fwd_i(west_fwd_i),
+      .west_bwd_o(west_bwd_o),
+      .west_fwd_o(west_fwd_o),
+      .west_bwd_i(west_bwd_i),
+      .north_fwd_i(north_fwd_i),
+      .north_bwd_o(north_bwd_o),
+      .north_fwd_o(north_fwd_o),
+      .north_bwd_i(north_bwd_i),
+      .south_fwd_i(south_fwd_i),
+      .south_bwd_o(south_bwd_o),
+      .south_fwd_o(south_fwd_o),
+      .south_bwd_i(south_bwd_i),
+      .up_fwd_o(up_fwd_o),
+      .up_bwd_i('0),
+      .up_fwd_i('0),
+      .up_bwd_o(up_bwd_o),
+      .down_fwd_o(down_fwd_o),
+      .down_bwd_i('0),
+      .down_fwd_i('0),
+      .down_bwd_o(down_bwd_o),
+      .pctl_off_req_o(pctl_off_req_o),
+      .pctl_off_ack_o(pctl_off_ack_i),
+      .pctl_off_count_o(pctl_offs),
+      .pctl_on_count_o(pctl_ons),
+      .pctl_errors_o(pctl_errors),
+      .pwr_state_o(pwr_state_o),
+      .idle_o(idle_o)
   );
 
   // Neighbors in the plane are powered off. Each asks to sleep and answers this tile's sleep
@@ -140,14 +92,14 @@ module tb_tile_pwr;
 
   always @(posedge clk) begin
     sleep_seen <= {sleep_seen[254:0], east_fwd_o.sleep};
-    east_fwd_i.sleep  <= 1'b1;
-    west_fwd_i.sleep  <= 1'b1;
+    east_fwd_i.sleep <= 1'b1;
+    west_fwd_i.sleep <= 1'b1;
     north_fwd_i.sleep <= 1'b1;
     south_fwd_i.sleep <= 1'b1;
-    east_bwd_i.hold   <= sleep_seen[hold_lag-1];
-    west_bwd_i.hold   <= sleep_seen[hold_lag-1];
-    north_bwd_i.hold  <= sleep_seen[hold_lag-1];
-    south_bwd_i.hold  <= sleep_seen[hold_lag-1];
+    east_bwd_i.hold <= sleep_seen[hold_lag-1];
+    west_bwd_i.hold <= sleep_seen[hold_lag-1];
+    north_bwd_i.hold <= sleep_seen[hold_lag-1];
+    south_bwd_i.hold <= sleep_seen[hold_lag-1];
   end
 
   // Four-phase order and the off request as seen at the tile's pins
@@ -193,78 +145,39 @@ module tb_tile_pwr;
         off_threshold: 65536
     };
 
-  int rclk_edges = 0, cycles = 0, errors = 0;
+  int rclk_edges = 0;
+  int cycles = 0;
+  int errors = 0;
   string test_name = "tile_gate";
-  always @(posedge dut.router_clk) rclk_edges++;
+  always @(posedge u_bench.u_tile.router_clk) rclk_edges++;
   always @(posedge clk) cycles++;
-
-  // Answer reads with the address as data, writes with OKAY
-  logic [31:0] rd_addr_q;
-  logic rd_pending = 0, wr_pending = 0;
-  always @(posedge clk) begin
-    if (m_arvalid && m_arready) begin
-      rd_addr_q  <= m_araddr;
-      rd_pending <= 1;
-    end
-    if (rd_pending && !m_rvalid) begin
-      m_rvalid <= 1;
-      m_rdata <= {8{rd_addr_q}};
-      m_rlast <= 1;
-      m_rid <= 0;
-      rd_pending <= 0;
-    end else if (m_rvalid && m_rready) begin
-      m_rvalid <= 0;
-      m_rlast  <= 0;
-    end
-    if (m_wvalid && m_wready && m_wlast) wr_pending <= 1;
-    if (wr_pending && !m_bvalid) begin
-      m_bvalid   <= 1;
-      wr_pending <= 0;
-    end else if (m_bvalid && m_bready) m_bvalid <= 0;
-  end
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
 
+  // Read one beat, which the slice answers with the address
   task automatic do_read(logic [31:0] addr, output int lat);
-    int start = cycles;
-    @(negedge clk);
-    s_arvalid = 1;
-    s_araddr  = addr;
-    do @(posedge clk); while (!s_arready);
-    @(negedge clk);
-    s_arvalid = 0;
-    do @(posedge clk); while (!s_rvalid);
-    lat = cycles - start;
-    if (s_rdata[31:0] !== addr || s_rresp !== 0) begin
+    data_t data;
+    logic [1:0] resp;
+    int unsigned latency;
+    bit answered;
+    u_bench.read(addr, data, resp, latency, answered);
+    lat = int'(latency);
+    if (!answered || data[31:0] !== addr || resp !== 0) begin
       errors++;
-      $display("read %h got %h resp %0d", addr, s_rdata[31:0], s_rresp);
+      $display("read %h got %h resp %0d", addr, data[31:0], resp);
     end
   endtask
 
+  // Write one beat of the address pattern
   task automatic do_write(logic [31:0] addr);
-    @(negedge clk);
-    s_awvalid = 1;
-    s_awaddr  = addr;
-    s_wvalid  = 1;
-    s_wdata   = {8{addr}};
-    fork
-      begin
-        do @(posedge clk); while (!s_awready);
-        @(negedge clk);
-        s_awvalid = 0;
-      end
-      begin
-        do @(posedge clk); while (!s_wready);
-        @(negedge clk);
-        s_wvalid = 0;
-      end
-    join
-    do @(posedge clk); while (!s_bvalid);
-    if (s_bresp !== 0) begin
+    logic [1:0] resp;
+    bit answered;
+    u_bench.write(addr, {8{addr}}, resp, answered);
+    if (!answered || resp !== 0) begin
       errors++;
-      $display("write resp %0d", s_bresp);
+      $display("write resp %0d", resp);
     end
   endtask
 
@@ -296,7 +209,9 @@ module tb_tile_pwr;
 
   // Clock gating, the wake penalty and a reset while gated
   task automatic run_gate();
-    int lat, gated_lat, edges;
+    int lat;
+    int gated_lat;
+    int edges;
     reset_tile();
     // Wait out the cost tables' bring-up resend, one entry a cycle on every link, then the gate
     // threshold; 600 cycles covers six full resends of 64 entries
@@ -351,9 +266,9 @@ module tb_tile_pwr;
       errors++;
       $display("not gated at end");
     end
-    $display("vlink clock enables at end: up %0d down %0d", dut.u_vlink_up.link_en,
-             dut.u_vlink_down.link_en);
-    if (dut.u_vlink_up.link_en || dut.u_vlink_down.link_en) errors++;
+    $display("vlink clock enables at end: up %0d down %0d", u_bench.u_tile.u_vlink_up.link_en,
+             u_bench.u_tile.u_vlink_down.link_en);
+    if (u_bench.u_tile.u_vlink_up.link_en || u_bench.u_tile.u_vlink_down.link_en) errors++;
   endtask
 
   // Power off, check the pins, then wake with a read and a write
@@ -400,7 +315,7 @@ module tb_tile_pwr;
         do_read(32'h8000_0400 + 32'(delay * 64), lat);
         begin
           @(negedge clk);
-          seq_at = int'(dut.u_pwr.seq_q);
+          seq_at = int'(u_bench.u_tile.u_pwr.seq_q);
           seen[seq_at]++;
         end
       join
@@ -434,7 +349,7 @@ module tb_tile_pwr;
     $display("woken from off in %0d cycles", lat);
     // Sleep falls at once because every hold still reads 1; they fall hold_lag cycles later
     while (any_hold) begin
-      if (pwr_state_o == PWR_GATED && dut.u_pwr.idle_count_q >= 24'(cfg_i.off_threshold))
+      if (pwr_state_o == PWR_GATED && u_bench.u_tile.u_pwr.idle_count_q >= 24'(cfg_i.off_threshold))
         gated_with_hold++;
       wait_cycles(1);
     end
@@ -461,17 +376,12 @@ module tb_tile_pwr;
           // This read wakes the router and is dropped by the reset, as the integration rule
           // resets its initiator too
           while (!pctl_off_ack_i) wait_cycles(1);
-          @(negedge clk);
-          s_arvalid = 1;
-          s_araddr  = 32'h8000_0600;
-          do @(posedge clk); while (!s_arready);
-          @(negedge clk);
-          s_arvalid = 0;
-          while (int'(dut.u_pwr.seq_q) != 6) wait_cycles(1);
+          u_bench.send_read(32'h8000_0600);
+          while (int'(u_bench.u_tile.u_pwr.seq_q) != 6) wait_cycles(1);
         end
       endcase
       $display("reset at point %0d: step %0d, request %b, acknowledge %b", point,
-               int'(dut.u_pwr.seq_q), pctl_off_req_o, pctl_off_ack_i);
+               int'(u_bench.u_tile.u_pwr.seq_q), pctl_off_req_o, pctl_off_ack_i);
       @(negedge clk);
       rst_link_n = 0;
       wait_cycles(8);

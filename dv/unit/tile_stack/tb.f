@@ -1,6 +1,2 @@
--f rtl/bn_tile.f
--f rtl/bn_chk.f
-dv/common/bn_dv_pkg.sv
-dv/common/bn_pctl_model.sv
-dv/unit/tile_pair/tb_tile_pair.sv
+-f dv/unit/tile_pair/tb.f
 dv/unit/tile_stack/tb_tile_stack.sv

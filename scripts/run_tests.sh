@@ -75,6 +75,16 @@ build_tile_lib() {
   expand_list "$dir/tb.f" | sed -e "s#^rtl/top/bn_tile.sv\$#$work/bn_tile_lib.sv#" \
     -e "s#^rtl/chk/bn_binds.sv\$#$work/bn_binds_top.sv#" >"$work/tb_lib.f"
   echo "$(cd "$work/tile" && pwd)/libbn_tile.a" >>"$work/tb_lib.f"
+
+  # Stop if tb.f no longer reaches either file, because the tile would then be built twice
+  local swapped
+  for swapped in "$work/bn_tile_lib.sv" "$work/bn_binds_top.sv"; do
+    if ! grep -qxF "$swapped" "$work/tb_lib.f"; then
+      echo "ERROR: $dir/tb.f does not list the file that $swapped replaces"
+      return 1
+    fi
+  done
+  echo "wrote $work/tb_lib.f from $dir/tb.f"
 }
 
 # Verilate one testbench and compile it with the project's optimization levels

@@ -1,12 +1,6 @@
 +incdir+dv/top/mesh
 -fno-inline
--f rtl/bn_tier.f
--f rtl/bn_chk.f
-dv/common/bn_dv_pkg.sv
-dv/model/bn_ref_pkg.sv
-dv/model/bn_route_model_pkg.sv
-dv/common/bn_route_legal_chk.sv
-dv/common/bn_dv_binds.sv
+-f dv/common/bn_tile_lib.f
 dv/common/bn_clk_gen.sv
 dv/common/bn_bond_model.sv
 dv/common/bn_axi_init.sv

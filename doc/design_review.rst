@@ -7,9 +7,12 @@ through it and reported only faults they could show. A second review then
 worked resets and link bring-up through the revised plan. Every finding is
 listed below with its fix and the test or run that covers it.
 
-Test names are given as ``testbench: test``. Testbenches are under
-``dv/unit/<name>`` and ``dv/top/<name>``, and the Murphi runs are made by
-``make model``. Where a covering test does not exist yet, the row says so.
+A covering test is named by its testbench folder (``dv/unit/<name>`` or
+``dv/top/<name>``) and its line in that folder's ``tests.txt``. Tests marked
+"full" are in ``tests_full.txt`` and run under ``make test-full``, and tests
+marked "known failing" are listed in ``dv/known_failing.txt``. Murphi runs
+are made by ``make model``. Where no test covers a finding, the row says so
+and the gap is listed in ``doc/known_issues.rst``.
 
 First review
 ------------
@@ -34,16 +37,21 @@ First review
        with the new session. Sleep needs every output credit home, toward
        both NIs too.
      - Bring-up after reset: vlink ``reset_low``, ``reset_high``,
-       ``reset_both``. Sleep and wake: tile_pair and tile_stack
-       ``pair_gated_neighbor``, ``stack_gated_neighbor``, ``pair_both_off``,
-       ``stack_both_off`` with ``bn_link_chk`` and ``bn_vlink_chk``.
+       ``reset_both``. Sleep and wake: tile_pair ``pair_gated_neighbor``,
+       ``pair_both_off``; tile_stack ``stack_gated_neighbor``,
+       ``stack_both_off``; mesh_small ``pwr_random_gate``,
+       ``pwr_random_off``. ``bn_link_chk`` and ``bn_vlink_chk`` check the
+       credits in every one of them.
    * - DR-02
      - A sleeping router is read as 255 in V, so every cost behind it
        saturates and each sleep or wake causes mesh-wide cost traffic.
      - Serious
      - Sleep affects selection only. Neighbor copies keep the last
        advertised values. Every bring-up resends the whole table.
-     - No test yet (cost network not built).
+     - cost ``cost_rank`` and ``cost_rank_edge`` (sleeping neighbors change
+       the rank only, against the model), ``cost_resend`` (every link
+       bring-up resends the whole table); mesh_small ``pwr_idle_gate``
+       (every bond still after 2,000 idle cycles).
    * - DR-03
      - ni_tgt waits for AW before WVALID while the slice waits for WVALID
        before AWREADY. The NI hangs and REQ0 backs up into the mesh.
@@ -68,10 +76,12 @@ First review
      - Serious
      - An arriving flit enables its own capture. Power-off needs both NIs
        idle and a wake aborts it until the off request is issued.
-     - ``bn_pwr_chk`` (``a_arrival_clocked``, ``a_commit_yields``) armed in
-       every mesh and noc run; pwr ``pwr_commit_gate`` and ``pwr_commit_off``
-       put a wake on the commit cycle at unit level, and tile_pwr
-       ``tile_off_sweep`` sweeps a request across the power-off commit.
+     - pwr ``pwr_commit_gate``, ``pwr_commit_off`` (a wake on the commit
+       cycle); tile_pwr ``tile_off_sweep`` (a request swept across the
+       power-off commit); mesh_small ``pwr_commit_gate``,
+       ``pwr_commit_off``; mesh ``pwr_commit_gate``, ``pwr_commit_off``
+       (full). ``bn_pwr_chk`` (``a_arrival_clocked``, ``a_commit_yields``)
+       is bound in every tile testbench and top-level run.
    * - DR-06
      - Software writes XYZ while routers are off, and they wake with a
        retained balanced copy while the NIs route in XYZ. A packet at
@@ -83,9 +93,9 @@ First review
        mode change.
      - mesh_small ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``,
        ``csr_access``; assertions ``a_first_hop`` (``bn_ni_init_chk``) and
-       ``a_mode_change`` (``bn_csr_chk``) in every top-level run. Sleep and
-       wake: the router keeps no configuration across power-off; no run
-       changes the mode while a router is off.
+       ``a_mode_change`` (``bn_csr_chk``) in every top-level run. No run
+       writes ``MODE`` while a router is Off, so the power-off half of the
+       case is not covered (known issue).
    * - DR-07
      - Tier 0's mode is written while tier 1 carries traffic. A packet
        routed by a conventional router reaches a balanced one needing a
@@ -102,8 +112,10 @@ First review
      - Serious
      - Selection moves to LT, the next hop's route to the cycle after LT,
        S1 is allocation only and S2 is read, crossbar and header mux.
-     - router ``router_latency`` (3 cycles a hop). Timing: ``make pnr`` not
-       yet run, and no ``make synth`` timing result is recorded.
+     - router ``router_latency`` and mesh ``latency_modes`` (3 cycles a
+       hop). ``make synth`` meets 400 MHz on the tile before placement.
+       ``make pnr`` has not been run, so no placed timing exists (known
+       issue).
    * - DR-09
      - Store-and-forward writes at ni_tgt and cut-through read responses that
        wait on slice gaps break the 4-cycle NI budget or hold VCs at every hop.
@@ -111,23 +123,27 @@ First review
      - A packet enters the network only when all its flits are in the NI.
        NI latency is measured from the handshake that completes the burst.
      - ni_init ``ni_init_latency``; ni_tgt ``ni_tgt_latency``; mesh_small
-       ``latency``, ``latency_modes`` (every routing mode); mesh
-       ``latency_modes`` (4x4x4, not run yet).
+       ``latency``, ``latency_modes``; mesh ``latency_modes`` (every
+       routing and selection mode at 4x4x4).
    * - DR-10
      - A 64-cycle sweep leaves one cycle of slack in the 576-cycle cost
        convergence and loses it to pipeline and bond delay.
      - Serious
      - Event-driven recomputation with a dirty mask, one entry a cycle.
      - mesh_small ``cost_convergence`` (38 cycles against 320); mesh
-       ``cost_convergence`` (4x4x4, bound 576, not run yet).
+       ``cost_convergence`` (124 cycles against 576).
    * - DR-11
      - Power-off after 2,000 idle cycles makes the first flit wait for the
        power switch ramp, 27 to 87 cycles, over the 10-cycle budget.
      - Serious
      - The 2,000-cycle state is clock-gated. Power-off is a deeper state with
        its own threshold and a measured wake figure.
-     - Not measured yet. A flit captures itself, so clock gating adds no
-       cycle by construction.
+     - Wake from Clock-gated: tile_pwr ``tile_gate`` (limit 10 cycles);
+       mesh_small ``pwr_idle_gate``, ``pwr_wake_gated``; mesh
+       ``pwr_idle_gate``, ``pwr_wake_gated`` (full). Wake from Off,
+       reported: tile_pwr ``tile_off``, ``tile_off_fast``; mesh
+       ``pwr_wake_off`` (full, known failing on its bond check, with the
+       wake figure printed).
    * - DR-12
      - The tile is about 55,000 to 60,000 cells with 40 to 60 macros, past
        the 40,000-cell guide.
@@ -135,7 +151,8 @@ First review
      - The full tile stays the target. After two failed attempts
        ``make pnr`` runs unit by unit from one config and SDC, and the miss
        is listed.
-     - ``make pnr``, not yet run.
+     - ``make synth`` counts the tile. ``make pnr`` has not been run
+       (known issue).
    * - DR-13
      - The vertical credit loop was 9 cycles with the FIFO in the receiver
        on a forwarded clock, which could not be reset while stopped.
@@ -144,14 +161,17 @@ First review
        output register, and the synchronized credit count is compared
        directly.
      - vlink ``phase_0``, ``phase_half``, ``phase_lag``, ``load_full``,
-       ``loop_half``; mesh_small ``phase_sweep``.
+       ``loop_0``, ``loop_half``, ``loop_drift_slow``; mesh_small
+       ``phase_sweep``. vlink ``loop_drift`` (known failing) measures 9
+       cycles while fast drift crosses exact alignment.
    * - DR-14
      - A hysteresis threshold above 1 leaves a neighbor's copy one step above
        the hop count forever once c decays.
      - Minor
      - Entries held back by the threshold are sent once when nothing is
        dirty.
-     - No test yet (cost network not built).
+     - cost ``cost_hyst_1``, ``cost_hyst_4``, ``cost_hyst_16`` (held
+       entries are flushed once updates stop and the table is exact).
    * - DR-15
      - 255 meant both saturated and unavailable, so at the target load
        selection fell back to the pick where throughput is measured.
@@ -159,27 +179,26 @@ First review
      - Values saturate at 254 and 255 is reserved. c is clamped so a
        nine-hop path stays below 254. The decay reaches zero.
      - cost ``cost_saturate``, ``cost_edge_high``, ``cost_decay``;
-       mesh_small ``cost_saturation``; mesh ``cost_saturation`` (4x4x4, not
-       run yet).
+       mesh_small ``cost_saturation``; mesh ``cost_saturation``.
    * - DR-16
      - The cost table ignores the arrival port, so it can advertise a cheap
        path that a packet from West cannot take at an even column.
      - Minor
      - Accepted approximation, listed as a known issue with its measured
        effect.
-     - mesh ``turn_corner`` sends adaptive reads from West toward an even
-       column under cost selection and checks every hop (4x4x4, not run
-       yet). The effect on saturation is not measured.
+     - mesh_small and mesh ``turn_corner`` send adaptive reads from West
+       toward an even column under cost selection and check every hop. The
+       effect on saturation is not measured (known issue).
    * - DR-17
      - The fixed-pick neighbor being woken was reported at maximum cost, so
        the packet went to a neighbor that was still asleep.
      - Minor
      - Only a neighbor that is asleep and not being woken counts as the
        worst choice.
-     - No test yet. ``bn_cost`` takes ``asleep_i`` from the neighbor's
-       ``sleep`` and link state, cleared while this router drives
-       ``wake`` toward it, but no run checks a selection beside a sleeping
-       neighbor.
+     - No test covers it (known issue). ``bn_cost`` takes ``asleep_i`` from
+       the neighbor's ``sleep`` and link state, cleared while this router
+       drives ``wake`` toward it, but no run checks a selection beside a
+       neighbor that is being woken.
    * - DR-18
      - A request head that keeps failing VC allocation starves the response
        half of the Local port when the pointer moves only on grants.
@@ -191,9 +210,12 @@ First review
      - Minor
      - After any reset bn_pwr brings the router up by the wake sequence and
        the NIs hold until it is awake.
-     - Every tile reset in the mesh and noc runs now passes through the
-       power-up steps. tile_pwr ``tile_reset_off`` resets the tile with the
-       off request waiting, while off and while power returns.
+     - pwr ``pwr_reset_states`` (a reset in each of the nine states);
+       tile_pwr ``tile_reset_off`` (a reset with the off request waiting,
+       while Off and while power returns); mesh_small ``pwr_reset_gated``.
+       mesh_small ``pwr_reset_off`` and mesh ``pwr_reset_off`` (full) reset
+       a tier while every router is Off. Both are known failing, on their
+       check that every bond is still before the reset.
    * - DR-20
      - The NI read-data array is written and read in one cycle, and the
        write staging buffer is over 4,096 bits.
@@ -265,8 +287,11 @@ Second review
      - Minor
      - A waking router brings up only links to powered neighbors. The others
        stay down with traffic held and hop-count costs until they wake.
-     - tile_pair ``pair_both_off`` and tile_stack ``stack_both_off``: the
-       woken tile is Active while its neighbor is still off.
+     - tile_pair ``pair_both_off`` and tile_stack ``stack_both_off`` (the
+       woken tile is Active while its neighbor is still Off). One packet
+       after a whole-mesh power-off: mesh_small ``pwr_off_path`` and mesh
+       ``pwr_off_path`` (full) require the routers that leave Off to be
+       exactly those on the path that the routing model gives.
 
 Review of the reset and link-session changes
 --------------------------------------------
@@ -350,7 +375,8 @@ again in the same way, from the requirements and the specification alone.
        general link rule fails on a correct design.
      - Minor
      - The specification states the vertical form of both invariants.
-     - vlink testbench credit model; ``bn_vlink_chk``.
+     - vlink ``reset_low``, ``reset_high``, ``reset_both`` against the
+       testbench credit model, with ``bn_vlink_chk`` bound.
 
 Register block and mode changes
 -------------------------------
@@ -424,16 +450,24 @@ it.
      - mesh_small ``reset_first_rst_1`` (APB read in the link-reset lead,
        AXI request and APB write in the first open cycle),
        ``tier_reset_0`` to ``tier_reset_3``, ``csr_access``; regs
-       ``regs_access``
+       ``regs_access``; mesh ``tier_reset_1`` to ``tier_reset_3``,
+       ``tier_reset_0`` (known failing), ``local_recovery`` (full)
    * - ``por_n`` of one tier
      - mesh_small ``reset_first_por_2``, ``tier_por_2``,
-       ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``, ``csr_access``
+       ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``, ``csr_access``;
+       mesh ``local_recovery_por`` (full)
    * - ``rst_n`` of every tier
-     - mesh_small ``reset_first_rst_all``, ``full_reset``, ``csr_access``
+     - mesh_small ``reset_first_rst_all``, ``full_reset``, ``csr_access``;
+       mesh ``full_reset``, ``full_reset_soak`` (full)
    * - ``por_n`` of every tier
      - mesh_small ``reset_first_por_all`` (in mid-traffic),
        ``poweron_first_access``, ``csr_access``; recover
-       ``recover_poweron``, ``recover_poweron_seq``; regs ``regs_access``
+       ``recover_poweron``, ``recover_poweron_seq``; regs ``regs_access``;
+       mesh ``reset_first_por_all``, ``poweron_first_access``,
+       ``poweron_first_access_all``; noc_elab ``first_cycle_2x2x2_phase0``
+       and the other ``first_cycle`` runs; noc_elab_full
+       ``first_cycle_4x4x4_phase0``, ``first_cycle_4x4x4_phase2``,
+       ``first_cycle_4x4x4_half``
    * - Link reset lead
      - mesh_small ``reset_first_rst_1`` and ``reset_first_rst_all``;
        assertions in ``bn_tile_chk`` and ``bn_csr_chk`` in every run

@@ -113,13 +113,24 @@ Weaknesses found and not yet fixed
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
        again. This is legal but differs from the running tiers.
+   * - Mode write while routers are Off (review finding DR-06)
+     - Configuration is read only from the always-on register block, but
+       no run writes ``MODE`` while a router is Off and then wakes it with
+       traffic, so that half of the finding has no covering test.
+   * - Review of the power-off handshake
+     - The design review table has no rows for the neighbor ``sleep`` and
+       ``hold`` handshake that power-off added. Its faults were found with
+       the power handshake model instead (the ``PWR`` counterexamples in
+       ``doc/verification.rst``).
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
-   * - Sleeping neighbor in cost selection
-     - ``bn_cost`` now takes a neighbor as asleep from its ``sleep`` flag or
-       a link that is not up, unless this router drives ``wake`` toward it.
-       No test yet checks a selection made beside a sleeping neighbor.
+   * - Sleeping neighbor in cost selection (review finding DR-17)
+     - ``bn_cost`` takes a neighbor as asleep from its ``sleep`` flag or a
+       link that is not up, unless this router drives ``wake`` toward it.
+       ``cost_rank`` checks the rank beside sleeping neighbors in the unit
+       testbench, but no run checks a selection beside a neighbor that is
+       being woken.
    * - Power-off across the bond
      - The two-router cases run across the bond in ``dv/unit/tile_stack``
        with both tiers on one clock only. No test crosses a phase offset

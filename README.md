@@ -48,9 +48,9 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - Mesochronous vertical links with a sender-side crossing FIFO, gray-coded pointers and credit counts, staged link reset and link bring-up at any clock phase.
 - AXI4 initiator NI with 32 read and 32 write slots reserved before issue, per-ID response order, DECERR for unmapped addresses and SLVERR for bursts over 8 beats.
 - AXI4 target NI toward the SRAM slice with independent AW and W channels, in-order context queues and slice errors passed through per beat.
-- Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response.
+- Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response. At 4x4x4 a reset of tier 0 alone still returns wrong data for one read (see the known issues).
 - Router clock gating after 16 idle cycles (GATE_THRESHOLD), with flits, cost entries and credits enabling their own capture, fine-grained clock gates on every input VC, slot table, storage array, pipeline and output register and allocator group, and vertical link data paths stopped with their router.
-- One APB4 register block per tier with the routing and selection mode, cost and power settings, an injection hold, tier status and per-router counters. A mode write is accepted only when every tier is held and idle, and a tier that leaves power-on reset alone takes the mode of the running tiers.
+- One APB4 register block per tier with the routing and selection mode, cost and power settings, an injection hold, tier status and per-router counters. A mode write is accepted only when every tier is held and idle. A tier that leaves power-on reset alone takes the routing mode of the running tiers and returns to cost selection until `MODE` is written again.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
 - Router power-off after OFF_THRESHOLD idle cycles through a four-phase sleep and hold handshake with every neighbor and both NIs, isolation, and a four-phase request to the tile power controller. Only the routers on a packet's path wake.
 
@@ -63,7 +63,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
 | Horizontal hop, zero load | 3 or fewer | 3 per hop over three hops in x and in y on the 4x4x4 mesh, in each of the five routing and selection modes | `make test`, mesh/latency_modes |
-| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 4x4x4 mesh, in every mode (3 in the link at fixed phase, 4 under drift) | `make test`, mesh/latency_modes and vlink tests |
+| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 4x4x4 mesh, in every mode (3 in the link at fixed phase, 4 under drift) | `make test`, mesh/latency_modes, vlink/phase_0 to phase_lag, drift_forward and drift_back |
 | NI latency, each way | 4 or fewer | 2 to 3 in every mode | `make test`, mesh/latency_modes, ni_init/ni_init_latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
@@ -91,7 +91,7 @@ The 4x4x4 figures are from the build that `make test` makes, with the tile built
 
 ## Using it
 
-You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH, as on the project's rtl-flow machines. The test command is:
+You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH. The test command is:
 
 ```
 make ci

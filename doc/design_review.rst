@@ -130,8 +130,8 @@ First review
        convergence and loses it to pipeline and bond delay.
      - Serious
      - Event-driven recomputation with a dirty mask, one entry a cycle.
-     - mesh_small ``cost_convergence`` (38 cycles against 320); mesh
-       ``cost_convergence`` (124 cycles against 576).
+     - mesh_small and mesh ``cost_convergence``, each against its bound of
+       64 x diameter.
    * - DR-11
      - Power-off after 2,000 idle cycles makes the first flit wait for the
        power switch ramp, 27 to 87 cycles, over the 10-cycle budget.
@@ -151,8 +151,8 @@ First review
      - The full tile stays the target. After two failed attempts
        ``make pnr`` runs unit by unit from one config and SDC, and the miss
        is listed.
-     - ``make synth`` counts the tile. ``make pnr`` has not been run
-       (known issue).
+     - ``make synth`` measures the tile, and its size is listed as a
+       missed target. ``make pnr`` has not been run (known issue).
    * - DR-13
      - The vertical credit loop was 9 cycles with the FIFO in the receiver
        on a forwarded clock, which could not be reset while stopped.
@@ -162,8 +162,8 @@ First review
        directly.
      - vlink ``phase_0``, ``phase_half``, ``phase_lag``, ``load_full``,
        ``loop_0``, ``loop_half``, ``loop_drift_slow``; mesh_small
-       ``phase_sweep``. vlink ``loop_drift`` (known failing) measures 9
-       cycles while fast drift crosses exact alignment.
+       ``phase_sweep``. vlink ``loop_drift`` is known failing, a missed
+       target under fast drift.
    * - DR-14
      - A hysteresis threshold above 1 leaves a neighbor's copy one step above
        the hop count forever once c decays.

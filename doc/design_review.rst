@@ -113,9 +113,8 @@ First review
      - Selection moves to LT, the next hop's route to the cycle after LT,
        S1 is allocation only and S2 is read, crossbar and header mux.
      - router ``router_latency`` and mesh ``latency_modes`` (3 cycles a
-       hop). ``make synth`` meets 400 MHz on the tile before placement.
-       ``make pnr`` has not been run, so no placed timing exists (known
-       issue).
+       hop). Timing is measured by ``make synth``. No placed timing exists,
+       because ``make pnr`` has not been run (known issue).
    * - DR-09
      - Store-and-forward writes at ni_tgt and cut-through read responses that
        wait on slice gaps break the 4-cycle NI budget or hold VCs at every hop.

@@ -40,5 +40,10 @@ fi
 # Tile, the block taken through layout
 check tile "read_slang -f rtl/bn_tile.f --top bn_tile; hierarchy -check -top bn_tile; $steps"
 
+# Tile again with its hierarchy kept, as synthesis reads it. A modport member driven both
+# inside a unit and by its parent is one net when flattened and two drivers only here.
+check tile_hier "read_slang -f rtl/bn_tile.f --top bn_tile --keep-hierarchy; \
+hierarchy -check -top bn_tile; $steps"
+
 [ "$status" -eq 0 ] && echo "elab   clean"
 exit "$status"

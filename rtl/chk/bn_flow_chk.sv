@@ -1,0 +1,222 @@
+// Router flow checks
+
+module bn_flow_chk
+  import bn_pkg::*;
+#(
+    // Cycles a response flit may wait while every response packet inside is whole and every
+    // live output offers credit on both response VCs
+    parameter int unsigned RSP_BOUND = 16
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    idle,
+    // Links 0 and 7 are the Local halves (request and response), 1 to 6 the ports
+    input logic [7:0]              in_valid,
+    input logic [7:0][   VC_W-1:0] in_vc,
+    input logic [7:0]              in_head,
+    input logic [7:0]              in_tail,
+    input logic [7:0][NUM_VCS-1:0] in_credit,
+    input logic [7:0]              out_valid,
+    input logic [7:0][   VC_W-1:0] out_vc,
+    input logic [7:0]              out_head,
+    input logic [7:0]              out_tail,
+    input logic [7:0][NUM_VCS-1:0] out_credit,
+    input logic [7:0]              out_ready
+);
+
+  localparam int unsigned LINKS = 8;
+  localparam int unsigned LEDGER_W = 6;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned WAIT_W = $clog2(RSP_BOUND + 2);
+
+  function automatic int unsigned in_link_depth(input int unsigned link);
+    if (link == 0 || link == 7) return DEPTH_LOCAL;
+    if (link == PORT_UP || link == PORT_DOWN) return DEPTH_VERT;
+    return DEPTH_HORIZ;
+  endfunction
+
+  function automatic int unsigned out_link_depth(input int unsigned link);
+    if (link == 0 || link == 7) return DEPTH_EJECT;
+    if (link == PORT_UP || link == PORT_DOWN) return DEPTH_VERT;
+    return DEPTH_HORIZ;
+  endfunction
+
+  // Credit ledgers and open packets on both sides
+  logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] in_ledger_q;
+  logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] out_ledger_q;
+  logic [LINKS-1:0][NUM_VCS-1:0]               in_open_q;
+  logic [LINKS-1:0][NUM_VCS-1:0]               out_open_q;
+
+  for (genvar l = 0; l < LINKS; l++) begin : g_link
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      logic in_sent;
+      logic out_sent;
+
+      assign in_sent  = in_valid[l] && in_vc[l] == v;
+      assign out_sent = out_valid[l] && out_vc[l] == v;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          in_ledger_q[l][v]  <= '0;
+          out_ledger_q[l][v] <= '0;
+          in_open_q[l][v]    <= 1'b0;
+          out_open_q[l][v]   <= 1'b0;
+        end else begin
+          in_ledger_q[l][v] <= in_ledger_q[l][v] + LEDGER_W'(in_credit[l][v]) - LEDGER_W'(in_sent);
+          out_ledger_q[l][v] <= out_ledger_q[l][v] + LEDGER_W'(out_credit[l][v])
+              - LEDGER_W'(out_sent);
+          if (in_sent) in_open_q[l][v] <= !in_tail[l];
+          if (out_sent) out_open_q[l][v] <= !out_tail[l];
+        end
+      end
+
+      // The router never returns more credits than its depth
+      credit_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) $signed(
+          in_ledger_q[l][v]
+      ) <= $signed(
+          LEDGER_W'(in_link_depth(l))
+      ))
+      else
+        $error("bn_flow_chk %m: input link %0d VC %0d returned more credits than its depth", l, v);
+
+      // The router never sends without a credit
+      credit_spend :
+      assert property (@(posedge clk) disable iff (!rst_n) out_sent |-> $signed(
+          out_ledger_q[l][v]
+      ) + $signed(
+          LEDGER_W'(out_credit[l][v])
+      ) > 0)
+      else $error("bn_flow_chk %m: output link %0d VC %0d sent without a credit", l, v);
+
+      credit_bound_out :
+      assert property (@(posedge clk) disable iff (!rst_n) $signed(
+          out_ledger_q[l][v]
+      ) <= $signed(
+          LEDGER_W'(out_link_depth(l))
+      ))
+      else $error("bn_flow_chk %m: output link %0d VC %0d holds more credits than its depth", l, v);
+
+      // Packets open with a head and close with a tail on their VC
+      packet_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_sent && !out_open_q[l][v] |-> out_head[l])
+      else $error("bn_flow_chk %m: output link %0d VC %0d body flit outside a packet", l, v);
+
+      packet_body :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_sent && out_open_q[l][v] |-> !out_head[l])
+      else $error("bn_flow_chk %m: output link %0d VC %0d head inside an open packet", l, v);
+    end
+  end
+
+  // Flits and packets in and out, per class
+  logic [1:0][COUNT_W-1:0] flits_in;
+  logic [1:0][COUNT_W-1:0] flits_out;
+  logic [1:0][COUNT_W-1:0] flits_in_q;
+  logic [1:0][COUNT_W-1:0] flits_out_q;
+  logic [1:0][COUNT_W-1:0] heads_in_q;
+  logic [1:0][COUNT_W-1:0] heads_out_q;
+  logic [1:0][COUNT_W-1:0] heads_in;
+  logic [1:0][COUNT_W-1:0] heads_out;
+
+  always_comb begin
+    flits_in  = flits_in_q;
+    flits_out = flits_out_q;
+    heads_in  = heads_in_q;
+    heads_out = heads_out_q;
+    for (int l = 0; l < LINKS; l++) begin
+      if (in_valid[l]) begin
+        flits_in[in_vc[l][1]] += 1;
+        if (in_head[l]) heads_in[in_vc[l][1]] += 1;
+      end
+      if (out_valid[l]) begin
+        flits_out[out_vc[l][1]] += 1;
+        if (out_head[l]) heads_out[out_vc[l][1]] += 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flits_in_q  <= '0;
+      flits_out_q <= '0;
+      heads_in_q  <= '0;
+      heads_out_q <= '0;
+    end else begin
+      flits_in_q  <= flits_in;
+      flits_out_q <= flits_out;
+      heads_in_q  <= heads_in;
+      heads_out_q <= heads_out;
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_class
+    // Nothing leaves that did not enter
+    flit_no_duplicate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flits_out_q[c] <= flits_in_q[c] && heads_out_q[c] <= heads_in_q[c])
+    else
+      $error(
+          "bn_flow_chk %m: class %0d sent %0d flits after receiving %0d",
+          c,
+          flits_out_q[c],
+          flits_in_q[c]
+      );
+
+    // An idle router holds nothing
+    flit_no_loss :
+    assert property (@(posedge clk) disable iff (!rst_n) idle |-> flits_out_q[c] == flits_in_q[c])
+    else
+      $error(
+          "bn_flow_chk %m: class %0d idle with %0d flits in and %0d out",
+          c,
+          flits_in_q[c],
+          flits_out_q[c]
+      );
+  end
+
+  // Response progress
+  logic rsp_inside;
+  logic rsp_whole;
+  logic rsp_credit;
+  logic rsp_left;
+  logic [WAIT_W-1:0] rsp_wait_q;
+
+  always_comb begin
+    rsp_whole  = 1'b1;
+    rsp_credit = 1'b1;
+    rsp_left   = 1'b0;
+    for (int l = 0; l < LINKS; l++) begin
+      if (in_open_q[l][VC_RSP0] || in_open_q[l][VC_RSP1]) rsp_whole = 1'b0;
+      if (in_valid[l] && in_vc[l][1]) rsp_whole = 1'b0;
+      if (out_ready[l] && l != 0 && ($signed(
+              out_ledger_q[l][VC_RSP0]
+          ) <= 0 || $signed(
+              out_ledger_q[l][VC_RSP1]
+          ) <= 0))
+        rsp_credit = 1'b0;
+      if (out_valid[l] && out_vc[l][1]) rsp_left = 1'b1;
+    end
+  end
+
+  assign rsp_inside = flits_in_q[CLASS_RSP] != flits_out_q[CLASS_RSP];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_wait_q <= '0;
+    end else if (rsp_inside && rsp_whole && rsp_credit && !rsp_left) begin
+      if (rsp_wait_q <= WAIT_W'(RSP_BOUND)) rsp_wait_q <= rsp_wait_q + 1;
+    end else begin
+      rsp_wait_q <= '0;
+    end
+  end
+
+  rsp_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_wait_q < WAIT_W'(RSP_BOUND))
+  else
+    $error(
+        "bn_flow_chk %m: response flits held %0d cycles with credit on every output", rsp_wait_q
+    );
+
+endmodule

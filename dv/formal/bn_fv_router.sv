@@ -1,0 +1,321 @@
+// Formal harness around one router
+
+module bn_fv_router
+  import bn_pkg::*;
+  import bn_fv_pkg::*;
+  import bn_router_pkg::*;
+#(
+    parameter int unsigned NODE = 0,
+    parameter int unsigned ROUTE_MODE = 0,
+    parameter bit EAGER_ALL = 1'b0,
+    parameter int unsigned BOUND = 6
+);
+
+  localparam int unsigned MESH = 2;
+  localparam node_t SELF = node_t'(NODE);
+
+  // Generate the clock and a reset of two cycles
+  logic clk;
+  logic [1:0] reset_count;
+  logic rst_n;
+
+  initial reset_count = '0;
+
+  bn_fv_clock u_clock (.clk(clk));
+
+  always_ff @(posedge clk) begin
+    if (reset_count != 2'd2) reset_count <= reset_count + 1;
+  end
+
+  assign rst_n = (reset_count == 2'd2);
+
+  // Cost selection with free ranks can take any admissible port, so it stands for both
+  // selection modes.
+  localparam route_mode_e MODE = route_mode_e'(ROUTE_MODE);
+
+  route_mode_e mode;
+  sel_mode_e sel;
+  cfg_t cfg;
+
+  assign mode = MODE;
+  assign sel  = SEL_COST;
+
+  always_comb begin
+    cfg = '0;
+    cfg.route_mode = mode;
+    cfg.sel_mode = sel;
+    cfg.cost_decay_shift = 4'd4;
+    cfg.cost_clamp = 8'd16;
+    cfg.cost_hyst = 8'd1;
+  end
+
+  // Links, indexed by port; index 0 holds the Local halves toward bn_ni_init
+  bn_link_if link_in[NUM_PORTS] ();
+  bn_link_if link_out[NUM_PORTS] ();
+  bn_link_if local_rsp_in ();
+  bn_link_if local_rsp_out ();
+
+  // Let one source start the chosen packet, once
+  localparam int unsigned SOURCES = NUM_PORTS + 1;
+  logic [$clog2(SOURCES)-1:0] chosen_source;
+  logic chosen_done_q;
+
+  logic [63:0] chosen_free;
+
+  bn_fv_anyconst u_chosen (.value(chosen_free));
+
+  assign chosen_source = ($bits(chosen_source))'(chosen_free);
+
+  logic [SOURCES-1:0] mark_start;
+  port_mask_t start_vc_rsp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chosen_done_q <= 1'b0;
+    else if (mark_start != '0) chosen_done_q <= 1'b1;
+  end
+
+  // Chosen flits seen on each side of the router
+  logic [SOURCES-1:0] enter;
+  logic [SOURCES-1:0][SEQ_W-1:0] enter_seq;
+  logic [SOURCES-1:0] leave;
+  logic [SOURCES-1:0][SEQ_W-1:0] leave_seq;
+  logic chosen_rsp_q;
+
+  function automatic bit port_exists(input int unsigned port);
+    node_t next;
+    if (port == PORT_LOCAL) return 1'b1;
+    next = node_step(SELF, port_e'(port));
+    return next.x < MESH && next.y < MESH && next.z < MESH;
+  endfunction
+
+  // Drive every port: sources and sinks where a neighbor exists, ties at the mesh edge
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    localparam logic [NUM_VCS-1:0] IN_VCS = (p == PORT_LOCAL) ? 4'b0011 : 4'b1111;
+    localparam logic [NUM_VCS-1:0] OUT_VCS = (p == PORT_LOCAL) ? 4'b0011 : 4'b1111;
+    localparam int unsigned IN_DEPTH = in_depth(port_e'(p));
+    localparam int unsigned OUT_DEPTH = out_depth(port_e'(p));
+
+    if (port_exists(p)) begin : g_link
+      bn_fv_src #(
+          .NODE   (SELF),
+          .PORT   (port_e'(p)),
+          .VC_MASK(IN_VCS)
+      ) u_src (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .mode_i       (mode),
+          .eager_rsp_i  (1'b1),
+          .eager_all_i  (EAGER_ALL),
+          .mark_enable_i(chosen_source == p && !chosen_done_q),
+          .mark_start_o (mark_start[p]),
+          .valid_o      (link_in[p].valid),
+          .vc_o         (link_in[p].vc),
+          .flit_o       (link_in[p].flit),
+          .credit_i     (link_in[p].credit)
+      );
+
+      bn_fv_sink #(
+          .DEPTH  (OUT_DEPTH),
+          .VC_MASK(OUT_VCS)
+      ) u_sink (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .eager_rsp_i(1'b1),
+          .eager_all_i(EAGER_ALL),
+          .alive_i    (1'b1),
+          .valid_i    (link_out[p].valid),
+          .vc_i       (link_out[p].vc),
+          .credit_o   (link_out[p].credit)
+      );
+
+      bn_fv_link_mon #(
+          .DEPTH(IN_DEPTH)
+      ) u_in_mon (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .valid_i     (link_in[p].valid),
+          .vc_i        (link_in[p].vc),
+          .flit_i      (link_in[p].flit),
+          .credit_i    (link_in[p].credit),
+          .chosen_o    (enter[p]),
+          .chosen_seq_o(enter_seq[p])
+      );
+
+      bn_fv_link_mon #(
+          .DEPTH(OUT_DEPTH)
+      ) u_out_mon (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .valid_i     (link_out[p].valid),
+          .vc_i        (link_out[p].vc),
+          .flit_i      (link_out[p].flit),
+          .credit_i    (link_out[p].credit),
+          .chosen_o    (leave[p]),
+          .chosen_seq_o(leave_seq[p])
+      );
+
+      assign link_in[p].alive  = rst_n;
+      assign link_out[p].ready = rst_n;
+    end else begin : g_edge
+      assign link_in[p].valid = 1'b0;
+      assign link_in[p].vc = '0;
+      assign link_in[p].flit = '0;
+      assign link_in[p].alive = 1'b0;
+      assign link_out[p].credit = '0;
+      assign link_out[p].ready = 1'b0;
+      assign mark_start[p] = 1'b0;
+      assign enter[p] = 1'b0;
+      assign enter_seq[p] = '0;
+      assign leave[p] = 1'b0;
+      assign leave_seq[p] = '0;
+    end
+
+    assign start_vc_rsp[p]  = link_in[p].vc[1];
+    assign link_in[p].cost  = '0;
+    assign link_in[p].wake  = 1'b0;
+    assign link_in[p].sleep = 1'b0;
+    assign link_out[p].hold = 1'b0;
+  end
+
+  // Local response half: bn_ni_tgt injects and bn_ni_init ejects
+  bn_fv_src #(
+      .NODE   (SELF),
+      .PORT   (PORT_LOCAL),
+      .VC_MASK(4'b1100)
+  ) u_src_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mode_i       (mode),
+      .eager_rsp_i  (1'b1),
+      .eager_all_i  (EAGER_ALL),
+      .mark_enable_i(chosen_source == NUM_PORTS && !chosen_done_q),
+      .mark_start_o (mark_start[NUM_PORTS]),
+      .valid_o      (local_rsp_in.valid),
+      .vc_o         (local_rsp_in.vc),
+      .flit_o       (local_rsp_in.flit),
+      .credit_i     (local_rsp_in.credit)
+  );
+
+  bn_fv_sink #(
+      .DEPTH  (DEPTH_EJECT),
+      .VC_MASK(4'b1100)
+  ) u_sink_rsp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eager_rsp_i(1'b1),
+      .eager_all_i(EAGER_ALL),
+      .alive_i    (1'b1),
+      .valid_i    (local_rsp_out.valid),
+      .vc_i       (local_rsp_out.vc),
+      .credit_o   (local_rsp_out.credit)
+  );
+
+  bn_fv_link_mon #(
+      .DEPTH(DEPTH_LOCAL)
+  ) u_rsp_in_mon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (local_rsp_in.valid),
+      .vc_i        (local_rsp_in.vc),
+      .flit_i      (local_rsp_in.flit),
+      .credit_i    (local_rsp_in.credit),
+      .chosen_o    (enter[NUM_PORTS]),
+      .chosen_seq_o(enter_seq[NUM_PORTS])
+  );
+
+  bn_fv_link_mon #(
+      .DEPTH(DEPTH_EJECT)
+  ) u_rsp_out_mon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (local_rsp_out.valid),
+      .vc_i        (local_rsp_out.vc),
+      .flit_i      (local_rsp_out.flit),
+      .credit_i    (local_rsp_out.credit),
+      .chosen_o    (leave[NUM_PORTS]),
+      .chosen_seq_o(leave_seq[NUM_PORTS])
+  );
+
+  assign local_rsp_in.alive  = rst_n;
+  assign local_rsp_in.cost   = '0;
+  assign local_rsp_in.wake   = 1'b0;
+  assign local_rsp_in.sleep  = 1'b0;
+  assign local_rsp_out.ready = rst_n;
+  assign local_rsp_out.hold  = 1'b0;
+
+  // Router under test
+  bn_router #(
+      .MESH_X(MESH),
+      .MESH_Y(MESH),
+      .MESH_Z(MESH)
+  ) u_router (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .node_i      (SELF),
+      .cfg_i       (cfg),
+      .from_ni_init(link_in[PORT_LOCAL]),
+      .from_ni_tgt (local_rsp_in),
+      .to_ni_tgt   (link_out[PORT_LOCAL]),
+      .to_ni_init  (local_rsp_out),
+      .in_east     (link_in[PORT_EAST]),
+      .in_west     (link_in[PORT_WEST]),
+      .in_north    (link_in[PORT_NORTH]),
+      .in_south    (link_in[PORT_SOUTH]),
+      .in_up       (link_in[PORT_UP]),
+      .in_down     (link_in[PORT_DOWN]),
+      .out_east    (link_out[PORT_EAST]),
+      .out_west    (link_out[PORT_WEST]),
+      .out_north   (link_out[PORT_NORTH]),
+      .out_south   (link_out[PORT_SOUTH]),
+      .out_up      (link_out[PORT_UP]),
+      .out_down    (link_out[PORT_DOWN]),
+      .routed_o    (),
+      .drained_o   (),
+      .idle_o      ()
+  );
+
+  // Bound the chosen packet's stay in the router
+  logic start_rsp;
+
+  assign start_rsp = mark_start[NUM_PORTS] || (mark_start[NUM_PORTS-1:0] & start_vc_rsp) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chosen_rsp_q <= 1'b0;
+    else if (start_rsp) chosen_rsp_q <= 1'b1;
+  end
+
+  logic enter_any;
+  logic [SEQ_W-1:0] enter_any_seq;
+  logic leave_any;
+  logic [SEQ_W-1:0] leave_any_seq;
+
+  always_comb begin
+    enter_any = 1'b0;
+    enter_any_seq = '0;
+    leave_any = 1'b0;
+    leave_any_seq = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (enter[s]) begin
+        enter_any = 1'b1;
+        enter_any_seq = enter_seq[s];
+      end
+      if (leave[s]) begin
+        leave_any = 1'b1;
+        leave_any_seq = leave_seq[s];
+      end
+    end
+  end
+
+  bn_fv_progress #(
+      .BOUND(BOUND)
+  ) u_progress (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .check_i    (EAGER_ALL || chosen_rsp_q),
+      .enter_i    (enter_any),
+      .enter_seq_i(enter_any_seq),
+      .leave_i    (leave_any),
+      .leave_seq_i(leave_any_seq)
+  );
+
+endmodule

@@ -1,0 +1,14 @@
+rtl/bn_pkg.sv
+rtl/if/bn_link_if.sv
+rtl/lib/bn_clk_gate.sv
+rtl/lib/bn_sync2.sv
+rtl/vlink/bn_vlink.sv
+rtl/vlink/bn_vlink_ctrl.sv
+rtl/vlink/bn_vlink_rx.sv
+rtl/vlink/bn_vlink_tx.sv
+dv/formal/bn_fv_pkg.sv
+dv/formal/bn_fv_src.sv
+dv/formal/bn_fv_sink.sv
+dv/formal/bn_fv_link_mon.sv
+dv/formal/bn_fv_progress.sv
+dv/formal/bn_fv_vlink.sv

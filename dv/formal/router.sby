@@ -15,7 +15,7 @@ multiclock on
 smtbmc yices
 
 [script]
-read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_free.v
+read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 node0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
 node21: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=21
 prep -top bn_fv_router

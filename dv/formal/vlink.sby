@@ -13,7 +13,7 @@ multiclock on
 smtbmc yices
 
 [script]
-read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_free.v
+read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 read_slang -f dv/formal/vlink.f --top bn_fv_vlink
 prep -top bn_fv_vlink
 memory_map

@@ -14,8 +14,14 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - Formal proofs (``make formal``)
-     - Not written. No proof is claimed.
+   * - Formal proof on the 2x2x2 mesh
+     - Not reached. ``make formal`` proves credit conservation, no loss or
+       duplication and a response progress bound on one ``bn_router`` (at
+       two corners of the 2x2x2 mesh) and on a ``bn_vlink`` pair at a fixed
+       phase instead, to bounded depths only (see the Verification Plan,
+       section Formal proofs). One router with free sources took minutes
+       per step once flits reached its outputs, so a mesh of eight routers
+       and four link pairs was not attempted.
    * - Coverage (``make coverage``)
      - Not collected. No line, branch or cover-point figure is claimed.
 
@@ -79,6 +85,24 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
+   * - Depth of the formal proofs
+     - Every proof is bounded, and the depths are shallow. The router
+       proofs end in cycle 7, and no flit enters before cycle 3. The link
+       pair proof ends in cycle 40, and no flit enters before cycle 32. A
+       fault that needs fuller buffers, longer packets or more cycles is
+       outside them. The router's response progress bound is not proved at
+       all, because no chosen flit can wait its bound of 6 cycles within the
+       depth. The link pair's bound of 8 cycles is proved only for flits
+       that enter in the first cycle of traffic. Depth 16 on the router
+       did not finish in 10 minutes, and ``abc pdr`` did not finish on the
+       router harness in 8 minutes.
+   * - CI time with ``make formal``
+     - ``.ci/run`` has not been timed since ``make formal`` joined
+       ``make ci``. The proofs alone take about 7 minutes on three cores,
+       beside the other targets.
+   * - Flow checker coverage in simulation
+     - ``bn_flow_chk`` runs only in the router testbench. The mesh and tile
+       testbenches do not list ``rtl/chk/bn_flow_binds.sv``.
    * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
      - Data corruption, so it blocks a release. A read from node 16 to
        node 3 that is in flight when tier 0 is reset completes with data

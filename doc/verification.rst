@@ -51,8 +51,8 @@ You can rebuild the 4x4x4 mesh alone with::
 
    TESTS=mesh make test
 
-``make ci`` runs ``lint``, ``elab``, ``test`` and ``mutants-ci`` side by side
-with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
+``make ci`` runs ``lint``, ``elab``, ``test``, ``mutants-ci`` and ``formal``
+side by side with ``make -j5``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
 Verilator's hierarchical blocks (``hier_block``) are not used. With the
 installed Verilator the top level elaborates the block again instead of
 linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
@@ -64,7 +64,9 @@ the 8-core development machine (``/usr/bin/time -v``): lint, elab, 240 test
 runs (235 passed, 5 known failing) and 30 mutant rows. The longest builds
 within it were ``noc_elab`` (980 seconds), which still builds the whole
 network at two sizes, and ``noc_elab_full`` (850 seconds) and the 4x4x4
-mesh (563 seconds), both built around the tile library.
+mesh (563 seconds), both built around the tile library. That run was made
+before ``make formal`` joined ``make ci``, and ``.ci/run`` has not been
+timed with it. ``make formal`` alone takes about 7 minutes on three cores.
 
 Acceptance items
 ----------------
@@ -1452,6 +1454,193 @@ Each fault that a protocol model finds in an earlier rule has a test.
        point CP-NI-03, the test fails if either is never hit)
      - Exists
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in
+``dv/formal/proofs.txt``, three at a time, each under its own time limit. It
+prints one line per proof as it starts and ends, then a result line per
+proof (``PASS`` with its depth and run time, ``FAILED`` with the first
+failed assertion, or ``KNOWN`` for a proof listed in
+``dv/known_failing.txt``), and ends with ``N passed, N failed``. A failed
+assertion, an unreached cover statement, an error, an undecided result and a
+time-out all fail the target. It stops at once if ``sby``, ``yosys``,
+``yosys-smtbmc`` or ``yices-smt2`` is missing. ``make ci``
+runs it beside the other targets.
+
+Harnesses
+~~~~~~~~~
+
+The proofs run on the smallest parts that carry the properties. The
+2x2x2 mesh of routers and vertical links was not reached (see Known Issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Harness
+     - Design under proof
+   * - ``bn_fv_router``
+     - One ``bn_router`` built for the 2x2x2 mesh, at node 0 (x, y and z
+       all 0, ports Local, East, North and Up) and at node 21 (x, y and z
+       all 1, ports Local, West, South and Down), so that every port is
+       proved at one of them. Every live input has a formal
+       source and every live output a formal receiver. The edge ports are
+       tied off as in the tier. Balanced odd-even routing.
+   * - ``bn_fv_vlink``
+     - Two ``bn_vlink`` joined through the bond, both directions, on one
+       clock (phase 0). Link reset and core reset are released together
+       after 12 cycles.
+
+Each harness makes these abstractions. Each one can only add behavior, or
+removes logic that no property reads.
+
+* ``bn_cost`` is replaced by a stub that draws a cost per axis for every
+  rank lookup in every cycle and sends no entries. Any admissible port can
+  win under such ranks, so cost selection with free ranks also stands for
+  buffer-level selection.
+* The clock gates are the library's own (``rtl/lib/bn_clk_gate.sv``). The
+  proofs run with ``multiclock on``, so that a gated register only moves
+  when its enable is set.
+* Storage is mapped to registers (``memory_map``), and Yosys then removes
+  every payload and side bit that no property reads. The router's control
+  reads only the head flag, tail flag and the header's route fields, so the
+  rest of the flit is data to it (a data-independence argument). The
+  proofs keep the flags, the VC, the header's route fields and payload bits
+  25 to 29.
+* A source sends only while it holds a credit, keeps the packets of each
+  VC whole and in order, and may interleave VCs. Write requests use REQ0
+  (2 to 9 flits, ``ordered`` set), read requests REQ1 (one flit), and
+  responses RSP0 or RSP1 (2 to 9 flits, or one for a write response). A
+  head names a destination in the mesh that a minimal legal route could
+  bring through that input, and carries the admissible set and pick for
+  this router. The harness computes these from the turn rules itself
+  (``dv/formal/bn_fv_pkg.sv``).
+* A receiver holds its depth per VC, advertises it one credit per VC per
+  cycle after reset, and then returns one credit per flit it drains.
+* The response class drains: receivers drain response VCs and return their
+  credits at once, and a source sends the next flit of an open response
+  packet in every cycle in which it holds that VC's credit. The request
+  class is free, so request flits may stall for ever.
+* The solver picks one source and one packet to follow (a free constant).
+  That packet's flits carry a mark in payload bit 25 (``hdr.tag[0]`` on
+  the head) and their flit number in bits 29 to 26. All other packets carry
+  0 there. Because the choice is free, a property of the chosen packet
+  holds for every packet.
+
+Properties
+~~~~~~~~~~
+
+A monitor (``bn_fv_link_mon``) sits on every link of a harness. It keeps the
+sender's credit count from the link wires: the credits returned minus the
+flits sent, per VC, from reset. The interface rule that the sender's
+credits, the flits and credits in flight and the receiver's occupied slots
+add up to the depth shows at the ports as the first two properties. A
+credit lost or counted twice breaks one of them, and a lost credit also
+stops the chosen packet, which breaks the progress bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 28
+
+   * - Property
+     - Rule
+     - Concurrent SVA in ``bn_flow_chk``
+   * - ``credit_spend``
+     - A flit is sent on VC v only while the sender's count for v, with any
+       credit arriving in that cycle, is at least 1.
+     - ``credit_spend``
+   * - ``credit_bound``
+     - The sender's count for v never exceeds the receiver's depth.
+     - ``credit_bound``, ``credit_bound_out``
+   * - ``packet_head``, ``packet_body``
+     - A flit on a VC with no open packet is a head, and a flit on a VC with
+       an open packet is not.
+     - ``packet_head``, ``packet_body``
+   * - ``chosen_once``
+     - The chosen head crosses each link at most once.
+     - ``flit_no_duplicate``
+   * - ``chosen_order``
+     - The chosen packet's body flits cross each link on the VC of its head,
+       numbered in order, none repeated.
+     - ``flit_no_duplicate``
+   * - ``chosen_contiguous``
+     - Between the chosen head and tail on a link, every flit on that VC
+       belongs to the chosen packet.
+     - ``packet_head``, ``packet_body``
+   * - ``chosen_left_once``
+     - A chosen flit leaves the router or link pair only after it has
+       entered, and only once.
+     - ``flit_no_duplicate``, ``flit_no_loss``
+   * - ``chosen_progress``
+     - A chosen response flit leaves within ``BOUND`` cycles of the cycle
+       in which it entered (6 in the router harness, 8 in the link pair
+       harness).
+     - ``rsp_progress``
+
+``bn_flow_chk`` (``rtl/chk/bn_flow_chk.sv``) holds the concurrent SVA forms
+and is bound to every ``bn_router`` by ``rtl/chk/bn_flow_binds.sv``. The
+router testbench (``dv/unit/router``) includes both, so its ten tests run
+them on every landing. Simulation has no chosen packet, so the SVA forms of
+the chosen-packet rules count flits per class at the router's ports: no
+more flits or heads leave than entered (``flit_no_duplicate``), and the
+router reports idle only with every flit gone (``flit_no_loss``).
+``rsp_progress`` requires a response flit to leave within 16 cycles while
+response flits are inside, every response packet inside has fully entered,
+and every live output holds credit on both response VCs. It is reached in
+six of the ten router tests (each of them fails with a bound of 2).
+
+The cover statements ``last_credit`` (a sender spends its last credit on
+every link) and ``chosen_leaves`` (chosen flits leave) run as their own
+tasks and must all be reached, so that a harness that stops all traffic
+fails.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 34 18
+
+   * - Proof (``make formal``)
+     - Depth
+     - What the depth reaches
+     - Result
+   * - ``router_rsp_node0``, ``router_rsp_node21``
+     - 15 steps (cycles 0 to 7)
+     - Reset in cycles 0 and 1. No flit enters before cycle 3, and the
+       first chosen flit leaves in cycle 6.
+     - PASS (138 s, 129 s)
+   * - ``router_cover_node0``, ``router_cover_node21``
+     - 15 steps
+     - A chosen response flit leaves in step 11 (cycle 6).
+     - PASS (159 s, 149 s)
+   * - ``vlink_rsp``
+     - 80 steps (cycles 0 to 40)
+     - Reset in cycles 0 to 11. The link is up in cycle 28, the first flit
+       enters in cycle 32, and the first chosen flit leaves in cycle 35.
+     - PASS (297 s)
+   * - ``vlink_cover``
+     - 80 steps
+     - A chosen response flit leaves in step 69 (cycle 35).
+     - PASS (118 s)
+
+Each clock cycle takes two solver steps, because the proofs run with
+``multiclock on``. The times are from one ``make formal`` on the 8-core
+development machine with other builds running, with three proofs at a
+time: 7 minutes 15 seconds of wall time and 0.77 GB of peak memory in the
+largest process (``/usr/bin/time -v``).
+
+Every proof is bounded. A bounded proof shows that no trace of that many
+cycles from reset breaks a property. ``chosen_progress`` is checked only for
+flits that enter early enough for ``BOUND`` cycles to pass within the depth.
+In the router proofs none does (no flit enters before cycle 3, the bound is
+6 and the depth ends in cycle 7), so the router's progress bound is not
+proved. In the link pair proof it holds only for flits that enter in
+cycle 32. Depth 16
+on the router did not finish in 10 minutes, and ``abc pdr`` did not finish
+on the router harness in 8 minutes.
+
 Cover points
 ------------
 
@@ -1536,9 +1725,9 @@ the known-issues list:
 
 * Coverage (``make coverage``): no line, branch or cover-point figures are
   collected.
-* Formal (``make formal``): the SymbiYosys proofs of credit conservation, no
-  loss or duplication, and a progress bound for the response class on a
-  2x2x2 mesh are not written.
+* Formal on the 2x2x2 mesh: ``make formal`` proves its properties on one
+  router and on a vertical link pair, to a bounded depth (section Formal
+  proofs). The mesh harness was not built.
 * Mutants: ``make mutants-draw`` has drawn the table in
   ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
   This plan records no mutant score.

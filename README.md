@@ -83,6 +83,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the resets of tiers 1 to 3 alone and power-on from the first cycle pass. The reset of tier 0 alone fails with one read returning wrong data (a known issue, root cause not found) | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 7 min 15 s wall time, 0.77 GB | `make formal` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 18 min 18 s for `.ci/run` on a clean clone (lint, elab, 240 test runs and 30 mutants side by side; 235 passed, 5 known failing), 2.6 GB peak per process. The 4x4x4 build took 563 s and `noc_elab` 980 s within it | `.ci/run` under `/usr/bin/time -v` |
@@ -91,13 +92,13 @@ The 4x4x4 figures are from the build that `make test` makes, with the tile built
 
 ## Using it
 
-You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH, as on the project's rtl-flow machines. The test command is:
+You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys and Yices on PATH, as on the project's rtl-flow machines. The test command is:
 
 ```
 make ci
 ```
 
-It runs four targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+It runs five targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci` and `make formal` (bounded SymbiYosys proofs of credit conservation, no loss or duplication and response progress on one router and on a vertical link pair; it needs sby, yosys-smtbmc and yices-smt2 on PATH). The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
 Other targets, outside CI:
 
@@ -118,11 +119,11 @@ Other targets, outside CI:
 | --- | --- |
 | rtl/ | The RTL, with file lists rtl/bn_tile.f, rtl/bn_tier.f and rtl/bn_noc.f, and rtl/bn_chk.f for the bound checkers |
 | rtl/chk/ | Bound checker modules with concurrent assertions (simulation only) |
-| dv/ | Testbenches: dv/unit per unit, dv/top for the mesh, dv/model for the reference models, dv/mutants for the mutant table |
+| dv/ | Testbenches: dv/unit per unit, dv/top for the mesh, dv/model for the reference models, dv/mutants for the mutant table, dv/formal for the SymbiYosys harnesses |
 | doc/ | interface.rst (the specification), design.rst, design_review.rst, verification.rst, known_issues.rst, protocol_models.rst |
 | include/ | bn_noc_regs.h, the register map for software |
 | syn/ | Synthesis and layout configuration and constraints |
-| scripts/ | Test runner, lint, elab, mutant and model scripts |
+| scripts/ | Test runner, lint, elab, formal, mutant and model scripts |
 
 ## Known issues
 

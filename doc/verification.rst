@@ -1484,16 +1484,20 @@ The proofs run on the smallest parts that carry the properties. The
      - One ``bn_router`` built for the 2x2x2 mesh, at node 0 (x, y and z
        all 0, ports Local, East, North and Up) and at node 21 (x, y and z
        all 1, ports Local, West, South and Down), so that every port is
-       proved at one of them. Every live input has a formal
-       source and every live output a formal receiver. The edge ports are
-       tied off as in the tier. Balanced odd-even routing.
+       proved at one of them. Every live input has a formal source and
+       every live output a formal receiver. The edge ports carry no flit
+       and no credit, with ``alive`` and ``ready`` low. Balanced odd-even
+       routing.
    * - ``bn_fv_vlink``
      - Two ``bn_vlink`` joined through the bond, both directions, on one
-       clock (phase 0). Link reset and core reset are released together
-       after 12 cycles.
+       clock (phase 0). Link reset and core reset are asserted from the
+       first cycle and released together after 12 cycles.
 
-Each harness makes these abstractions. Each one can only add behavior, or
-removes logic that no property reads.
+Each harness makes these abstractions. The cost stub and the free sources
+and receivers only add behavior, and the storage cut removes only logic that
+no property reads. The response drain is an assumption that the progress
+bound needs, and it narrows the other properties to traces in which
+responses drain.
 
 * ``bn_cost`` is replaced by a stub that draws a cost per axis for every
   rank lookup in every cycle and sends no entries. Any admissible port can
@@ -1503,11 +1507,12 @@ removes logic that no property reads.
   proofs run with ``multiclock on``, so that a gated register only moves
   when its enable is set.
 * Storage is mapped to registers (``memory_map``), and Yosys then removes
-  every payload and side bit that no property reads. The router's control
-  reads only the head flag, tail flag and the header's route fields, so the
-  rest of the flit is data to it (a data-independence argument). The
-  proofs keep the flags, the VC, the header's route fields and payload bits
-  25 to 29.
+  every payload and side bit that no property reads. The specification
+  gives a router no use for any flit field but the head and tail flags and
+  the header's route fields, so the rest of the flit is data to it (a
+  data-independence argument, taken from the specification and not checked
+  in the RTL). The proofs keep the flags, the VC, the header's route fields
+  and payload bits 25 to 29.
 * A source sends only while it holds a credit, keeps the packets of each
   VC whole and in order, and may interleave VCs. Write requests use REQ0
   (2 to 9 flits, ``ordered`` set), read requests REQ1 (one flit), and
@@ -1536,8 +1541,9 @@ sender's credit count from the link wires: the credits returned minus the
 flits sent, per VC, from reset. The interface rule that the sender's
 credits, the flits and credits in flight and the receiver's occupied slots
 add up to the depth shows at the ports as the first two properties. A
-credit lost or counted twice breaks one of them, and a lost credit also
-stops the chosen packet, which breaks the progress bound.
+credit counted twice breaks one of them. A lost credit shows only as traffic
+that stops, which only the progress bound can catch, and only within its
+depth.
 
 .. list-table::
    :header-rows: 1
@@ -1590,10 +1596,9 @@ response flits are inside, every response packet inside has fully entered,
 and every live output holds credit on both response VCs. It is reached in
 six of the ten router tests (each of them fails with a bound of 2).
 
-The cover statements ``last_credit`` (a sender spends its last credit on
-every link) and ``chosen_leaves`` (chosen flits leave) run as their own
-tasks and must all be reached, so that a harness that stops all traffic
-fails.
+The cover statement ``chosen_leaves`` (a chosen response flit leaves) runs
+as its own task for each harness and must be reached, so that a harness
+that stops all traffic fails.
 
 Results
 ~~~~~~~
@@ -1637,9 +1642,8 @@ flits that enter early enough for ``BOUND`` cycles to pass within the depth.
 In the router proofs none does (no flit enters before cycle 3, the bound is
 6 and the depth ends in cycle 7), so the router's progress bound is not
 proved. In the link pair proof it holds only for flits that enter in
-cycle 32. Depth 16
-on the router did not finish in 10 minutes, and ``abc pdr`` did not finish
-on the router harness in 8 minutes.
+cycle 32. Depth 16 on the router did not finish in 10 minutes, and
+``abc pdr`` did not finish on the router harness in 8 minutes.
 
 Cover points
 ------------

@@ -98,7 +98,7 @@ Weaknesses found and not yet fixed
        router harness in 8 minutes.
    * - CI time with ``make formal``
      - ``.ci/run`` has not been timed since ``make formal`` joined
-       ``make ci``. The proofs alone take about 7 minutes on three cores,
+       ``make ci``. The proofs alone take 7 to 9 minutes on three cores,
        beside the other targets.
    * - Flow checker coverage in simulation
      - ``bn_flow_chk`` runs only in the router testbench. The mesh and tile

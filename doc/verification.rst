@@ -66,7 +66,7 @@ within it were ``noc_elab`` (980 seconds), which still builds the whole
 network at two sizes, and ``noc_elab_full`` (850 seconds) and the 4x4x4
 mesh (563 seconds), both built around the tile library. That run was made
 before ``make formal`` joined ``make ci``, and ``.ci/run`` has not been
-timed with it. ``make formal`` alone takes about 7 minutes on three cores.
+timed with it. ``make formal`` alone takes 7 to 9 minutes on three cores.
 
 Acceptance items
 ----------------
@@ -1615,26 +1615,27 @@ Results
      - 15 steps (cycles 0 to 7)
      - Reset in cycles 0 and 1. No flit enters before cycle 3, and the
        first chosen flit leaves in cycle 6.
-     - PASS (138 s, 129 s)
+     - PASS (140 s, 126 s)
    * - ``router_cover_node0``, ``router_cover_node21``
      - 15 steps
      - A chosen response flit leaves in step 11 (cycle 6).
-     - PASS (159 s, 149 s)
+     - PASS (171 s, 207 s)
    * - ``vlink_rsp``
      - 80 steps (cycles 0 to 40)
      - Reset in cycles 0 to 11. The link is up in cycle 28, the first flit
        enters in cycle 32, and the first chosen flit leaves in cycle 35.
-     - PASS (297 s)
+     - PASS (363 s)
    * - ``vlink_cover``
      - 80 steps
      - A chosen response flit leaves in step 69 (cycle 35).
-     - PASS (118 s)
+     - PASS (147 s)
 
 Each clock cycle takes two solver steps, because the proofs run with
 ``multiclock on``. The times are from one ``make formal`` on the 8-core
 development machine with other builds running, with three proofs at a
-time: 7 minutes 15 seconds of wall time and 0.77 GB of peak memory in the
-largest process (``/usr/bin/time -v``).
+time: 8 minutes 23 seconds of wall time and 0.77 GB of peak memory in the
+largest process (``/usr/bin/time -v``). An earlier run took 7 minutes 15
+seconds. ``vlink_rsp`` has a limit of 900 seconds and the others 600.
 
 Every proof is bounded. A bounded proof shows that no trace of that many
 cycles from reset breaks a property. ``chosen_progress`` is checked only for

@@ -83,7 +83,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the resets of tiers 1 to 3 alone and power-on from the first cycle pass. The reset of tier 0 alone fails with one read returning wrong data (a known issue, root cause not found) | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 7 min 15 s wall time, 0.77 GB | `make formal` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 8 min 23 s wall time, 0.77 GB | `make formal` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 18 min 18 s for `.ci/run` on a clean clone (lint, elab, 240 test runs and 30 mutants side by side; 235 passed, 5 known failing), 2.6 GB peak per process. The 4x4x4 build took 563 s and `noc_elab` 980 s within it | `.ci/run` under `/usr/bin/time -v` |

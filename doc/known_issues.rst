@@ -95,34 +95,34 @@ Weaknesses found and not yet fixed
        that a packet arriving through another port may not turn into. Its
        effect on saturation is not measured yet.
    * - Power-on fault seen once at 4x4x4
-     - A first top-level run at 4x4x4, made before the register block and
-       the cost network were added, answered requests issued in the first
-       cycle after power-on with SLVERR and left some unanswered. No root
-       cause is claimed, because the fault has not been reproduced on any
-       tree in the history. Two earlier trees were rebuilt at 4x4x4 around
-       the tile library with the mesh testbench of their time: the first
-       tree with the 4x4x4 mesh testbench, and the last tree before the
-       stack edge was taken from the tier number. On both,
-       ``poweron_first_access`` with its original arguments passes, and so
-       do 62 further first-cycle runs on the first tree and 57 on the
-       second (seeds 1 to 8 at the original quota, then ten seeds with every
-       initiator busy from the first cycle at five sets of tier phases,
-       including all at 0 and half a cycle apart, and on the first tree four
-       runs from random initial state). The 2x2x2 and 2x2x4 first-cycle
-       runs, which once set the fault apart as a 4x4x4 fault, were first run
-       on later trees, so they do not point to a cause that needs four tiers
-       of 16 tiles. The old trees were not built flat, as the runner of that
-       time built them, because a flat 4x4x4 build does not fit the machine.
-       On the current RTL ``mesh/poweron_first_access`` keeps the original
-       stimulus (the same arguments, generator code and seeds, so every
-       initiator issues the same requests), and it,
-       ``mesh/poweron_first_access_all``, ``mesh/reset_first_por_all`` and
-       the ``noc_elab_full`` ``first_cycle_4x4x4_*`` runs pass in every
-       landing. They also pass with the reset sequencer's later 2 x
-       ``RST_LEAD`` hold after ``por_n`` taken out in a scratch copy, so that
-       change is not shown to be a fix. The ``recover_poweron`` and
-       ``recover_poweron_seq`` runs power the stack up in 63 release orders
-       and spacings and find no second entry into recovery.
+     - A first top-level run at 4x4x4, made before the register block and the
+       cost network were added, answered requests issued in the first cycle
+       after power-on with SLVERR and left some unanswered. No root cause is
+       claimed, because the fault has not been reproduced on any tree in the
+       history. Two earlier trees were rebuilt at 4x4x4 around the tile
+       library with the mesh testbench of their time: the first tree with the
+       4x4x4 mesh testbench, and the last tree before the stack edge was taken
+       from the tier number. On both, ``poweron_first_access`` with its
+       original arguments passes, and so do 62 further first-cycle runs on the
+       first tree and 57 on the second (seeds 1 to 8, or 1 to 7, at the
+       original quota, then ten seeds with every initiator busy from the first
+       cycle at five sets of tier phases, including all at 0 and half a cycle
+       apart, and on the first tree four runs from random initial state). The
+       2x2x2 and 2x2x4 first-cycle runs, which once set the fault apart as a
+       4x4x4 fault, were first run on later trees, so they do not point to a
+       cause that needs four tiers of 16 tiles. The old trees were not built
+       flat, as the runner of that time built them, because a flat 4x4x4 build
+       does not fit the machine. On the current RTL
+       ``mesh/poweron_first_access`` keeps the original stimulus (the same
+       arguments, generator code and seeds, so every initiator issues the same
+       requests), and it, ``mesh/poweron_first_access_all``,
+       ``mesh/reset_first_por_all`` and the ``noc_elab_full``
+       ``first_cycle_4x4x4_*`` runs pass in every landing. They also pass with
+       the reset sequencer's later 2 x ``RST_LEAD`` hold after ``por_n`` taken
+       out in a scratch copy, so that change is not shown to be a fix. The
+       ``recover_poweron`` and ``recover_poweron_seq`` runs power the stack up
+       in 63 release orders and spacings and find no second entry into
+       recovery.
    * - Selection mode after a lone ``por_n``
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``

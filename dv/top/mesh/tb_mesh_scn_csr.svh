@@ -740,13 +740,9 @@
     end
   end
 
-  // Reset tiers in mid-traffic with accesses in the lead, in reset and in the first open cycle
-  task automatic run_reset_first_access();
-    logic [MESH_Z-1:0] mask;
-    int unsigned quota;
-    quota = plusarg_uint("quota", 20);
-    mask = plusarg_uint("all_tiers", 0) != 0 ? '1 : MESH_Z'(1) << plusarg_uint("reset_tier", 0);
-    rfa_use_por = plusarg_uint("use_por", 0) != 0;
+  // Arm the port watchers and the first-cycle writes of the tiers in mask
+  task automatic rfa_arm(logic [MESH_Z-1:0] mask, bit use_por);
+    rfa_use_por = use_por;
     for (int z = 0; z < int'(MESH_Z); z++) begin
       rfa_armed[z] = 1'b0;
       rfa_opens[z] = 0;
@@ -758,23 +754,18 @@
       rfa_lead_refused[z] = 0;
       rfa_value[z] = 32'h0000_0100 + 32'(z);
     end
-    wait_cycles(plusarg_uint("start_delay", 200));
-    start_traffic(quota, '1);
-    wait_cycles(plusarg_uint("reset_at", 150));
-
-    // Arm the watchers, then reset while traffic runs
     for (int z = 0; z < int'(MESH_Z); z++) begin
       if (!mask[z]) continue;
       rfa_armed[z] = 1'b1;
       rfa_go[z] = 1'b1;
     end
-    pulse_reset(mask, rfa_use_por, plusarg_uint("reset_len", 20));
-    start_traffic(quota, '1);
+  endtask
+
+  // Wait for the first-cycle writes, then judge each reset tier
+  task automatic rfa_judge(logic [MESH_Z-1:0] mask);
     for (int z = 0; z < int'(MESH_Z); z++) while (rfa_go[z]) @(posedge clk[z]);
     wait_cycles(4);
     for (int z = 0; z < int'(MESH_Z); z++) rfa_armed[z] = 1'b0;
-
-    // Judge each reset tier
     for (int z = 0; z < int'(MESH_Z); z++) begin
       if (!mask[z]) continue;
       $display("%0t: tier %0d first open cycle: %0d of %0d initiator ports offered, %0d taken",
@@ -792,6 +783,25 @@
       csr_expect(z, bn_csr_map_pkg::REG_GATE_THRESHOLD, rfa_value[z],
                  "GATE_THRESHOLD written in the first open cycle");
     end
+  endtask
+
+  // Reset tiers in mid-traffic with accesses in the lead, in reset and in the first open cycle
+  task automatic run_reset_first_access();
+    logic [MESH_Z-1:0] mask;
+    int unsigned quota;
+    bit use_por;
+    quota = plusarg_uint("quota", 20);
+    mask = plusarg_uint("all_tiers", 0) != 0 ? '1 : MESH_Z'(1) << plusarg_uint("reset_tier", 0);
+    use_por = plusarg_uint("use_por", 0) != 0;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    start_traffic(quota, '1);
+    wait_cycles(plusarg_uint("reset_at", 150));
+
+    // Arm the watchers, then reset while traffic runs
+    rfa_arm(mask, use_por);
+    pulse_reset(mask, use_por, plusarg_uint("reset_len", 20));
+    start_traffic(quota, '1);
+    rfa_judge(mask);
     wait_done();
     check(1'b1, "traffic completed after the reset");
   endtask

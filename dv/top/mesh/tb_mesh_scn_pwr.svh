@@ -193,44 +193,72 @@
                      pwr_count(PWR_GATED), pwr_count(PWR_OFF), pwr_count(PWR_WAKING));
   endfunction
 
-  // Last change of each vertical link's pointers and credit counts, per tier and tile
+  // Last change of each tier's pointers, credit counts and wake toward the tier above and below
   localparam int unsigned STILL_CYCLES = 100;
-  time bond_changed[MESH_Z][T];
+  time bond_up_changed[MESH_Z][T];
+  time bond_down_changed[MESH_Z][T];
 
   for (genvar z = 0; z < MESH_Z; z++) begin : g_bond_watch
     for (genvar t = 0; t < T; t++) begin : g_tile
-      logic [2*VLINK_PTR_W-1:0] pointers;
-      logic [2*NUM_VCS*CREDIT_W-1:0] credits;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] up_before;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] down_before;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] up_now;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] down_now;
+      bond_fwd_t up_fwd;
+      bond_fwd_t down_fwd;
+      bond_bwd_t up_bwd;
+      bond_bwd_t down_bwd;
+
+      assign up_fwd = bond_fwd_t'(up_fwd_o[z][t]);
+      assign down_fwd = bond_fwd_t'(down_fwd_o[z][t]);
+      assign up_bwd = bond_bwd_t'(up_bwd_o[z][t]);
+      assign down_bwd = bond_bwd_t'(down_bwd_o[z][t]);
+      assign up_now = {up_fwd.wptr_gray, up_bwd.credit_gray, up_fwd.wake};
+      assign down_now = {down_fwd.wptr_gray, down_bwd.credit_gray, down_fwd.wake};
 
       always @(posedge clk[z]) begin
-        bond_fwd_t up_fwd;
-        bond_fwd_t down_fwd;
-        bond_bwd_t up_bwd;
-        bond_bwd_t down_bwd;
-        up_fwd = bond_fwd_t'(up_fwd_o[z][t]);
-        down_fwd = bond_fwd_t'(down_fwd_o[z][t]);
-        up_bwd = bond_bwd_t'(up_bwd_o[z][t]);
-        down_bwd = bond_bwd_t'(down_bwd_o[z][t]);
-        pointers <= {up_fwd.wptr_gray, down_fwd.wptr_gray};
-        credits <= {up_bwd.credit_gray, down_bwd.credit_gray};
-        if (pointers != {up_fwd.wptr_gray, down_fwd.wptr_gray}
-            || credits != {up_bwd.credit_gray, down_bwd.credit_gray}
-            || up_fwd.wake || down_fwd.wake)
-          bond_changed[z][t] = $time;
+        up_before   <= up_now;
+        down_before <= down_now;
+        if (up_now != up_before || up_fwd.wake) bond_up_changed[z][t] = $time;
+        if (down_now != down_before || down_fwd.wake) bond_down_changed[z][t] = $time;
       end
     end
   end
 
-  // Count vertical links between two tiers that moved or asked for a wake lately
+  // A link's session ends in the cycle an end raises pctl_off_req. Each end holds alive low for
+  // 12 cycles and clears its pointers and credit counts within them, and the far end sees the
+  // session end through a two-flop synchronizer, so a link with an end off is still from 16
+  // cycles after the later session end.
+  localparam int unsigned SESSION_CLEAR_CYCLES = 16;
+
+  // Count vertical links that moved or asked for a wake later than allowed. A link between two
+  // clock-gated routers must have been still for STILL_CYCLES.
   function automatic int unsigned pwr_links_awake(bit report);
     int unsigned awake;
     awake = 0;
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
+        int unsigned lower;
+        int unsigned upper;
         time last;
-        last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t]
-                                                          : bond_changed[z+1][t];
-        if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
+        time ended;
+        lower = z * T + t;
+        upper = (z + 1) * T + t;
+        last = bond_up_changed[z][t] > bond_down_changed[z+1][t] ? bond_up_changed[z][t]
+                                                                  : bond_down_changed[z+1][t];
+        if (tile_pwr[lower] == PWR_OFF || tile_pwr[upper] == PWR_OFF) begin
+          ended = 0;
+          if (tile_pwr[lower] == PWR_OFF && pwr_req_rose[lower] > ended)
+            ended = pwr_req_rose[lower];
+          if (tile_pwr[upper] == PWR_OFF && pwr_req_rose[upper] > ended)
+            ended = pwr_req_rose[upper];
+          if (last > ended + time'(SESSION_CLEAR_CYCLES * PERIOD)) begin
+            awake++;
+            if (report)
+              $display("link tier %0d-%0d tile %0d: moved %0d cycles after its session ended", z,
+                       z + 1, t, pwr_cycles(ended, last));
+          end
+        end else if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
           awake++;
           if (report)
             $display("link tier %0d-%0d tile %0d: active %0d cycles ago", z, z + 1, t,
@@ -239,6 +267,29 @@
       end
     end
     return awake;
+  endfunction
+
+  // Largest number of cycles a link with both ends off moved after the later session end
+  function automatic int pwr_session_lag();
+    int lag;
+    lag = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
+      for (int t = 0; t < int'(T); t++) begin
+        int unsigned lower;
+        int unsigned upper;
+        time last;
+        time ended;
+        lower = z * T + t;
+        upper = (z + 1) * T + t;
+        if (tile_pwr[lower] != PWR_OFF || tile_pwr[upper] != PWR_OFF) continue;
+        last = bond_up_changed[z][t] > bond_down_changed[z+1][t] ? bond_up_changed[z][t]
+                                                                  : bond_down_changed[z+1][t];
+        ended = pwr_req_rose[lower] > pwr_req_rose[upper] ? pwr_req_rose[lower]
+                                                          : pwr_req_rose[upper];
+        if (last > ended && pwr_cycles(ended, last) > lag) lag = pwr_cycles(ended, last);
+      end
+    end
+    return lag;
   endfunction
 
   // A clock-gated router drives sleep 0, so no link between two gated routers may hold
@@ -531,7 +582,9 @@
     wait_done();
     $display("%0t cycle %0d: idle until every router is off", $time, cycle);
     pwr_wait_all_off("after traffic");
-    check(pwr_links_awake(1'b1) == 0, "every vertical link still with power off");
+    $display("links with both ends off moved up to %0d cycles after the later session end",
+             pwr_session_lag());
+    check(pwr_links_awake(1'b1) == 0, "every vertical link still since its session ended");
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
         bond_fwd_t up_fwd;

@@ -3,7 +3,8 @@
   localparam int unsigned WAKE_PENALTY_MAX = 10;
   localparam int unsigned IDLE_GATE_CYCLES = 2000;
 
-  // Power state events per node
+  // Power state events per node, traced with +trace_handshake=1
+  bit handshake_trace;
   int unsigned pwr_gate_events[N];
   int unsigned pwr_wake_events[N];
   int unsigned pwr_off_events[N];
@@ -20,6 +21,8 @@
 
     always @(posedge clk[n/T]) begin
       previous <= tile_pwr[n];
+      if (handshake_trace && previous != tile_pwr[n])
+        $display("%0t trace: node %0d power state %0d", $time, n, tile_pwr[n]);
       if (dev_rst_n[n/T] && previous != tile_pwr[n]) begin
         if (previous == PWR_ACTIVE) pwr_left_active[n] = $time;
         if (previous == PWR_OFF) pwr_left_off[n] = $time;
@@ -52,7 +55,10 @@
   bit handshake_check;
   logic [MESH_Z-1:0] tier_settled;
 
-  initial handshake_check = plusarg_uint("check_handshake", 0) != 0;
+  initial begin
+    handshake_check = plusarg_uint("check_handshake", 0) != 0;
+    handshake_trace = plusarg_uint("trace_handshake", 0) != 0;
+  end
 
   // Judge a link only while both tiers have been out of reset for a few cycles
   for (genvar z = 0; z < MESH_Z; z++) begin : g_settle
@@ -86,6 +92,9 @@
         // Sleep rises only on a hold that has fallen, and falls only on a hold that has risen
         always @(posedge clk[ZX]) begin
           sleep_before <= sleep_now;
+          if (handshake_trace && sleep_now != sleep_before)
+            $display("%0t trace: tier %0d tile %0d sleep %0d toward tier %0d (hold %0d)", $time, ZX,
+                     t, sleep_now, ZY, hold_now);
           if (handshake_check && tier_settled[ZX] && tier_settled[ZY]) begin
             if (sleep_now && !sleep_before) begin
               if (hold_now) begin
@@ -111,6 +120,9 @@
         // Hold rises only while sleep reads 1, and falls only once it reads 0
         always @(posedge clk[ZY]) begin
           hold_before <= hold_now;
+          if (handshake_trace && hold_now != hold_before)
+            $display("%0t trace: tier %0d tile %0d hold %0d toward tier %0d (sleep %0d)", $time, ZY,
+                     t, hold_now, ZX, sleep_now);
           if (handshake_check && tier_settled[ZX] && tier_settled[ZY]) begin
             link_cycles[z][t][dir]++;
             if (hold_now && !hold_before && !sleep_now) begin
@@ -828,7 +840,9 @@
     $display("stale hold: %0d drains waited on a hold, after a read woke node %0d",
              after_read, node);
 
-    // Reset the tier while it is off, so that every router there wakes with no traffic
+    // Reset the tier while it is off, so that every router there wakes with no traffic. The run
+    // sets controller ramps of 100 to 300 cycles, so the routers of the tier power up far apart
+    // and each finds no powered neighbor, brings no link up and drains again at once.
     pulse_reset(MESH_Z'(1) << tier, 1'b0, 20);
     pwr_wait_all_off("after the reset of the short-threshold tier");
     after_reset = pwr_stale_hits() - after_read;

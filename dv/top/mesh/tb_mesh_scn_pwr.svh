@@ -859,6 +859,225 @@
     pwr_handshake_summary();
   endtask
 
+  // Session ends and starts of each vertical link, from the alive flag of each end
+  int unsigned link_alive_falls[MESH_Z][T][2];
+  int unsigned link_alive_rises[MESH_Z][T][2];
+
+  for (genvar z = 0; z + 1 < MESH_Z; z++) begin : g_alive_watch
+    for (genvar t = 0; t < T; t++) begin : g_tile
+      for (genvar dir = 0; dir < 2; dir++) begin : g_dir
+        localparam int unsigned ZX = dir == 0 ? z : z + 1;
+        bond_fwd_t fwd;
+        logic alive_before;
+
+        assign fwd = bond_fwd_t'(dir == 0 ? up_fwd_o[z][t] : down_fwd_o[z+1][t]);
+
+        always @(posedge clk[ZX]) begin
+          alive_before <= fwd.alive;
+          if (tier_settled[z] && tier_settled[z+1]) begin
+            if (alive_before && !fwd.alive) link_alive_falls[z][t][dir]++;
+            if (!alive_before && fwd.alive) link_alive_rises[z][t][dir]++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned pwr_alive_changes(bit rises);
+    int unsigned sum;
+    sum = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++)
+      for (int t = 0; t < int'(T); t++)
+        for (int dir = 0; dir < 2; dir++)
+          sum += rises ? link_alive_rises[z][t][dir] : link_alive_falls[z][t][dir];
+    return sum;
+  endfunction
+
+  // Count vertical links whose two ends are both in the given state
+  function automatic int unsigned pwr_links_in(pwr_state_e state);
+    int unsigned count;
+    count = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++)
+      for (int t = 0; t < int'(T); t++)
+        if (tile_pwr[z*T+t] == state && tile_pwr[(z+1)*T+t] == state) count++;
+    return count;
+  endfunction
+
+  // No packet was cut and no response was discarded in any tier
+  task automatic pwr_check_nothing_cut();
+    for (int z = 0; z < int'(MESH_Z); z++) begin
+      logic [31:0] poisoned;
+      logic [31:0] stale;
+      apb_read_ok(z, bn_csr_map_pkg::REG_POISON_COUNT, poisoned);
+      apb_read_ok(z, bn_csr_map_pkg::REG_STALE_COUNT, stale);
+      check(poisoned == 0 && stale == 0, $sformatf(
+            "tier %0d POISON_COUNT and STALE_COUNT read 0 (%0d and %0d)", z, poisoned, stale));
+    end
+  endtask
+
+  // Traffic in bursts across offset or drifting tier clocks. After even rounds the mesh idles
+  // until every router and vertical link sleeps, after odd rounds until every router is off.
+  task automatic run_pwr_phase();
+    int unsigned rounds;
+    int unsigned quota;
+    int unsigned gated_links;
+    int unsigned off_links;
+    int unsigned gates;
+    int unsigned wakes;
+    int unsigned offs;
+    rounds = plusarg_uint("rounds", 6);
+    quota = plusarg_uint("quota", 6);
+    gated_links = 0;
+    off_links = 0;
+    handshake_check = 1'b1;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+    for (int round = 0; round < int'(rounds); round++) begin
+      logic [N-1:0] nodes;
+      for (int n = 0; n < N; n++) nodes[n] = round == 0 || test_rng.percent(60);
+      start_traffic(quota, nodes);
+      wait_done();
+      $display("%0t cycle %0d: round %0d done (%s)", $time, cycle, round, pwr_census());
+
+      // Sleep, then count the links that went down with both ends
+      if (round % 2 == 1) begin
+        pwr_wait_all_off($sformatf("after round %0d", round));
+        $display("links with both ends off moved up to %0d cycles after the later session end",
+                 pwr_session_lag());
+        check(pwr_links_awake(1'b1) == 0, $sformatf(
+              "every vertical link still since its session ended, round %0d", round));
+        off_links += pwr_links_in(PWR_OFF);
+      end else begin
+        pwr_wait_asleep(plusarg_uint("gate_wait", 300), $sformatf("after round %0d", round));
+        check(pwr_links_not_gated(1'b1) == 0, $sformatf(
+              "every link between gated routers up with sleep and hold at 0, round %0d", round));
+        gated_links += pwr_links_in(PWR_GATED);
+      end
+      $display("%0t cycle %0d: round %0d asleep (%s), %0d links gated and %0d off so far", $time,
+               cycle, round, pwr_census(), gated_links, off_links);
+
+      // Start the next burst at a random offset from the last state change
+      wait_cycles(test_rng.range(0, 40));
+    end
+
+    gates = 0;
+    wakes = 0;
+    offs  = 0;
+    for (int n = 0; n < N; n++) begin
+      gates += pwr_gate_events[n];
+      wakes += pwr_wake_events[n];
+      offs  += pwr_off_events[n];
+    end
+    $display("cover power events: %0d gated, %0d woken from gated, %0d off, %0d power cycles",
+             gates, wakes, offs, pctl_on_total());
+    $display("cover link events: %0d links seen still between gated routers, %0d between off",
+             gated_links, off_links);
+    $display("cover link events: %0d link ends dropped alive and %0d raised it again",
+             pwr_alive_changes(1'b0), pwr_alive_changes(1'b1));
+    check(gates != 0 && wakes != 0, "routers gated and woke across the offset tiers");
+    check(offs != 0 && pctl_on_total() != 0, "routers switched off and back on");
+    check(gated_links != 0 && off_links != 0, "vertical links gated and went down with power off");
+    check(pwr_alive_changes(1'b0) != 0 && pwr_alive_changes(1'b1) != 0,
+          "vertical link sessions ended and started again");
+    pwr_check_nothing_cut();
+    pwr_handshake_summary();
+  endtask
+
+  // Count the routers of the tiers in mask, outside the busy tier, that read the given state
+  function automatic int unsigned pwr_count_in(pwr_state_e state, logic [MESH_Z-1:0] mask,
+                                               int unsigned busy);
+    int unsigned count;
+    count = 0;
+    for (int n = 0; n < N; n++) if (mask[n/T] && n / T != busy && tile_pwr[n] == state) count++;
+    return count;
+  endfunction
+
+  // Reset while every router outside one busy tier is clock-gated, off or waking from off, with
+  // an AXI request and an APB write in the first open cycle of every reset tier
+  task automatic run_pwr_reset_first();
+    string state;
+    pwr_state_e wanted;
+    logic [MESH_Z-1:0] mask;
+    logic [N-1:0] busy_nodes;
+    bit use_por;
+    int unsigned busy;
+    int unsigned waker;
+    int unsigned source;
+    int unsigned quota;
+    int unsigned expected;
+    int unsigned waited;
+    bn_axi_txn wake_read;
+    if (!$value$plusargs("pwr_at=%s", state)) state = "gated";
+    wanted = state == "gated" ? PWR_GATED : state == "off" ? PWR_OFF : PWR_WAKING;
+    use_por = plusarg_uint("use_por", 0) != 0;
+    mask = plusarg_uint("all_tiers", 0) != 0 ? '1 : MESH_Z'(1) << plusarg_uint("reset_tier", 1);
+    busy = plusarg_uint("busy_tier", MESH_Z - 1);
+    waker = plusarg_uint("waking_node", T + 1) % N;
+    source = plusarg_uint("waking_src", waker) % N;
+    quota = plusarg_uint("quota", 10);
+    busy_nodes = tier_nodes(busy);
+    handshake_check = state != "gated";
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+    start_traffic(quota, '1);
+    wait_done();
+    if (state == "gated") pwr_wait_asleep(plusarg_uint("gate_wait", 300), "before the reset");
+    else pwr_wait_all_off("before the reset");
+
+    // Keep the busy tier's initiators reading and writing among themselves
+    for (int n = 0; n < N; n++) if (busy_nodes[n]) gen_target[n] = tier_ids(busy);
+    start_traffic(plusarg_uint("busy_quota", 40), busy_nodes);
+    wait_cycles(plusarg_uint("busy_lead", 60));
+
+    // Cost entries from the busy tier can wake gated routers beyond it, so wait for the state
+    expected = 0;
+    for (int z = 0; z < int'(MESH_Z); z++) if (mask[z] && z != int'(busy)) expected += T;
+    waited = 0;
+    while (state != "waking" && pwr_count_in(wanted, mask, busy) != expected && waited < 2000)
+    begin
+      wait_cycles(1);
+      waited++;
+    end
+
+    // Wake one router from Off and place the reset a few cycles into its wake
+    if (state == "waking") begin
+      wake_read = make_read(node_addr(node_id(waker), 32'h0000_7400), 1, 0);
+      directed_q[node_id(source)].push_back(wake_read);
+      while (tile_pwr[waker] != PWR_WAKING && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      wait_cycles(test_rng.range(0, plusarg_uint("waking_span", 8)));
+    end
+
+    $display("%0t cycle %0d: reset lands with %0d routers of the reset tiers %s (%s), %0d open",
+             $time, cycle, pwr_count_in(wanted, mask, busy), state, pwr_census(), sb.open_count());
+    if (state == "waking")
+      check(tile_pwr[waker] == PWR_WAKING, $sformatf("node %0d waking at the reset", waker));
+    else
+      check(pwr_count_in(wanted, mask, busy) == expected, $sformatf(
+            "every router of the reset tiers outside tier %0d %s", busy, state));
+    check(sb.open_count() != 0, "transactions open at the reset");
+
+    // Reset with accesses in the first open cycle, then traffic everywhere
+    rfa_arm(mask, use_por);
+    pulse_reset(mask, use_por, plusarg_uint("reset_len", 20));
+    for (int n = 0; n < N; n++)
+      gen_target[n] = tier_ids(0) | tier_ids(1) | tier_ids(2) | tier_ids(3);
+    start_traffic(quota, '1);
+    rfa_judge(mask);
+    wait_done();
+    check(1'b1, "traffic completed after the reset");
+
+    // A read from a tier that was not reset is answered, aborted or not
+    if (state == "waking" && !mask[source/T])
+      check(wake_read.t_end != 0, $sformatf("read %0d to %0d that woke node %0d answered %0d",
+                                            source, waker, waker, wake_read.resp[0]));
+    wait_cycles(IDLE_GATE_CYCLES);
+    pwr_check_all_asleep("after the reset and traffic");
+    pwr_handshake_summary();
+  endtask
+
   // Uniform random traffic at a fixed offered load, counted in flits injected per node and cycle
   task automatic run_pwr_load();
     int unsigned load_permille;
@@ -936,6 +1155,8 @@
       "pwr_reset_gated": run_pwr_reset_asleep(1'b0);
       "pwr_reset_off": run_pwr_reset_asleep(1'b1);
       "pwr_load": run_pwr_load();
+      "pwr_phase": run_pwr_phase();
+      "pwr_reset_first": run_pwr_reset_first();
       default: found = 1'b0;
     endcase
   endtask

@@ -122,9 +122,10 @@ Weaknesses found and not yet fixed
        No test yet checks a selection made beside a sleeping neighbor.
    * - Power-off across the bond
      - The two-router cases run across the bond in ``dv/unit/tile_stack``
-       with both tiers on one clock only. No test crosses a phase offset
-       during a power-off, and PWR-03 (a new drain while the old ``hold``
-       is still crossing) is met by the abort sweep, not at a chosen cycle.
+       with both tiers on one clock only. On the mesh, the ``pwr_phase``
+       runs power every router off and on across phase offsets and drift,
+       and ``pwr_stale_hold`` meets a new drain while the old ``hold`` is
+       still crossing (PWR-03, PWR-10), but not at a chosen cycle.
    * - Late-write check after a reset
      - ``+check_late_writes`` is set only in the local-recovery runs and the
        4x4x4 reset runs. An earlier form that also judged writes still waiting in
@@ -138,27 +139,24 @@ Weaknesses found and not yet fixed
        a link cut. Per-router ``ROUTED_FLITS`` is exact only in XYZ mode,
        and adaptive modes check the sum over the network.
    * - Power-off runs on the mesh
-     - The 2x2x4 runs lower ``OFF_THRESHOLD`` to 800 and the 4x4x4 runs
+     - The 2x2x4 runs lower ``OFF_THRESHOLD`` to 800 (400 in the
+       ``pwr_phase`` and ``pwr_reset_first`` runs) and the 4x4x4 runs
        (``make test-full``) to 4,000 through the register port, except
-       ``mesh/pwr_wake_off``, which keeps the reset value. ``pwr_off_path``,
-       ``pwr_commit_off`` and ``pwr_random_off`` pass at 2x2x4, and
-       ``pwr_off_path``, ``pwr_commit_off`` and ``pwr_stale_hold`` pass at
-       4x4x4. ``pwr_wake_off`` and ``pwr_reset_off`` fail one check at both
-       sizes. It requires every bond pair to have been still for 100 cycles
-       at the last ``pctl_off_ack``, but the pointers of the last sessions
-       to end are cleared 70 to 80 cycles before that, as the link session
-       rules require, so the check and the specification disagree and the
-       check has not been changed. ``mesh/pwr_random_off`` sends every
-       router to Off but wakes none of them again within the run, so its
-       check on power cycles fails; the run is not yet sized for 4x4x4.
+       ``mesh/pwr_wake_off``, which keeps the reset value. Every 2x2x4
+       power-off run passes. A vertical link with an end off is judged by
+       the link session rules, still from 16 cycles after the later session
+       end, and links were seen to settle 9 cycles after it. The 4x4x4
+       results are listed in doc/verification.rst.
    * - Stale ``hold`` at the top level (``PWR-10``)
      - The stale answer lasts only the two bond synchronizers, about six
-       cycles after ``sleep`` falls, and every wake that the mesh testbench
-       can cause brings traffic or a cost-table resend that keeps the router
-       busy for longer. ``pwr_stale_hold`` requires its cover count to be
-       non-zero, so it fails if its stimulus misses the window. The unit
-       testbench of ``bn_pwr`` drives both hold inputs from one signal and
-       cannot present a stale hold either.
+       cycles after ``sleep`` falls. ``mesh_small/pwr_stale_hold`` reaches
+       it only because its power controller models ramp in 100 to 300
+       cycles, so the routers of the reset tier power up far apart and each
+       comes up with no powered neighbor. With the default ramps of 20 to
+       80 cycles they come up together, bring their links up and resend
+       their cost tables, and the cover count stays 0. The read trial never
+       reaches the window. The unit testbench of ``bn_pwr`` drives both hold
+       inputs from one signal and cannot present a stale hold either.
    * - Commit-cycle cover at the top level
      - ``pwr_commit_gate`` and ``pwr_commit_off`` now find the commit cycle
        from a calibration read and sweep around it, because the cost

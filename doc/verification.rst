@@ -1236,6 +1236,17 @@ outputs of both tiers. ``sleep`` may rise only while the far ``hold`` reads
 reads 1 and fall only while it reads 0, and ``pctl_off_req`` may rise only
 while every bond ``hold`` toward the tile reads 1 (rules P3 and P4). A link
 is not judged until both tiers have been out of reset for 8 cycles.
+``+trace_handshake=1`` prints every edge of ``sleep``, ``hold`` and the
+tiles' power states.
+
+A vertical link is judged still from its raw bond outputs (write pointer,
+credit counts and ``wake`` of both ends). Between two clock-gated routers it
+must not have moved for 100 cycles. Once an end is off, its session has
+ended in the cycle its ``pctl_off_req`` rose, and each end clears its
+pointers and credit counts while it holds ``alive`` low for 12 cycles
+(section Link bring-up and link down of the specification). The link must
+then be still from 16 cycles after the later session end, which adds the
+far end's synchronizer.
 
 .. list-table::
    :header-rows: 1
@@ -1255,8 +1266,10 @@ is not judged until both tiers have been out of reset for 8 cycles.
      - A4
    * - ``pwr_random_gate``, ``pwr_random_off``
      - Random traffic in rounds with idle gaps long enough to gate, and for
-       ``pwr_random_off`` to switch off, scoreboard running. Prints the gate,
-       wake and power-cycle counts and requires them to be non-zero.
+       ``pwr_random_off`` to switch off after every second round, scoreboard
+       running. Prints the gate, wake and power-cycle counts and requires
+       them to be non-zero. With four rounds or more, some router must also
+       be switched off a second time after a wake from Off.
      - A4, I2
    * - ``pwr_commit_gate``, ``pwr_commit_off``
      - A node reads its own slice, idles and reads again. A calibration
@@ -1287,15 +1300,43 @@ is not judged until both tiers have been out of reset for 8 cycles.
      - A tier reset while every router sleeps, traffic from the first cycle
        after it, then gating again
      - R
+   * - ``pwr_reset_first_gated_rst``, ``_gated_por``, ``_gated_all``,
+       ``_off_rst``, ``_off_por``, ``_off_all``, ``_waking_rst``,
+       ``_waking_por``, ``_waking_all``
+     - ``rst_n`` of one tier, ``por_n`` of one tier and ``rst_n`` of every
+       tier, each while the routers outside one busy tier are Clock-gated,
+       Off, or with one router Waking from Off (0 to 8 cycles after it
+       reads Waking). The busy tier's initiators read and write among
+       themselves, so transactions are open at the reset. Every router of a
+       reset tier outside the busy tier must be in the named state. Each
+       reset tier gets the first-cycle checks of ``reset_first_access``
+       (an APB read in the link-reset lead, no transfer while closed, an
+       AXI request and an APB write in the first open cycle). Traffic then
+       completes and every router sleeps again after 2,000 idle cycles.
+     - R, A4
+   * - ``pwr_phase_half``, ``pwr_phase_sweep_a`` to ``_c``,
+       ``pwr_phase_drift_fwd``, ``pwr_phase_drift_back``
+     - ``GATE_THRESHOLD`` 8 and ``OFF_THRESHOLD`` 400. Six bursts of
+       random traffic, after which the mesh idles until every router and
+       vertical link sleeps (even rounds) or every router is off (odd
+       rounds). The tiers run at half a cycle, at three sets of offsets
+       (down to 1 ps from alignment) or drift both ways. The counts of
+       gate, wake, off and power-up events, of links seen still between
+       gated routers and between off routers, and of link session ends and
+       starts must all be non-zero. The scoreboard checks every
+       transaction, and ``POISON_COUNT`` and ``STALE_COUNT`` must be 0.
+     - A4, A5
    * - ``pwr_stale_hold``
      - Counterexample ``PWR-10``. With every router off, ``OFF_THRESHOLD``
        of one tier is set to 1, so its routers drain again as soon as they
        are awake and idle. A read of one router's own slice wakes it, and a
        reset of the tier then wakes all of them with no traffic. The
-       handshake monitor must see no ``sleep`` raised on a ``hold`` that is
-       still high, and the cover count (``sleep`` raised again within 6
-       cycles of the far ``hold`` falling, so the router waited on it) must
-       be non-zero.
+       power controller models ramp in 100 to 300 cycles, so the routers of
+       the tier power up far apart and each comes up with no powered
+       neighbor and no link to bring up. The handshake monitor must see no
+       ``sleep`` raised on a ``hold`` that is still high, and the cover
+       count (``sleep`` raised again within 6 cycles of the far ``hold``
+       falling, so the router waited on it) must be non-zero.
      - C1
    * - ``pwr_load``
      - Uniform traffic at 5 % offered load, 3:1 reads to writes, for the
@@ -1366,15 +1407,35 @@ Results
        ``pwr_random_off``, ``pwr_reset_off``, ``pwr_commit_off``,
        ``pwr_stale_hold``)
      - as in the table above, wake from Off reported
-     - Every router reaches Off 853 to 935 cycles after the mesh goes idle
-       with ``OFF_THRESHOLD`` at 800. ``pwr_off_path`` wakes exactly the
-       routers on each model path (7, 8 and 5), and ``pwr_random_off``
-       passes with 32 power-offs and 16 power cycles. The wake from Off for
-       a read from node 0 to node 15 adds 457 cycles (reported).
-       After a reset of the tier whose ``OFF_THRESHOLD`` is 1 its routers
-       are off again within 175 cycles. ``pwr_wake_off`` and
-       ``pwr_reset_off`` fail only their vertical link stillness check, and
-       ``pwr_stale_hold`` only its cover count (see the known issues)
+     - All six pass. Every router reaches Off 853 to 935 cycles after the
+       mesh goes idle with ``OFF_THRESHOLD`` at 800. ``pwr_off_path`` wakes
+       exactly the routers on each model path (7, 8 and 5), and
+       ``pwr_random_off`` passes with 32 power-offs and 16 power cycles.
+       The wake from Off for a read from node 0 to node 15 adds 457 cycles
+       (reported). Vertical links with both ends off last moved 9 cycles
+       after the later session end (limit 16). In ``pwr_stale_hold`` all
+       four routers of the reset tier raise ``sleep`` again in both bond
+       directions while the old ``hold`` is still crossing (cover count 8
+       after the reset, 0 after the read).
+   * - Power across offset tiers (``mesh_small/pwr_phase_half``,
+       ``pwr_phase_sweep_a`` to ``_c``, ``pwr_phase_drift_fwd``,
+       ``pwr_phase_drift_back``)
+     - every transaction once, routers and links gated, off and woken
+     - All six pass in about 3,600 cycles each. Each run sees 113 to 122
+       gate events, 65 to 74 wakes from Clock-gated, 48 power-offs and 32
+       power-ups, all 12 vertical links still between gated routers in
+       each of three gaps and between off routers in each of three, and 72
+       link session ends and 72 starts. ``POISON_COUNT`` and
+       ``STALE_COUNT`` read 0 in every tier.
+   * - Resets while gated, off or waking (``mesh_small/pwr_reset_first_*``)
+     - every transaction once, ports closed in reset, first-cycle accesses
+       accepted
+     - All nine pass. The reset lands with every router of the reset tiers
+       outside the busy tier in the named state, or with the chosen router
+       Waking, and with 59 to 65 transactions open. Every reset tier offers
+       and takes an AXI request on all four initiator ports in its first
+       open cycle. The reads that woke a router from another tier are
+       answered SLVERR by recovery.
    * - Random traffic with gating (``mesh_small/pwr_random_gate``)
      - no loss, gating seen
      - Scoreboard clean, 117 gate and 101 wake events

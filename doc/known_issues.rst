@@ -145,8 +145,10 @@ Weaknesses found and not yet fixed
        ``mesh/pwr_wake_off``, which keeps the reset value. Every 2x2x4
        power-off run passes. A vertical link with an end off is judged by
        the link session rules, still from 16 cycles after the later session
-       end, and links were seen to settle 9 cycles after it. The 4x4x4
-       results are listed in doc/verification.rst.
+       end, and links were seen to settle 9 cycles after it.
+       ``pwr_wake_off``, ``pwr_random_off``, ``pwr_reset_off`` and
+       ``pwr_stale_hold`` pass at 4x4x4, each run once by hand. The
+       ``pwr_phase`` and ``pwr_reset_first`` runs exist only at 2x2x4.
    * - Stale ``hold`` at the top level (``PWR-10``)
      - The stale answer lasts only the two bond synchronizers, about six
        cycles after ``sleep`` falls. ``mesh_small/pwr_stale_hold`` reaches

@@ -1436,6 +1436,16 @@ Results
        and takes an AXI request on all four initiator ports in its first
        open cycle. The reads that woke a router from another tier are
        answered SLVERR by recovery.
+   * - 4x4x4 power-off runs (``mesh/pwr_wake_off``, ``pwr_random_off``,
+       ``pwr_reset_off``, ``pwr_stale_hold``, ``make test-full``)
+     - as in the table above
+     - All four pass, with ``pwr_idle_gate`` and ``reset_first_por_all``
+       on the same build. ``pwr_random_off`` runs four rounds, so every
+       router is switched off twice with a wake between (128 power-offs
+       and 64 power-ups). In ``pwr_wake_off`` every router is Off 65,840
+       cycles after traffic ends, links last moved 9 cycles after the later
+       session end, and the read from node 0 to node 63 adds 668 cycles
+       (reported). ``pwr_stale_hold`` has a cover count of 6.
    * - Random traffic with gating (``mesh_small/pwr_random_gate``)
      - no loss, gating seen
      - Scoreboard clean, 117 gate and 101 wake events
@@ -1465,7 +1475,8 @@ neighbor handshake for power-off was merged, on one build of the 2x2x4 mesh
 with the enable counters and a VCD of tier 1, tile 0 (4,000 cycles, 4.7 GB,
 because Verilator writes the whole testbench whatever scope is given). The
 other mesh figures were measured before the last change to ``bn_pwr``'s
-power-up sequence. The 4x4x4 power runs have not been built.
+power-up sequence, except the power-off, phase and reset runs above and
+the 4x4x4 runs below.
 
 Protocol model counterexamples
 ------------------------------

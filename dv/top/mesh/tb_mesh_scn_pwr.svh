@@ -646,6 +646,7 @@
     int unsigned gates;
     int unsigned wakes;
     int unsigned offs;
+    int unsigned off_twice;
     rounds = plusarg_uint("rounds", 6);
     quota  = plusarg_uint("quota", 10);
     handshake_check = with_off;
@@ -666,15 +667,23 @@
     gates = 0;
     wakes = 0;
     offs  = 0;
+    off_twice = 0;
     for (int n = 0; n < N; n++) begin
       gates += pwr_gate_events[n];
       wakes += pwr_wake_events[n];
       offs  += pwr_off_events[n];
+      if (pwr_off_events[n] >= 2) off_twice++;
     end
     $display("cover power events: %0d gated, %0d woken from gated, %0d off, %0d power cycles",
              gates, wakes, offs, pctl_on_total());
+    $display("cover power events: %0d routers switched off, woken and switched off again",
+             off_twice);
     check(gates != 0 && wakes != 0, "routers gated and woke under random traffic");
     if (with_off) check(offs != 0 && pctl_on_total() != 0, "routers switched off and back on");
+
+    // Four rounds give two off gaps with traffic between them
+    if (with_off && rounds >= 4)
+      check(off_twice != 0, "some router switched off again after a wake from off");
     pwr_handshake_summary();
   endtask
 

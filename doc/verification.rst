@@ -510,6 +510,13 @@ landing. The longer 4x4x4 runs and the 4x4x4 power runs are in
 ``dv/top/mesh/tests_full.txt`` (``make test-full``).
 
 The scoreboard checks every transaction exactly once and in AXI ID order.
+Every read is answered from one slice read of the same shape that ended
+after the read was issued. A read that no reset event can have cut must
+match the slice read's whole burst. A read in flight at a reset event may
+have been aborted, so it is matched only on its beats up to the last one
+that is not SLVERR, and a read with only SLVERR beats claims no slice read.
+An SLVERR beat carries RDATA 0 whether the slice or the abort produced it,
+so it never identifies a slice read.
 With ``+check_late_writes=1`` it also checks that a write dropped or aborted
 by a reset event is never performed at its slice after a write that was
 issued once that reset had ended, which is the property of the

@@ -245,6 +245,7 @@ package bn_ref_pkg;
 
     function void finish_read(bn_ref_rec r);
       int unsigned beats;
+      int unsigned known;
       bit ok;
       r.completed = 1'b1;
       r.t_done = $time;
@@ -284,21 +285,22 @@ package bn_ref_pkg;
       end
 
       // Whole burst from one slice read
-      if (beats == r.txn.beats() && claim(r, beats)) begin
-        foreach (r.r_resp[b]) if (r.r_resp[b] != RESP_OKAY) slice_err_seen++;
-        return;
+      if (!r.exposed) begin
+        ok = beats == r.txn.beats() && claim(r, beats);
+        if (ok) foreach (r.r_resp[b]) if (r.r_resp[b] != RESP_OKAY) slice_err_seen++;
       end
 
-      // Aborted: a prefix from the slice, then SLVERR
-      ok = 1'b0;
+      // A read that a reset event may have aborted returns a prefix of its slice read and then
+      // SLVERR beats with RDATA 0. A slice may answer SLVERR with RDATA 0 as well, so an SLVERR
+      // beat never identifies a slice read, and only the beats up to the last other one are
+      // matched. Matching more let an all-SLVERR abort claim another read's slice read.
       if (r.exposed) begin
-        for (int k = int'(beats); k >= 0 && !ok; k--) begin
-          bit tail_ok;
-          tail_ok = 1'b1;
-          for (int b = k; b < beats; b++) if (r.r_resp[b] != RESP_SLVERR) tail_ok = 1'b0;
-          if (tail_ok && (k == 0 || claim(r, k))) ok = 1'b1;
-        end
-        if (ok) aborted_seen++;
+        known = 0;
+        for (int b = 0; b < beats; b++) if (r.r_resp[b] != RESP_SLVERR) known = b + 1;
+        ok = known == 0 || claim(r, known);
+        if (ok && known < beats) aborted_seen++;
+        if (ok && known == beats)
+          foreach (r.r_resp[b]) if (r.r_resp[b] != RESP_OKAY) slice_err_seen++;
       end
       if (!ok)
         error($sformatf(

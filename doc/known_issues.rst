@@ -80,15 +80,14 @@ Weaknesses found and not yet fixed
    * - Item
      - Reason and effect
    * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
-     - Data corruption, so it blocks a release. A read from node 16 to
-       node 3 that is in flight when tier 0 is reset completes with data
-       that no slice read returned. The tile idle count, the router's
-       vertical credit idle and the bond ``hold`` condition were each
-       restored to their earlier form in turn, and the fault stayed the
-       same to the cycle, so none of them is the cause. The run passed on
-       the tree before the later power-off changes to the links (the first
-       form of the neighbor handshake), and fails since them. The other
-       tier resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
+     - A trace of the failing run shows a false scoreboard error, not wrong
+       data. A read aborted by the reset and answered all SLVERR claimed the
+       slice read of another read to the same address as a one-beat prefix,
+       because that slice beat was SLVERR with RDATA 0 too, and the other
+       read then matched nothing. The scoreboard now matches a read that a
+       reset may have cut only on its beats before the SLVERR tail. The
+       2x2x4 reset runs pass with that change, but ``mesh/tier_reset_0`` has
+       not been run at 4x4x4 since, so it stays listed as known failing.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

@@ -3,7 +3,8 @@
   localparam int unsigned WAKE_PENALTY_MAX = 10;
   localparam int unsigned IDLE_GATE_CYCLES = 2000;
 
-  // Power state events per node
+  // Power state events per node, traced with +trace_handshake=1
+  bit handshake_trace;
   int unsigned pwr_gate_events[N];
   int unsigned pwr_wake_events[N];
   int unsigned pwr_off_events[N];
@@ -20,6 +21,8 @@
 
     always @(posedge clk[n/T]) begin
       previous <= tile_pwr[n];
+      if (handshake_trace && previous != tile_pwr[n])
+        $display("%0t trace: node %0d power state %0d", $time, n, tile_pwr[n]);
       if (dev_rst_n[n/T] && previous != tile_pwr[n]) begin
         if (previous == PWR_ACTIVE) pwr_left_active[n] = $time;
         if (previous == PWR_OFF) pwr_left_off[n] = $time;
@@ -52,7 +55,10 @@
   bit handshake_check;
   logic [MESH_Z-1:0] tier_settled;
 
-  initial handshake_check = plusarg_uint("check_handshake", 0) != 0;
+  initial begin
+    handshake_check = plusarg_uint("check_handshake", 0) != 0;
+    handshake_trace = plusarg_uint("trace_handshake", 0) != 0;
+  end
 
   // Judge a link only while both tiers have been out of reset for a few cycles
   for (genvar z = 0; z < MESH_Z; z++) begin : g_settle
@@ -86,6 +92,9 @@
         // Sleep rises only on a hold that has fallen, and falls only on a hold that has risen
         always @(posedge clk[ZX]) begin
           sleep_before <= sleep_now;
+          if (handshake_trace && sleep_now != sleep_before)
+            $display("%0t trace: tier %0d tile %0d sleep %0d toward tier %0d (hold %0d)", $time, ZX,
+                     t, sleep_now, ZY, hold_now);
           if (handshake_check && tier_settled[ZX] && tier_settled[ZY]) begin
             if (sleep_now && !sleep_before) begin
               if (hold_now) begin
@@ -111,6 +120,9 @@
         // Hold rises only while sleep reads 1, and falls only once it reads 0
         always @(posedge clk[ZY]) begin
           hold_before <= hold_now;
+          if (handshake_trace && hold_now != hold_before)
+            $display("%0t trace: tier %0d tile %0d hold %0d toward tier %0d (sleep %0d)", $time, ZY,
+                     t, hold_now, ZX, sleep_now);
           if (handshake_check && tier_settled[ZX] && tier_settled[ZY]) begin
             link_cycles[z][t][dir]++;
             if (hold_now && !hold_before && !sleep_now) begin
@@ -193,44 +205,72 @@
                      pwr_count(PWR_GATED), pwr_count(PWR_OFF), pwr_count(PWR_WAKING));
   endfunction
 
-  // Last change of each vertical link's pointers and credit counts, per tier and tile
+  // Last change of each tier's pointers, credit counts and wake toward the tier above and below
   localparam int unsigned STILL_CYCLES = 100;
-  time bond_changed[MESH_Z][T];
+  time bond_up_changed[MESH_Z][T];
+  time bond_down_changed[MESH_Z][T];
 
   for (genvar z = 0; z < MESH_Z; z++) begin : g_bond_watch
     for (genvar t = 0; t < T; t++) begin : g_tile
-      logic [2*VLINK_PTR_W-1:0] pointers;
-      logic [2*NUM_VCS*CREDIT_W-1:0] credits;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] up_before;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] down_before;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] up_now;
+      logic [VLINK_PTR_W+NUM_VCS*CREDIT_W:0] down_now;
+      bond_fwd_t up_fwd;
+      bond_fwd_t down_fwd;
+      bond_bwd_t up_bwd;
+      bond_bwd_t down_bwd;
+
+      assign up_fwd = bond_fwd_t'(up_fwd_o[z][t]);
+      assign down_fwd = bond_fwd_t'(down_fwd_o[z][t]);
+      assign up_bwd = bond_bwd_t'(up_bwd_o[z][t]);
+      assign down_bwd = bond_bwd_t'(down_bwd_o[z][t]);
+      assign up_now = {up_fwd.wptr_gray, up_bwd.credit_gray, up_fwd.wake};
+      assign down_now = {down_fwd.wptr_gray, down_bwd.credit_gray, down_fwd.wake};
 
       always @(posedge clk[z]) begin
-        bond_fwd_t up_fwd;
-        bond_fwd_t down_fwd;
-        bond_bwd_t up_bwd;
-        bond_bwd_t down_bwd;
-        up_fwd = bond_fwd_t'(up_fwd_o[z][t]);
-        down_fwd = bond_fwd_t'(down_fwd_o[z][t]);
-        up_bwd = bond_bwd_t'(up_bwd_o[z][t]);
-        down_bwd = bond_bwd_t'(down_bwd_o[z][t]);
-        pointers <= {up_fwd.wptr_gray, down_fwd.wptr_gray};
-        credits <= {up_bwd.credit_gray, down_bwd.credit_gray};
-        if (pointers != {up_fwd.wptr_gray, down_fwd.wptr_gray}
-            || credits != {up_bwd.credit_gray, down_bwd.credit_gray}
-            || up_fwd.wake || down_fwd.wake)
-          bond_changed[z][t] = $time;
+        up_before   <= up_now;
+        down_before <= down_now;
+        if (up_now != up_before || up_fwd.wake) bond_up_changed[z][t] = $time;
+        if (down_now != down_before || down_fwd.wake) bond_down_changed[z][t] = $time;
       end
     end
   end
 
-  // Count vertical links between two tiers that moved or asked for a wake lately
+  // A link's session ends in the cycle an end raises pctl_off_req. Each end holds alive low for
+  // 12 cycles and clears its pointers and credit counts within them, and the far end sees the
+  // session end through a two-flop synchronizer, so a link with an end off is still from 16
+  // cycles after the later session end.
+  localparam int unsigned SESSION_CLEAR_CYCLES = 16;
+
+  // Count vertical links that moved or asked for a wake later than allowed. A link between two
+  // clock-gated routers must have been still for STILL_CYCLES.
   function automatic int unsigned pwr_links_awake(bit report);
     int unsigned awake;
     awake = 0;
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
+        int unsigned lower;
+        int unsigned upper;
         time last;
-        last = bond_changed[z][t] > bond_changed[z+1][t] ? bond_changed[z][t]
-                                                          : bond_changed[z+1][t];
-        if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
+        time ended;
+        lower = z * T + t;
+        upper = (z + 1) * T + t;
+        last = bond_up_changed[z][t] > bond_down_changed[z+1][t] ? bond_up_changed[z][t]
+                                                                  : bond_down_changed[z+1][t];
+        if (tile_pwr[lower] == PWR_OFF || tile_pwr[upper] == PWR_OFF) begin
+          ended = 0;
+          if (tile_pwr[lower] == PWR_OFF && pwr_req_rose[lower] > ended)
+            ended = pwr_req_rose[lower];
+          if (tile_pwr[upper] == PWR_OFF && pwr_req_rose[upper] > ended)
+            ended = pwr_req_rose[upper];
+          if (last > ended + time'(SESSION_CLEAR_CYCLES * PERIOD)) begin
+            awake++;
+            if (report)
+              $display("link tier %0d-%0d tile %0d: moved %0d cycles after its session ended", z,
+                       z + 1, t, pwr_cycles(ended, last));
+          end
+        end else if ($time - last < time'(STILL_CYCLES * PERIOD)) begin
           awake++;
           if (report)
             $display("link tier %0d-%0d tile %0d: active %0d cycles ago", z, z + 1, t,
@@ -239,6 +279,29 @@
       end
     end
     return awake;
+  endfunction
+
+  // Largest number of cycles a link with both ends off moved after the later session end
+  function automatic int pwr_session_lag();
+    int lag;
+    lag = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
+      for (int t = 0; t < int'(T); t++) begin
+        int unsigned lower;
+        int unsigned upper;
+        time last;
+        time ended;
+        lower = z * T + t;
+        upper = (z + 1) * T + t;
+        if (tile_pwr[lower] != PWR_OFF || tile_pwr[upper] != PWR_OFF) continue;
+        last = bond_up_changed[z][t] > bond_down_changed[z+1][t] ? bond_up_changed[z][t]
+                                                                  : bond_down_changed[z+1][t];
+        ended = pwr_req_rose[lower] > pwr_req_rose[upper] ? pwr_req_rose[lower]
+                                                          : pwr_req_rose[upper];
+        if (last > ended && pwr_cycles(ended, last) > lag) lag = pwr_cycles(ended, last);
+      end
+    end
+    return lag;
   endfunction
 
   // A clock-gated router drives sleep 0, so no link between two gated routers may hold
@@ -531,7 +594,9 @@
     wait_done();
     $display("%0t cycle %0d: idle until every router is off", $time, cycle);
     pwr_wait_all_off("after traffic");
-    check(pwr_links_awake(1'b1) == 0, "every vertical link still with power off");
+    $display("links with both ends off moved up to %0d cycles after the later session end",
+             pwr_session_lag());
+    check(pwr_links_awake(1'b1) == 0, "every vertical link still since its session ended");
     for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
       for (int t = 0; t < int'(T); t++) begin
         bond_fwd_t up_fwd;
@@ -581,6 +646,7 @@
     int unsigned gates;
     int unsigned wakes;
     int unsigned offs;
+    int unsigned off_twice;
     rounds = plusarg_uint("rounds", 6);
     quota  = plusarg_uint("quota", 10);
     handshake_check = with_off;
@@ -601,15 +667,23 @@
     gates = 0;
     wakes = 0;
     offs  = 0;
+    off_twice = 0;
     for (int n = 0; n < N; n++) begin
       gates += pwr_gate_events[n];
       wakes += pwr_wake_events[n];
       offs  += pwr_off_events[n];
+      if (pwr_off_events[n] >= 2) off_twice++;
     end
     $display("cover power events: %0d gated, %0d woken from gated, %0d off, %0d power cycles",
              gates, wakes, offs, pctl_on_total());
+    $display("cover power events: %0d routers switched off, woken and switched off again",
+             off_twice);
     check(gates != 0 && wakes != 0, "routers gated and woke under random traffic");
     if (with_off) check(offs != 0 && pctl_on_total() != 0, "routers switched off and back on");
+
+    // Four rounds give two off gaps with traffic between them
+    if (with_off && rounds >= 4)
+      check(off_twice != 0, "some router switched off again after a wake from off");
     pwr_handshake_summary();
   endtask
 
@@ -775,7 +849,9 @@
     $display("stale hold: %0d drains waited on a hold, after a read woke node %0d",
              after_read, node);
 
-    // Reset the tier while it is off, so that every router there wakes with no traffic
+    // Reset the tier while it is off, so that every router there wakes with no traffic. The run
+    // sets controller ramps of 100 to 300 cycles, so the routers of the tier power up far apart
+    // and each finds no powered neighbor, brings no link up and drains again at once.
     pulse_reset(MESH_Z'(1) << tier, 1'b0, 20);
     pwr_wait_all_off("after the reset of the short-threshold tier");
     after_reset = pwr_stale_hits() - after_read;
@@ -789,6 +865,225 @@
     start_traffic(plusarg_uint("quota", 10), '1);
     wait_done();
     check(1'b1, "traffic completed after the stale-hold trials");
+    pwr_handshake_summary();
+  endtask
+
+  // Session ends and starts of each vertical link, from the alive flag of each end
+  int unsigned link_alive_falls[MESH_Z][T][2];
+  int unsigned link_alive_rises[MESH_Z][T][2];
+
+  for (genvar z = 0; z + 1 < MESH_Z; z++) begin : g_alive_watch
+    for (genvar t = 0; t < T; t++) begin : g_tile
+      for (genvar dir = 0; dir < 2; dir++) begin : g_dir
+        localparam int unsigned ZX = dir == 0 ? z : z + 1;
+        bond_fwd_t fwd;
+        logic alive_before;
+
+        assign fwd = bond_fwd_t'(dir == 0 ? up_fwd_o[z][t] : down_fwd_o[z+1][t]);
+
+        always @(posedge clk[ZX]) begin
+          alive_before <= fwd.alive;
+          if (tier_settled[z] && tier_settled[z+1]) begin
+            if (alive_before && !fwd.alive) link_alive_falls[z][t][dir]++;
+            if (!alive_before && fwd.alive) link_alive_rises[z][t][dir]++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned pwr_alive_changes(bit rises);
+    int unsigned sum;
+    sum = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++)
+      for (int t = 0; t < int'(T); t++)
+        for (int dir = 0; dir < 2; dir++)
+          sum += rises ? link_alive_rises[z][t][dir] : link_alive_falls[z][t][dir];
+    return sum;
+  endfunction
+
+  // Count vertical links whose two ends are both in the given state
+  function automatic int unsigned pwr_links_in(pwr_state_e state);
+    int unsigned count;
+    count = 0;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++)
+      for (int t = 0; t < int'(T); t++)
+        if (tile_pwr[z*T+t] == state && tile_pwr[(z+1)*T+t] == state) count++;
+    return count;
+  endfunction
+
+  // No packet was cut and no response was discarded in any tier
+  task automatic pwr_check_nothing_cut();
+    for (int z = 0; z < int'(MESH_Z); z++) begin
+      logic [31:0] poisoned;
+      logic [31:0] stale;
+      apb_read_ok(z, bn_csr_map_pkg::REG_POISON_COUNT, poisoned);
+      apb_read_ok(z, bn_csr_map_pkg::REG_STALE_COUNT, stale);
+      check(poisoned == 0 && stale == 0, $sformatf(
+            "tier %0d POISON_COUNT and STALE_COUNT read 0 (%0d and %0d)", z, poisoned, stale));
+    end
+  endtask
+
+  // Traffic in bursts across offset or drifting tier clocks. After even rounds the mesh idles
+  // until every router and vertical link sleeps, after odd rounds until every router is off.
+  task automatic run_pwr_phase();
+    int unsigned rounds;
+    int unsigned quota;
+    int unsigned gated_links;
+    int unsigned off_links;
+    int unsigned gates;
+    int unsigned wakes;
+    int unsigned offs;
+    rounds = plusarg_uint("rounds", 6);
+    quota = plusarg_uint("quota", 6);
+    gated_links = 0;
+    off_links = 0;
+    handshake_check = 1'b1;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+    for (int round = 0; round < int'(rounds); round++) begin
+      logic [N-1:0] nodes;
+      for (int n = 0; n < N; n++) nodes[n] = round == 0 || test_rng.percent(60);
+      start_traffic(quota, nodes);
+      wait_done();
+      $display("%0t cycle %0d: round %0d done (%s)", $time, cycle, round, pwr_census());
+
+      // Sleep, then count the links that went down with both ends
+      if (round % 2 == 1) begin
+        pwr_wait_all_off($sformatf("after round %0d", round));
+        $display("links with both ends off moved up to %0d cycles after the later session end",
+                 pwr_session_lag());
+        check(pwr_links_awake(1'b1) == 0, $sformatf(
+              "every vertical link still since its session ended, round %0d", round));
+        off_links += pwr_links_in(PWR_OFF);
+      end else begin
+        pwr_wait_asleep(plusarg_uint("gate_wait", 300), $sformatf("after round %0d", round));
+        check(pwr_links_not_gated(1'b1) == 0, $sformatf(
+              "every link between gated routers up with sleep and hold at 0, round %0d", round));
+        gated_links += pwr_links_in(PWR_GATED);
+      end
+      $display("%0t cycle %0d: round %0d asleep (%s), %0d links gated and %0d off so far", $time,
+               cycle, round, pwr_census(), gated_links, off_links);
+
+      // Start the next burst at a random offset from the last state change
+      wait_cycles(test_rng.range(0, 40));
+    end
+
+    gates = 0;
+    wakes = 0;
+    offs  = 0;
+    for (int n = 0; n < N; n++) begin
+      gates += pwr_gate_events[n];
+      wakes += pwr_wake_events[n];
+      offs  += pwr_off_events[n];
+    end
+    $display("cover power events: %0d gated, %0d woken from gated, %0d off, %0d power cycles",
+             gates, wakes, offs, pctl_on_total());
+    $display("cover link events: %0d links seen still between gated routers, %0d between off",
+             gated_links, off_links);
+    $display("cover link events: %0d link ends dropped alive and %0d raised it again",
+             pwr_alive_changes(1'b0), pwr_alive_changes(1'b1));
+    check(gates != 0 && wakes != 0, "routers gated and woke across the offset tiers");
+    check(offs != 0 && pctl_on_total() != 0, "routers switched off and back on");
+    check(gated_links != 0 && off_links != 0, "vertical links gated and went down with power off");
+    check(pwr_alive_changes(1'b0) != 0 && pwr_alive_changes(1'b1) != 0,
+          "vertical link sessions ended and started again");
+    pwr_check_nothing_cut();
+    pwr_handshake_summary();
+  endtask
+
+  // Count the routers of the tiers in mask, outside the busy tier, that read the given state
+  function automatic int unsigned pwr_count_in(pwr_state_e state, logic [MESH_Z-1:0] mask,
+                                               int unsigned busy);
+    int unsigned count;
+    count = 0;
+    for (int n = 0; n < N; n++) if (mask[n/T] && n / T != busy && tile_pwr[n] == state) count++;
+    return count;
+  endfunction
+
+  // Reset while every router outside one busy tier is clock-gated, off or waking from off, with
+  // an AXI request and an APB write in the first open cycle of every reset tier
+  task automatic run_pwr_reset_first();
+    string state;
+    pwr_state_e wanted;
+    logic [MESH_Z-1:0] mask;
+    logic [N-1:0] busy_nodes;
+    bit use_por;
+    int unsigned busy;
+    int unsigned waker;
+    int unsigned source;
+    int unsigned quota;
+    int unsigned expected;
+    int unsigned waited;
+    bn_axi_txn wake_read;
+    if (!$value$plusargs("pwr_at=%s", state)) state = "gated";
+    wanted = state == "gated" ? PWR_GATED : state == "off" ? PWR_OFF : PWR_WAKING;
+    use_por = plusarg_uint("use_por", 0) != 0;
+    mask = plusarg_uint("all_tiers", 0) != 0 ? '1 : MESH_Z'(1) << plusarg_uint("reset_tier", 1);
+    busy = plusarg_uint("busy_tier", MESH_Z - 1);
+    waker = plusarg_uint("waking_node", T + 1) % N;
+    source = plusarg_uint("waking_src", waker) % N;
+    quota = plusarg_uint("quota", 10);
+    busy_nodes = tier_nodes(busy);
+    handshake_check = state != "gated";
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+    start_traffic(quota, '1);
+    wait_done();
+    if (state == "gated") pwr_wait_asleep(plusarg_uint("gate_wait", 300), "before the reset");
+    else pwr_wait_all_off("before the reset");
+
+    // Keep the busy tier's initiators reading and writing among themselves
+    for (int n = 0; n < N; n++) if (busy_nodes[n]) gen_target[n] = tier_ids(busy);
+    start_traffic(plusarg_uint("busy_quota", 40), busy_nodes);
+    wait_cycles(plusarg_uint("busy_lead", 60));
+
+    // Cost entries from the busy tier can wake gated routers beyond it, so wait for the state
+    expected = 0;
+    for (int z = 0; z < int'(MESH_Z); z++) if (mask[z] && z != int'(busy)) expected += T;
+    waited = 0;
+    while (state != "waking" && pwr_count_in(wanted, mask, busy) != expected && waited < 2000)
+    begin
+      wait_cycles(1);
+      waited++;
+    end
+
+    // Wake one router from Off and place the reset a few cycles into its wake
+    if (state == "waking") begin
+      wake_read = make_read(node_addr(node_id(waker), 32'h0000_7400), 1, 0);
+      directed_q[node_id(source)].push_back(wake_read);
+      while (tile_pwr[waker] != PWR_WAKING && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      wait_cycles(test_rng.range(0, plusarg_uint("waking_span", 8)));
+    end
+
+    $display("%0t cycle %0d: reset lands with %0d routers of the reset tiers %s (%s), %0d open",
+             $time, cycle, pwr_count_in(wanted, mask, busy), state, pwr_census(), sb.open_count());
+    if (state == "waking")
+      check(tile_pwr[waker] == PWR_WAKING, $sformatf("node %0d waking at the reset", waker));
+    else
+      check(pwr_count_in(wanted, mask, busy) == expected, $sformatf(
+            "every router of the reset tiers outside tier %0d %s", busy, state));
+    check(sb.open_count() != 0, "transactions open at the reset");
+
+    // Reset with accesses in the first open cycle, then traffic everywhere
+    rfa_arm(mask, use_por);
+    pulse_reset(mask, use_por, plusarg_uint("reset_len", 20));
+    for (int n = 0; n < N; n++)
+      gen_target[n] = tier_ids(0) | tier_ids(1) | tier_ids(2) | tier_ids(3);
+    start_traffic(quota, '1);
+    rfa_judge(mask);
+    wait_done();
+    check(1'b1, "traffic completed after the reset");
+
+    // A read from a tier that was not reset is answered, aborted or not
+    if (state == "waking" && !mask[source/T])
+      check(wake_read.t_end != 0, $sformatf("read %0d to %0d that woke node %0d answered %0d",
+                                            source, waker, waker, wake_read.resp[0]));
+    wait_cycles(IDLE_GATE_CYCLES);
+    pwr_check_all_asleep("after the reset and traffic");
     pwr_handshake_summary();
   endtask
 
@@ -869,6 +1164,8 @@
       "pwr_reset_gated": run_pwr_reset_asleep(1'b0);
       "pwr_reset_off": run_pwr_reset_asleep(1'b1);
       "pwr_load": run_pwr_load();
+      "pwr_phase": run_pwr_phase();
+      "pwr_reset_first": run_pwr_reset_first();
       default: found = 1'b0;
     endcase
   endtask

@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw enable-count power saturation clean
+.PHONY: ci lint test test-full elab synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
 
 # Run the four CI targets side by side, so that the short ones overlap the long top-level builds
 ci:
@@ -27,6 +27,9 @@ synth:
 
 pnr:
 	syn/pnr.sh
+
+gate:
+	syn/gate.sh
 
 model:
 	scripts/run_models.sh

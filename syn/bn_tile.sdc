@@ -1,14 +1,24 @@
-# Tile timing constraints, 400 MHz tier clock (ASAP7 units are ps)
+# Tile and tile unit timing constraints, 400 MHz tier clock (ASAP7 units are ps)
 
-set clock_period 2500
-set io_max [expr {0.30 * $clock_period}]
+# The flow reads the synthesis target from a line of exactly this form
+set clk_period 2500
+set io_max [expr {0.30 * $clk_period}]
 set io_min 20
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# Give a unit without a clock port (bn_route) a virtual clock, so its ports keep the same budgets
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period $clk_period $clock_ports
+} else {
+  create_clock -name clk -period $clk_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Every port except the clock, with separate minimum and maximum delays
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set data_inputs [all_inputs]
+if {[llength $clock_ports] > 0} {
+  set data_inputs [delete_from_list $data_inputs $clock_ports]
+}
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]

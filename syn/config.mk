@@ -2,18 +2,22 @@
 
 BN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-# Top module; synth.sh also reads bn_noc here with the tile as a black box
+# Top: a top with its own file list (bn_tile, bn_noc), or a tile unit from units.txt
 BN_TOP ?= bn_tile
+BN_UNIT := $(shell awk -v unit=$(BN_TOP) '$$1 == unit' $(BN_ROOT)/syn/units.txt)
+BN_MODULE := $(if $(BN_UNIT),$(word 2,$(BN_UNIT)),$(BN_TOP))
+BN_FILELIST := $(if $(wildcard $(BN_ROOT)/rtl/$(BN_TOP).f),rtl/$(BN_TOP).f,rtl/bn_tier.f)
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(BN_TOP)
+export DESIGN_NAME = $(BN_MODULE)
 export DESIGN_NICKNAME = $(BN_TOP)
+export VERILOG_TOP_PARAMS = $(wordlist 3,$(words $(BN_UNIT)),$(BN_UNIT))
 
-# Sources in file-list order, with nested -f lists expanded
+# Sources in file-list order, with nested -f lists expanded, and the flat-port unit wrappers
 export VERILOG_FILES := $(shell cd $(BN_ROOT) && expand() { \
   while read -r word name; do \
     if [ "$$word" = "-f" ]; then expand <"$$name"; elif [ -n "$$word" ]; then echo "$(BN_ROOT)/$$word"; fi; \
-  done; }; expand <rtl/$(BN_TOP).f)
+  done; }; expand <$(BN_FILELIST)) $(if $(BN_UNIT),$(wildcard $(BN_ROOT)/syn/flat/*.sv))
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -D BN_ASAP7
@@ -33,8 +37,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # Floorplan
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Repair hold with some margin at clock tree synthesis and global routing, because the
+# routed parasitics take a few picoseconds off the fast-corner hold slack
+export HOLD_SLACK_MARGIN = 20

@@ -14,15 +14,26 @@ if {[llength $clock_ports] > 0} {
 }
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Measure every port delay from the clock at a register of this block
+# The register that drives or takes a port in the next block sits on the same balanced tree, so
+# once the clock is propagated its insertion delay is on both sides. Measured from the clock port
+# instead, every input would show the whole tree as a hold violation. Before clock tree synthesis
+# the reference adds nothing.
+set reference [list]
+set register_clocks [all_registers -edge_triggered -clock_pins]
+if {[llength $clock_ports] > 0 && [llength $register_clocks] > 0} {
+  set reference [list -reference_pin [lindex $register_clocks 0]]
+}
+
 # Every port except the clock, with separate minimum and maximum delays
 set data_inputs [all_inputs]
 if {[llength $clock_ports] > 0} {
   set data_inputs [delete_from_list $data_inputs $clock_ports]
 }
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $io_min -clock clk {*}$reference $data_inputs
+set_output_delay -max $io_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $io_min -clock clk {*}$reference [all_outputs]
 
 # The bond ports keep these budgets without an exception. The far tier's read pointer
 # (up_bwd_i, down_bwd_i) selects the crossing FIFO entry that the far tier captures one of its

@@ -59,8 +59,8 @@ cat "$list"
 # A unit with many ports gets a lower utilization, so that its pins fit on the die edge at
 # 0.12 um each (two tracks of M4 or M5 and some margin).
 summary=$work/summary.txt
-printf '%-16s %8s %-8s %6s %9s %11s %9s %9s %9s\n' unit cells routed drc wns_wc tns_wc setup_bc hold_wc hold_bc \
-  >"$summary"
+printf '%-16s %8s %-8s %6s %9s %9s %11s %9s %9s %9s\n' unit cells routed drc setup_wc wns_wc tns_wc setup_bc \
+  hold_wc hold_bc >"$summary"
 status=0
 while read -r unit cells area ports; do
   dir=$work/$unit
@@ -107,15 +107,16 @@ while read -r unit cells area ports; do
   routed=$( [ "$(value unrouted_nets)" = 0 ] && echo yes || echo "no ($(value unrouted_nets))")
   drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$dir/logs/asap7/$unit/base/5_2_route.json" \
     | grep -o '[0-9]*$')
-  printf '%-16s %8s %-8s %6s %9s %11s %9s %9s %9s\n' "$unit" "$cells" "$routed" "${drc:-none}" \
-    "$(value wns_wc)" "$(value tns_wc)" "$(value setup_bc)" "$(value hold_wc)" "$(value hold_bc)" >>"$summary"
+  printf '%-16s %8s %-8s %6s %9s %9s %11s %9s %9s %9s\n' "$unit" "$cells" "$routed" "${drc:-none}" \
+    "$(value setup_wc)" "$(value wns_wc)" "$(value tns_wc)" "$(value setup_bc)" "$(value hold_wc)" \
+    "$(value hold_bc)" >>"$summary"
   if [ "$routed" != yes ] || [ "${drc:-none}" != 0 ] || [ "$(value met)" != yes ]; then
     status=1
   fi
   echo "pnr    done $unit"
 done <"$list"
 
-echo "pnr    results (ps; wns and tns of setup at WC, worst setup slack at BC, worst hold slack at WC and BC)"
+echo "pnr    results (worst setup and hold slack, WNS and TNS of setup, in ps at each corner)"
 cat "$summary"
 if [ $status -ne 0 ]; then
   echo "pnr    FAILED: a unit was skipped, did not finish, or missed routing, DRC or timing"

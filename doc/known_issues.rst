@@ -45,30 +45,45 @@ Missed targets
        are the cost table's use of the Local-port admissible set (DR-16) and
        ranks that lag the buffers under load.
    * - Tile size
-     - 246,392 cells, 35,768 flops, 191 clock gates and 63 register-file
+     - 247,447 cells, 35,972 flops, 193 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
        macros in the plan. The 256-bit request queues in
        ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
        cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
        groups.
    * - Tile timing after placement
-     - ``make synth`` meets 400 MHz with a worst slack of +213.7 ps, but
-       synthesis has no wire delay. The worst paths start at the tier
-       straps ``down_absent_i`` and ``up_absent_i``, which carry the full
-       input budget of 750 ps although they never change in operation, and
-       run through allocation into the input buffers' clock-gate enables.
-       Between registers the worst slack is +782.7 ps.
-       No placed timing exists (see ``make pnr``). The power-off changes
-       added a refund check to the vertical credit path into allocation
-       and a session term to the router's idle output after that synthesis
-       run; neither has been timed.
+     - ``make synth`` meets 400 MHz with a worst slack of +200.1 ps, and
+       +813.8 ps between registers, but synthesis has no wire delay. The
+       worst paths start at the tier straps ``down_absent_i`` and
+       ``up_absent_i``, which carry the full input budget of 750 ps although
+       they never change in operation, and run through allocation into the
+       input buffers' clock-gate enables. No placed timing of the whole tile
+       exists. ``make pnr`` times each unit alone against the tile's port
+       budgets, which does not time the paths between units.
    * - ``make pnr``
-     - Not run. A whole tile of about 246,000 cells does not fit the
-       machine's memory, and a unit-by-unit run was not set up. No layout,
-       routing or sign-off timing result is claimed.
-   * - Gate-level run from X of the synthesized tile
-     - Not run for the tile. Only ``bn_vlink`` and ``bn_ni_tgt`` netlists
-       were run from X in Icarus during development, outside ``make``.
+     - ``make pnr`` lays the tile out unit by unit, because the tile is far
+       too large to lay out whole. ``bn_route`` and ``bn_pwr`` met every
+       check (every net routed, no DRC violation, no negative setup or hold
+       slack at WC and BC). ``bn_inport`` failed hold repair in clock tree
+       synthesis on its port-to-macro write data. ``bn_alloc`` missed setup
+       after clock tree synthesis (-47.4 ps at ``in_grant_o``, on paths that
+       the unit's port budgets leave 950 ps) and was stopped in global
+       routing for lack of time.
+       ``bn_ni_tgt`` cannot be synthesized on the tree as it stands.
+       ``bn_inport_vert``, ``bn_csr``, ``bn_vlink`` and ``bn_xbar_out`` were
+       not laid out for lack of time, and ``bn_inport_local`` (35,914
+       cells), ``bn_cost`` (42,340) and ``bn_ni_init`` (56,625) are over the
+       35,000-cell limit used on this machine. ``make pnr`` therefore fails.
+       syn/README.rst gives the figures.
+   * - Gate-level run from X
+     - ``make gate`` passes on the tile netlist synthesized with the two
+       ``bn_ni_tgt`` drivers below moved. Every control output is known from
+       the first cycle after reset, and a write, its read-back, a DECERR read
+       and a read after the router clock gate complete in the same cycles as
+       on the RTL. The run has no delays, covers one tile with no link or
+       bond traffic and no power-off, and is not a run of the mesh test list.
+       No routed unit netlist was run. On the tree as it stands no tile
+       netlist can be made.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -79,6 +94,20 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
+   * - Duplicate drivers in ``bn_ni_tgt`` (``make synth``)
+     - Blocks a release. ``bn_ni_tgt`` drives ``to_router.sleep`` and
+       ``from_router.hold`` itself and also passes those interfaces whole to
+       ``u_rsp`` and ``u_eject``. The flow's front end keeps the hierarchy,
+       so each net gets a second driver from the submodule's port, and
+       ``make synth`` stops at the first. With only that one moved,
+       synthesis completes but ``hold`` is lost: the tile's power sequencer
+       never leaves WAKING in the gate-level run, and synthesis removes the
+       storage of both NIs (161,730 cells, ``s_rdata`` tied to 0).
+       ``make lint`` and ``make elab`` flatten the design and do not see
+       it. Until it is fixed, ``make synth``, ``make power``,
+       ``make enable-count``, ``make gate`` and the layout of ``bn_ni_tgt``
+       have no correct netlist. The synthesis figures in this list and in
+       the README were measured with both drivers moved into the submodules.
    * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
      - Data corruption, so it blocks a release. A read from node 16 to
        node 3 that is in flight when tier 0 is reset completes with data

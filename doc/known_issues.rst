@@ -69,21 +69,21 @@ Missed targets
        after clock tree synthesis (-47.4 ps at ``in_grant_o``, on paths that
        the unit's port budgets leave 950 ps) and was stopped in global
        routing for lack of time.
-       ``bn_ni_tgt`` cannot be synthesized on the tree as it stands.
+       ``bn_ni_tgt`` was not laid out, because its synthesis stopped at the
+       duplicate drivers before they were fixed.
        ``bn_inport_vert``, ``bn_csr``, ``bn_vlink`` and ``bn_xbar_out`` were
        not laid out for lack of time, and ``bn_inport_local`` (35,914
        cells), ``bn_cost`` (42,340) and ``bn_ni_init`` (56,625) are over the
        35,000-cell limit used on this machine. ``make pnr`` therefore fails.
        syn/README.rst gives the figures.
    * - Gate-level run from X
-     - ``make gate`` passes on the tile netlist synthesized with the two
-       ``bn_ni_tgt`` drivers below moved. Every control output is known from
+     - ``make gate`` passes on the synthesized tile netlist. Every control
+       output is known from
        the first cycle after reset, and a write, its read-back, a DECERR read
        and a read after the router clock gate complete in the same cycles as
        on the RTL. The run has no delays, covers one tile with no link or
        bond traffic and no power-off, and is not a run of the mesh test list.
-       No routed unit netlist was run. On the tree as it stands no tile
-       netlist can be made.
+       No routed unit netlist was run.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -94,20 +94,14 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
-   * - Duplicate drivers in ``bn_ni_tgt`` (``make synth``)
-     - Blocks a release. ``bn_ni_tgt`` drives ``to_router.sleep`` and
-       ``from_router.hold`` itself and also passes those interfaces whole to
-       ``u_rsp`` and ``u_eject``. The flow's front end keeps the hierarchy,
-       so each net gets a second driver from the submodule's port, and
-       ``make synth`` stops at the first. With only that one moved,
-       synthesis completes but ``hold`` is lost: the tile's power sequencer
-       never leaves WAKING in the gate-level run, and synthesis removes the
-       storage of both NIs (161,730 cells, ``s_rdata`` tied to 0).
-       ``make lint`` and ``make elab`` flatten the design and do not see
-       it. Until it is fixed, ``make synth``, ``make power``,
-       ``make enable-count``, ``make gate`` and the layout of ``bn_ni_tgt``
-       have no correct netlist. The synthesis figures in this list and in
-       the README were measured with both drivers moved into the submodules.
+   * - Duplicate modport drivers
+     - A module that passes a modport whole to a submodule and also drives
+       one of its output members gives that net two drivers once the
+       hierarchy is kept, as the flow's front end does. ``bn_ni_tgt`` had
+       two such nets. They stopped ``make synth``, and with one of them left
+       synthesis removed the storage of both NIs. Both are fixed, but only
+       ``make synth`` detects the pattern, because ``make lint`` and
+       ``make elab`` flatten the design first.
    * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
      - Data corruption, so it blocks a release. A read from node 16 to
        node 3 that is in flight when tier 0 is reset completes with data

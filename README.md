@@ -68,11 +68,11 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +200.1 ps (from the tier strap `down_absent_i` through allocation to the Down input's clock-gate enable), +813.8 ps between registers, WNS and TNS 0. Measured with the two duplicate drivers in `bn_ni_tgt` moved; on the tree as it stands the flow stops (doc/known_issues.rst) | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +200.1 ps (from the tier strap `down_absent_i` through allocation to the Down input's clock-gate enable), +813.8 ps between registers, WNS and TNS 0. Measured before the fix of the two duplicate drivers in `bn_ni_tgt` was merged, on a copy with the same change | `make synth` |
 | Tile size | about 60,000 cells (plan) | 247,447 cells, 35,972 flops, 193 clock gates, 63 register-file macros | `make synth` |
 | Mesh size | | 15,870,276 cells, 2,307,504 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `bn_route` and `bn_pwr` met (worst hold at BC +38.1 and +18.6 ps). `bn_inport` failed hold repair on its port-to-macro write data. `bn_alloc` missed setup at its grant outputs after clock tree synthesis (-47.4 ps) and was stopped before routing finished. The other units were not laid out (doc/known_issues.rst) | `make pnr` |
-| Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the tile netlist with the two `bn_ni_tgt` drivers moved | `make gate` |
+| Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the netlist of that synthesis | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh/sat_*) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |

@@ -121,10 +121,10 @@ Other targets, outside CI:
 | --- | --- |
 | rtl/ | The RTL, with file lists rtl/bn_tile.f, rtl/bn_tier.f and rtl/bn_noc.f, and rtl/bn_chk.f for the bound checkers |
 | rtl/chk/ | Bound checker modules with concurrent assertions (simulation only) |
-| dv/ | Testbenches: dv/unit per unit, dv/top for the mesh, dv/model for the reference models, dv/mutants for the mutant table |
+| dv/ | Testbenches: dv/unit per unit, dv/top for the mesh, dv/model for the reference models, dv/gate for the gate-level tile test, dv/mutants for the mutant table |
 | doc/ | interface.rst (the specification), design.rst, design_review.rst, verification.rst, known_issues.rst, protocol_models.rst |
 | include/ | bn_noc_regs.h, the register map for software |
-| syn/ | Synthesis and layout configuration and constraints |
+| syn/ | Synthesis, layout and gate-level scripts, the configuration and constraints, and flat-port unit wrappers for layout |
 | scripts/ | Test runner, lint, elab, mutant and model scripts |
 
 ## Known issues

@@ -4,11 +4,11 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab synth pnr model mutants mutants-ci mutants-draw enable-count power saturation clean
+.PHONY: ci lint test test-full elab coverage synth pnr model mutants mutants-ci mutants-draw enable-count power saturation clean
 
-# Run the four CI targets side by side, so that the short ones overlap the long top-level builds
+# Run the CI targets side by side, so that the short ones overlap the long top-level builds
 ci:
-	$(MAKE) -j4 --no-print-directory lint elab test mutants-ci
+	$(MAKE) -j5 --no-print-directory lint elab test mutants-ci coverage
 
 lint:
 	scripts/lint.sh
@@ -21,6 +21,9 @@ test-full:
 
 elab:
 	scripts/elab.sh
+
+coverage:
+	scripts/coverage.sh
 
 synth:
 	syn/synth.sh

@@ -16,6 +16,16 @@ known_file=dv/known_failing.txt
 mesh_lock=${MESH_LOCK:-/tmp/bn_mesh444.lock}
 verilator_flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
+# Build coverage models in a folder of their own, with line and cover-property counts
+coverage_flags=()
+coverage_checks=()
+if [ -n "${COVERAGE:-}" ]; then
+  build_dir=${BUILD_DIR:-build}/coverage
+  coverage_flags=(--coverage-line --coverage-user)
+  coverage_checks=(-f dv/coverage/cover.f)
+  verilator_flags+=("${coverage_flags[@]}")
+fi
+
 # Full-size testbenches take several GB each, so only one builds at a time per lock (MESH_LOCK)
 full_size=" mesh noc_elab_full "
 
@@ -39,9 +49,15 @@ expand_list() {
 build_tile_lib() {
   local dir=$1 work=$2 params
   params=$(grep -o '^-GMESH_[XYZ]=[0-9]*' "$dir/tile.f" | tr '\n' ' ')
-  verilator --cc --lib-create bn_tile --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt \
-    -f "$dir/tile.f" --top-module bn_tile -Mdir "$work/tile" || return 1
+  verilator --cc --lib-create bn_tile --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt "${coverage_flags[@]}" \
+    -f "$dir/tile.f" "${coverage_checks[@]}" --top-module bn_tile -Mdir "$work/tile" || return 1
   echo "verilated the tile library after $((SECONDS - start)) s"
+
+  # Keep the library's models after their final blocks in coverage builds. The coverage file is
+  # written after final, and reads the counters that the delete would have freed.
+  if [ -n "${COVERAGE:-}" ]; then
+    sed -i 's/^\( *\)delete handlep__V;$/\1(void)handlep__V;/' "$work/tile/bn_tile.cpp"
+  fi
   make -C "$work/tile" -f Vbn_tile.mk -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 || return 1
   echo "built the tile library after $((SECONDS - start)) s"
 
@@ -108,7 +124,10 @@ build_one() {
       build_tile_lib "$dir" "$build_dir/$name" || exit 1
       list=$build_dir/$name/tb_lib.f
     fi
-    verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$list" --top-module "$top" \
+    # Add the plan's cover points where the build has the package they use
+    checks=()
+    expand_list "$list" | grep -qx rtl/bn_pkg.sv && checks=("${coverage_checks[@]}")
+    verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$list" "${checks[@]}" --top-module "$top" \
       -Mdir "$obj" -o ../sim \
       || exit 1
     echo "verilated after $((SECONDS - start)) s"
@@ -147,6 +166,10 @@ run_one() {
   local out=$build_dir/$name/$test
   local sim=$build_dir/$name/sim verdict status
   rm -f "$out.log" "$out.result"
+  if [ -n "${COVERAGE:-}" ]; then
+    rm -f "$out.dat"
+    set -- "$@" "+verilator+coverage+file+$test.dat"
+  fi
   if [ ! -x "$sim" ]; then
     echo "FAIL testbench did not build" >"$out.result"
   else

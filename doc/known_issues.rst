@@ -16,8 +16,6 @@ Features not yet built
      - Reason and effect
    * - Formal proofs (``make formal``)
      - Not written. No proof is claimed.
-   * - Coverage (``make coverage``)
-     - Not collected. No line, branch or cover-point figure is claimed.
 
 Missed targets
 --------------
@@ -69,6 +67,17 @@ Missed targets
    * - Gate-level run from X of the synthesized tile
      - Not run for the tile. Only ``bn_vlink`` and ``bn_ni_tgt`` netlists
        were run from X in Icarus during development, outside ``make``.
+   * - Cover point ``CP-LK-05`` (vertical FIFO at its highest occupancy)
+     - ``cp_lk_05`` asks for the crossing FIFO to hold all
+       ``VLINK_FIFO_DEPTH`` (8) entries as the sender sees it, and no
+       coverage run reaches it. An exploratory vlink build that counted
+       each level saw 5 entries 94,217 times and 6 entries once, and never
+       7 or 8. The sender writes at most one entry a cycle and the receiver
+       reads one a cycle, so the count is expected to stay near the pointer
+       round trip through the two synchronizers, but no bound has been
+       proved. The
+       miss is listed in ``dv/known_failing.txt`` as
+       ``coverage/CP-LK-05``.
 
 Weaknesses found and not yet fixed
 ----------------------------------

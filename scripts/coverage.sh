@@ -20,6 +20,7 @@ done
 # Take every unit testbench and the 2x2x4 mesh
 testbenches=$(find dv/unit -name tests.txt -printf '%h\n' | xargs -n1 basename | sort | tr '\n' ' ')
 testbenches="mesh_small $testbenches"
+start=$SECONDS
 echo "== coverage builds of $testbenches"
 
 # Build and run them with coverage on
@@ -52,7 +53,7 @@ if [ "${#data_files[@]}" -eq 0 ]; then
 fi
 
 # Merge the runs
-echo "== merging ${#data_files[@]} coverage files"
+echo "== merging ${#data_files[@]} coverage files after $((SECONDS - start)) s"
 mkdir -p "$report_dir"
 if ! verilator_coverage --write "$build_dir/merged.dat" "${data_files[@]}" >"$report_dir/merge.log" 2>&1; then
   cat "$report_dir/merge.log"
@@ -73,8 +74,8 @@ if ! python3 scripts/coverage_report.py "$build_dir/merged.dat" dv/coverage/excl
 fi
 
 if [ "$status" -eq 0 ]; then
-  echo "coverage PASSED"
+  echo "coverage PASSED after $((SECONDS - start)) s"
 else
-  echo "coverage FAILED"
+  echo "coverage FAILED after $((SECONDS - start)) s"
 fi
 exit "$status"

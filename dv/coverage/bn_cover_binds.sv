@@ -95,11 +95,10 @@ bind bn_recover bn_cover_recover u_bn_cover_recover (
     .reset_seen(reset_seen)
 );
 
-bind bn_tile bn_cover_tile u_bn_cover_tile (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .up_link   (up_link_up_o),
-    .down_link (down_link_up_o),
-    .up_count  (u_router.g_in[bn_pkg::PORT_UP].g_link.u_inport.count_q),
-    .down_count(u_router.g_in[bn_pkg::PORT_DOWN].g_link.u_inport.count_q)
+bind bn_vlink_rx bn_cover_vlink_rx u_bn_cover_vlink_rx (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .up     (up_i),
+    .primed (primed_o),
+    .all_own(all_own)
 );

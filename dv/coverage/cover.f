@@ -4,5 +4,5 @@ dv/coverage/bn_cover_inport.sv
 dv/coverage/bn_cover_xbar_out.sv
 dv/coverage/bn_cover_vlink.sv
 dv/coverage/bn_cover_recover.sv
-dv/coverage/bn_cover_tile.sv
+dv/coverage/bn_cover_vlink_rx.sv
 dv/coverage/bn_cover_binds.sv

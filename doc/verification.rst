@@ -51,8 +51,8 @@ You can rebuild the 4x4x4 mesh alone with::
 
    TESTS=mesh make test
 
-``make ci`` runs ``lint``, ``elab``, ``test`` and ``mutants-ci`` side by side
-with ``make -j4``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
+``make ci`` runs ``lint``, ``elab``, ``test``, ``mutants-ci`` and ``coverage``
+side by side with ``make -j5``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
 Verilator's hierarchical blocks (``hier_block``) are not used. With the
 installed Verilator the top level elaborates the block again instead of
 linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
@@ -65,6 +65,239 @@ runs (235 passed, 5 known failing) and 30 mutant rows. The longest builds
 within it were ``noc_elab`` (980 seconds), which still builds the whole
 network at two sizes, and ``noc_elab_full`` (850 seconds) and the 4x4x4
 mesh (563 seconds), both built around the tile library.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the 2x2x4 mesh
+(``mesh_small``) with Verilator's ``--coverage-line`` and
+``--coverage-user`` in ``build/coverage``, runs every line of their
+``tests.txt``, merges the coverage files of the runs with
+``verilator_coverage --write`` and judges the merged file with
+``scripts/coverage_report.py``. The runner takes the switch ``COVERAGE=1``
+for these builds and adds the cover points of ``dv/coverage/cover.f`` to
+every build that contains ``bn_pkg``. The uncovered lines and branches are
+listed in ``build/coverage/report/uncovered.txt``, and annotated sources are
+written to ``build/coverage/report/annotated``.
+
+Only the product RTL under ``rtl/`` is counted. The bound checkers in
+``rtl/chk/`` are assertions, so their lines are left out and their cover
+properties are judged as cover points instead. Testbench code under ``dv/``
+is not counted. Points of one source line are summed over every instance,
+parameter set and testbench, so a line counts as covered if any build ran
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Figure
+     - Verilator points counted
+     - Covered when
+   * - Lines
+     - ``line`` points, one per statement block (the body of an always
+       block, function or task, and of each if, else and case arm). Each
+       point carries the source lines of its statements, and each of those
+       lines is counted once.
+     - A block that contains the line has run at least once. Continuous
+       assignments and declarations have no line point and are not counted.
+   * - Branches
+     - ``branch`` points: the if and else arm of every if statement (an
+       else that is not written is counted too), every case item including
+       default, and both arms of every ``?:``, also in continuous
+       assignments.
+     - The arm has been taken at least once.
+
+Code that no build elaborates (a generate arm for another size) has no
+point and is not counted. So that
+a whole unit cannot drop out unseen, ``make coverage`` fails if a file with
+an always block has no point at all, and it prints the files without a
+point. These are the packages, the interfaces, ``bn_tier``, ``bn_noc`` and
+``bn_link_iso``. The last three hold only instances, generate blocks and
+continuous assignments without ``?:``.
+
+The 4x4x4 mesh is not built for coverage. It is made of the same modules
+as the 2x2x4 mesh, and the unit testbenches of the route function, the cost
+unit and the router run those with 4x4x4 parameters, where a node can have neighbors on both sides of an
+axis. Whether the 4x4x4 mesh reaches a line that none of these reaches has
+not been measured.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the file,
+a line, a range or a pattern, and the reason. Only lines that no build can
+reach are excluded: default arms of case statements whose state holds only
+the named values after reset, and constant functions that run only at
+elaboration. ``make coverage`` fails if an exclusion matches no line or
+removes no point, so an exclusion cannot outlive its code.
+
+The target fails if a tool is missing, a run that is not known failing
+leaves no coverage file, a line of the merged file cannot be read, a figure
+is under 90 % or a cover point is 0 or missing. A miss that has been looked
+at and cannot be closed yet is listed in ``dv/known_failing.txt`` under a
+key ``coverage/<what>`` (``coverage/line``, ``coverage/branch``,
+``coverage/CP-LK-05`` or ``coverage/cover/<file>:<line>``) and in the
+known-issues list. It is then reported as a known miss and does not fail
+the target.
+
+Coverage runs in builds of its own in ``build/coverage``, and ``make test``
+keeps its builds without counters. This keeps ``make test`` as it was and
+lets you run ``make coverage`` alone, at the cost of building 16
+testbenches twice. In ``make ci`` the second builds run beside the
+``noc_elab`` and 4x4x4 builds, which are the longest path. The counters
+themselves cost little. On ``ni_init`` (17 runs, ``/usr/bin/time``) the
+coverage build took 68 s against 48 s, and build and runs together took
+91.5 s of CPU time against 72.5 s. If ``make ci`` outgrows its half hour,
+counting inside the ``make test`` builds of these testbenches is the first
+saving to make.
+
+Results
+~~~~~~~
+
+The figures below come from the ``make coverage`` step of one ``make ci``
+run: the coverage builds of the 15 unit testbenches and ``mesh_small``, run
+on their ``tests.txt`` lines (156 unit runs and 57 mesh runs), merged with ``verilator_coverage --write`` and judged by
+``scripts/coverage_report.py`` with the exclusions in place. The four runs
+listed as known failing stop on their failure and write no coverage file,
+so 209 files were merged. A unit groups
+its own files (``bn_ni_init`` takes every ``bn_ni_init_*`` file, ``bn_pwr``
+takes ``bn_link_iso``). Both figures meet the 90 % target in every unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 12 18 12
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - bn_alloc
+     - 65/65
+     - 100.0
+     - 33/34
+     - 97.1
+   * - bn_cost
+     - 118/128
+     - 92.2
+     - 86/90
+     - 95.6
+   * - bn_csr
+     - 48/48
+     - 100.0
+     - 20/20
+     - 100.0
+   * - bn_inport
+     - 69/69
+     - 100.0
+     - 60/60
+     - 100.0
+   * - bn_ni_init
+     - 186/188
+     - 98.9
+     - 144/144
+     - 100.0
+   * - bn_ni_tgt
+     - 110/112
+     - 98.2
+     - 98/98
+     - 100.0
+   * - bn_pwr
+     - 47/47
+     - 100.0
+     - 29/30
+     - 96.7
+   * - bn_recover
+     - 19/19
+     - 100.0
+     - 30/30
+     - 100.0
+   * - bn_route
+     - 41/41
+     - 100.0
+     - 4/4
+     - 100.0
+   * - bn_router
+     - 30/30
+     - 100.0
+     - 14/14
+     - 100.0
+   * - bn_rst_seq
+     - 11/11
+     - 100.0
+     - 8/8
+     - 100.0
+   * - bn_tile
+     - 38/38
+     - 100.0
+     - 10/10
+     - 100.0
+   * - bn_vlink
+     - 123/123
+     - 100.0
+     - 74/74
+     - 100.0
+   * - bn_xbar_out
+     - 27/27
+     - 100.0
+     - 18/18
+     - 100.0
+   * - rtl/lib wrappers
+     - 14/14
+     - 100.0
+     - 28/28
+     - 100.0
+   * - Total
+     - 946/960
+     - 98.5
+     - 656/662
+     - 99.1
+
+Every cover property of the bound checkers was hit. Of the test plan's cover
+points, every one but ``CP-LK-05`` was hit, the least often the poisoned
+write-request tail of ``CP-LK-03`` (39 times). ``CP-LK-05`` asks for a full vertical crossing FIFO, which no
+run reached, and it is listed as a known miss.
+
+The 14 lines and 6 branches still uncovered are listed below. None is
+excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Place
+     - Why it is not reached
+   * - ``bn_cost``, bodies of ``axis_coord`` and ``axis_size`` (6 lines),
+       and the if arms in ``toward``, ``neighbor_exists`` and ``order``
+       (4 branches)
+     - The results of these functions are checked by the cost tests, but
+       their counters stay at 0. The cause inside Verilator has not been
+       looked into.
+   * - ``bn_cost``, ``mesh_mask`` (4 lines)
+     - A constant function that sets the localparam ``IN_MESH``. It runs at
+       elaboration only and is a candidate for an exclusion.
+   * - ``bn_ni_init``, ``decerr_owed`` above ``DECERR_OWED_MAX`` (2 lines)
+     - More DECERR answers owed at once than the counter holds. No test
+       sends that many unmapped requests back to back.
+   * - ``bn_ni_tgt_req``, a stray tail dropped in ``WR_HEAD`` (2 lines)
+     - A poisoned tail reaching the target NI without its head. No run
+       cuts a write request at that point.
+   * - ``bn_pwr``, the saturated idle count (1 branch)
+     - The 24-bit idle counter saturates after 2^24 - 1 idle cycles, and
+       no run stays idle that long.
+   * - ``bn_alloc_rr``, the implicit else of the mask update (1 branch)
+     - The mask clock runs only when reset or an advance applies, so the
+       else arm is never taken.
+
+Run times were measured only on the shared 8-core machine while other
+work kept it loaded, so they are upper bounds. Split into two parallel runs
+at a load average of about 13, the coverage runs took 21 minutes (the unit
+testbenches 13 minutes 10 seconds, and ``mesh_small`` with ``JOBS=3`` 21
+minutes 3 seconds, of which 546 seconds to build). Within ``make ci`` at a
+load average of 25 to 38, the coverage step took 3,236 seconds (54
+minutes), of which 1,669 seconds were the ``mesh_small`` build, against
+1,449 seconds for the build of the same testbench without counters that
+``make test`` ran at the same time. On an idle machine the ``mesh_small``
+build takes about 3 minutes without counters. No ``make
+coverage`` run on an idle machine was made.
 
 Acceptance items
 ----------------
@@ -1455,9 +1688,15 @@ Each fault that a protocol model finds in an earlier rule has a test.
 Cover points
 ------------
 
-Functional coverage is not collected yet, so these cover points are a plan.
-Each is to be written as an SVA ``cover property`` in a bound checker or as a
-testbench counter that the named test prints and requires to be non-zero.
+Each cover point is an SVA ``cover property`` or a testbench counter.
+The cover properties are in ``dv/coverage`` and are bound into the RTL
+only in the coverage builds. ``CP-NI-02`` and ``CP-NI-03`` are the release
+counters that ``tb_ni_init`` prints. ``dv/coverage/cover_points.txt``
+names the source of each, and ``make coverage`` prints every count and
+fails on a point that is 0 or missing from the output. The named test is
+the one written to reach the point, but the count is summed over every
+coverage run. The cover properties of the bound checkers in ``rtl/chk/``
+are judged the same way.
 
 .. list-table::
    :header-rows: 1
@@ -1534,8 +1773,6 @@ Not built yet
 The following are planned but are not run in this version, and each is on
 the known-issues list:
 
-* Coverage (``make coverage``): no line, branch or cover-point figures are
-  collected.
 * Formal (``make formal``): the SymbiYosys proofs of credit conservation, no
   loss or duplication, and a progress bound for the response class on a
   2x2x2 mesh are not written.

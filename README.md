@@ -82,10 +82,12 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the resets of tiers 1 to 3 alone and power-on from the first cycle pass. The reset of tier 0 alone fails with one read returning wrong data (a known issue, root cause not found) | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
+| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 98.5% of lines (946 of 960) and 99.1% of branches (656 of 662) over the unit testbenches and the 2x2x4 mesh, every unit at 92% or more | `make coverage` |
+| Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 18 min 18 s for `.ci/run` on a clean clone (lint, elab, 240 test runs and 30 mutants side by side; 235 passed, 5 known failing), 2.6 GB peak per process. The 4x4x4 build took 563 s and `noc_elab` 980 s within it | `.ci/run` under `/usr/bin/time -v` |
+| CI run time, 8 cores | aim of 30 minutes | 18 min 18 s for `.ci/run` on a clean clone (lint, elab, 240 test runs and 30 mutants side by side; 235 passed, 5 known failing), 2.6 GB peak per process. The 4x4x4 build took 563 s and `noc_elab` 980 s within it. Since `make coverage` joined `make ci`, no run on an idle machine has been made. At a load average of 25 to 38 from other work, the coverage step within `make ci` took 54 min | `.ci/run` under `/usr/bin/time -v`; `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 
@@ -97,7 +99,7 @@ You need Verilator 5.052, Yosys with read_slang, slang and Verible on PATH. The 
 make ci
 ```
 
-It runs four targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`) and `make mutants-ci`. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+It runs five targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci` and `make coverage`. The coverage target builds the unit testbenches and the 2x2x4 mesh again with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
 Other targets, outside CI:
 

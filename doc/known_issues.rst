@@ -98,6 +98,12 @@ Weaknesses found and not yet fixed
        the tree before the later power-off changes to the links (the first
        form of the neighbor handshake), and fails since them. The other
        tier resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
+   * - CI time with coverage
+     - ``make ci`` now also runs ``make coverage``, which builds the unit
+       testbenches and the 2x2x4 mesh a second time with counters. It has
+       been timed only on the shared machine under a load average of 25 to
+       38 from other work, where the coverage step alone took 54 minutes,
+       so whether ``make ci`` stays within its half hour is not known.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

@@ -4,11 +4,11 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab formal synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
+.PHONY: ci lint test test-full elab coverage formal synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
 
 # Run the CI targets side by side, so that the short ones overlap the long top-level builds
 ci:
-	$(MAKE) -j5 --no-print-directory lint elab test mutants-ci formal
+	$(MAKE) -j6 --no-print-directory lint elab test mutants-ci coverage formal
 
 lint:
 	scripts/lint.sh
@@ -21,6 +21,9 @@ test-full:
 
 elab:
 	scripts/elab.sh
+
+coverage:
+	scripts/coverage.sh
 
 formal:
 	scripts/formal.sh

@@ -22,8 +22,6 @@ Features not yet built
        section Formal proofs). One router with free sources took minutes
        per step once flits reached its outputs, so a mesh of eight routers
        and four link pairs was not attempted.
-   * - Coverage (``make coverage``)
-     - Not collected. No line, branch or cover-point figure is claimed.
 
 Missed targets
 --------------
@@ -90,6 +88,17 @@ Missed targets
        on the RTL. The run has no delays, covers one tile with no link or
        bond traffic and no power-off, and is not a run of the mesh test list.
        No routed unit netlist was run.
+   * - Cover point ``CP-LK-05`` (vertical FIFO at its highest occupancy)
+     - ``cp_lk_05`` asks for the crossing FIFO to hold all
+       ``VLINK_FIFO_DEPTH`` (8) entries as the sender sees it, and no
+       coverage run reaches it. An exploratory vlink build that counted
+       each level saw 5 entries 94,217 times and 6 entries once, and never
+       7 or 8. The sender writes at most one entry a cycle and the receiver
+       reads one a cycle, so the count is expected to stay near the pointer
+       round trip through the two synchronizers, but no bound has been
+       proved. The
+       miss is listed in ``dv/known_failing.txt`` as
+       ``coverage/CP-LK-05``.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -111,10 +120,13 @@ Weaknesses found and not yet fixed
        that enter in the first cycle of traffic. Depth 16 on the router
        did not finish in 10 minutes, and ``abc pdr`` did not finish on the
        router harness in 8 minutes.
-   * - CI time with ``make formal``
-     - ``.ci/run`` has not been timed since ``make formal`` joined
-       ``make ci``. The proofs alone take 7 to 9 minutes on three cores,
-       beside the other targets.
+   * - CI time with coverage and formal
+     - ``make ci`` now also runs ``make coverage``, which builds the unit
+       testbenches and the 2x2x4 mesh a second time with counters, and
+       ``make formal``, whose proofs take 7 to 9 minutes on three cores.
+       Before ``.ci/run`` was timed on a clean clone, it was timed only on
+       the shared machine under a load average of 25 to 38 from other work,
+       where the coverage step alone took 54 minutes.
    * - Flow checker coverage in simulation
      - ``bn_flow_chk`` runs only in the router testbench. The mesh and tile
        testbenches do not list ``rtl/chk/bn_flow_binds.sv``.

@@ -449,8 +449,8 @@ it.
      - mesh_small ``reset_first_rst_1`` (APB read in the link-reset lead,
        AXI request and APB write in the first open cycle),
        ``tier_reset_0`` to ``tier_reset_3``, ``csr_access``; regs
-       ``regs_access``; mesh ``tier_reset_1`` to ``tier_reset_3``,
-       ``tier_reset_0`` (known failing), ``local_recovery`` (full)
+       ``regs_access``; mesh ``tier_reset_0`` to ``tier_reset_3``,
+       ``local_recovery`` (full)
    * - ``por_n`` of one tier
      - mesh_small ``reset_first_por_2``, ``tier_por_2``,
        ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``, ``csr_access``;

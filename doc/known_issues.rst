@@ -130,15 +130,6 @@ Weaknesses found and not yet fixed
    * - Flow checker coverage in simulation
      - ``bn_flow_chk`` runs only in the router testbench. The mesh and tile
        testbenches do not list ``rtl/chk/bn_flow_binds.sv``.
-   * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
-     - A trace of the failing run shows a false scoreboard error, not wrong
-       data. A read aborted by the reset and answered all SLVERR claimed the
-       slice read of another read to the same address as a one-beat prefix,
-       because that slice beat was SLVERR with RDATA 0 too, and the other
-       read then matched nothing. The scoreboard now matches a read that a
-       reset may have cut only on its beats before the SLVERR tail. The
-       2x2x4 reset runs pass with that change, but ``mesh/tier_reset_0`` has
-       not been run at 4x4x4 since, so it stays listed as known failing.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

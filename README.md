@@ -48,7 +48,7 @@ Bastnasite-NoC is a 64-node network-on-chip for a stack of four identical hybrid
 - Mesochronous vertical links with a sender-side crossing FIFO, gray-coded pointers and credit counts, staged link reset and link bring-up at any clock phase.
 - AXI4 initiator NI with 32 read and 32 write slots reserved before issue, per-ID response order, DECERR for unmapped addresses and SLVERR for bursts over 8 beats.
 - AXI4 target NI toward the SRAM slice with independent AW and W channels, in-order context queues and slice errors passed through per beat.
-- Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response. At 4x4x4 a reset of tier 0 alone still returns wrong data for one read (see the known issues).
+- Network-wide recovery after any tier reset: injection is held everywhere, and aborted transactions are answered SLVERR only once the network is quiet, so a failed write never lands after its response.
 - Router clock gating after 16 idle cycles (GATE_THRESHOLD), with flits, cost entries and credits enabling their own capture, fine-grained clock gates on every input VC, slot table, storage array, pipeline and output register and allocator group, and vertical link data paths stopped with their router.
 - One APB4 register block per tier with the routing and selection mode, cost and power settings, an injection hold, tier status and per-router counters. A mode write is accepted only when every tier is held and idle. A tier that leaves power-on reset alone takes the routing mode of the running tiers and returns to cost selection until `MODE` is written again.
 - Storage, clock gates, synchronizers and isolation clamps behind wrappers, with ASAP7 register-file macros for arrays over 4,096 bits.
@@ -82,7 +82,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle (36 to 51 with ramps of 3 to 20 cycles, 18 to an active tile); 668 cycles added to a read from node 0 to node 63 after a whole-mesh power-off | `make test`, tile_pwr/tile_off_fast and tile_off; `make test-full`, mesh/pwr_wake_off |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
-| 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the resets of tiers 1 to 3 alone and power-on from the first cycle pass. The reset of tier 0 alone fails with one read returning wrong data (a known issue, root cause not found) | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
+| 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 98.5% of lines (946 of 960) and 99.1% of branches (656 of 662) over the unit testbenches and the 2x2x4 mesh, every unit at 92% or more | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |

@@ -429,6 +429,62 @@ changes were designed. The same review of the changed plan was not held.
      - recover ``recover_mode_merge_busy_late`` (fails on the earlier rule,
        where only the tier's own quiet exit took the reset value).
 
+Review of the power-off handshake
+--------------------------------
+
+Power-off with the neighbor ``sleep`` and ``hold`` handshake was added after
+the reviews above, so the changed plan was reviewed in the same way, from
+the requirements and the specification alone. The cases worked were a wake
+and a commit in one cycle at both ends of a link, two neighbors committing
+in one cycle, a neighbor waking while a router drains, a tier reset beside a
+router that is Off or Waking, a mode write while routers are Off, cost
+entries toward a sleeping neighbor, credits in flight at the commit, a path
+through two routers that are Off, the NIs of a router that is Off, and the
+power controller answering at once or late. The wake and threshold figures
+were recomputed. Only the cases below fail on the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - Router (0,0,1) raises ``sleep`` after ``OFF_THRESHOLD`` idle cycles.
+       Before the bond synchronizers show it, (0,0,0) and (0,0,2) each start
+       a 9-flit write to its slice on REQ0. The first head aborts the drain,
+       but ``sleep`` stays high until every ``hold`` reads 1. The first
+       write takes the Local REQ0 output, and the target NI, which has
+       already answered ``hold``, returns no ejection credit while ``sleep``
+       is 1, so four of its flits stay in the Down input. The second write
+       fills the Up input with its tail still at (0,0,2), whose ``hold``
+       stays 0 while the packet is partly sent. ``sleep`` never falls and
+       both writes hang. The power model cannot reach this, because it has
+       one flit per packet and one VC of depth 1.
+     - Serious
+     - The proposed fix is that a receiver keeps returning the credit of every flit it took
+       from a router whose ``sleep`` is 1, because that router cannot be
+       idle or commit until the credit is home. Only lending slots that the
+       sender has not been lent since a reset or link down waits for
+       ``sleep`` = 0. Not yet changed in the specification or the RTL.
+     - mesh_small ``drain_abort_writes`` (both writes pushed on each of 14
+       cycles around the rising edge of ``sleep``, each trial bounded).
+   * - DR-22
+     - Tier 2 is reset while every router of tier 1 is Off. Recovery step 4
+       counts the network quiet only when every link is up, but the links
+       between tier 1 and tiers 0 and 2 stay down until those routers wake,
+       and nothing wakes them while injection is held. A model written from
+       step 4 never leaves recovery, while the tile idle rule in Power
+       states counts a link that is down beside a sleeping end as idle.
+     - Minor
+     - The proposed fix is that step 4 takes a vertical link that is down while either end
+       reads ``sleep`` = 1 as idle, as the tile idle rule does.
+     - mesh_small ``reset_beside_off`` (every tier leaves recovery while
+       tier 1 is still Off, then traffic wakes it).
+
 Resets at the ports
 -------------------
 

@@ -1302,6 +1302,39 @@ is not judged until both tiers have been out of reset for 8 cycles.
        enable count below
      - A4
 
+The runs for the design review of the power-off handshake are in
+``dv/top/mesh/tb_mesh_scn_review.svh`` and run on the 2x2x4 mesh with
+``OFF_THRESHOLD`` at 800, the bond handshake monitor on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``drain_abort_writes``
+     - DR-21. Only tier 1 powers off. Node 4 reads its own slice, and a
+       calibration run finds the cycle in which its ``sleep`` rises on the
+       bond. Nodes 0 and 8 then each write 9 flits to node 4's slice, pushed
+       in one cycle, and the push is swept over 14 cycles around that edge.
+       Both writes must complete within 3,000 cycles in every trial and read
+       back as written, and the cover count (a slice write starting at node
+       4 while its ``sleep`` is high) must be non-zero.
+     - C1
+   * - ``mode_write_off``
+     - DR-06. With every router Off, ``MODE`` is written to XYZ in every
+       tier by the mode change procedure. A read from the far corner to node
+       0 must wake exactly the routers on its XYZ path and its response
+       path, and random traffic then completes. The same is done back to
+       balanced odd-even against the path model of ``pwr_off_path``.
+     - A4, I1
+   * - ``reset_beside_off``
+     - DR-22. Only tier 1 powers off. Tier 2 is reset while every router of
+       tier 1 is Off, every tier must leave recovery with tier 1 still Off,
+       and traffic from every initiator then completes.
+     - R
+
 Offered load counts every flit that the NIs inject, requests and
 responses, per node and cycle. Reads and writes of AxLEN 0 to 7 both carry
 AxLEN + 3 flits, so 5 % is one transaction per node every 130 cycles on

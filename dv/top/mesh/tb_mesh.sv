@@ -986,6 +986,7 @@ module tb_mesh
 `include "tb_mesh_scn_csr.svh"
 `include "tb_mesh_scn_sat.svh"
 `include "tb_mesh_scn_acc.svh"
+`include "tb_mesh_scn_review.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
@@ -1036,6 +1037,7 @@ module tb_mesh
         if (!found) run_csr_scenario(scenario, found);
         if (!found) run_sat_scenario(scenario, found);
         if (!found) run_acc_scenario(scenario, found);
+        if (!found) run_review_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

@@ -93,9 +93,10 @@ First review
        mode change.
      - mesh_small ``csr_mode_merge_por_1``, ``csr_mode_merge_por_3``,
        ``csr_access``; assertions ``a_first_hop`` (``bn_ni_init_chk``) and
-       ``a_mode_change`` (``bn_csr_chk``) in every top-level run. The
-       power-off half is made by mesh_small ``mode_write_off``, which had
-       not been run when it was added (known issue).
+       ``a_mode_change`` (``bn_csr_chk``) in every top-level run;
+       mesh_small ``mode_write_off`` (``MODE`` written to XYZ and back with
+       every router Off, and one read must wake exactly its path in the new
+       mode).
    * - DR-07
      - Tier 0's mode is written while tier 1 carries traffic. A packet
        routed by a conventional router reaches a balanced one needing a
@@ -471,20 +472,23 @@ were recomputed. Only the cases below fail on the plan.
        sender has not been lent since a reset or link down waits for
        ``sleep`` = 0. Not yet changed in the specification or the RTL.
      - mesh_small ``drain_abort_writes`` (both writes pushed on each of 14
-       cycles around the rising edge of ``sleep``, each trial bounded). Not
-       yet run, and listed as known failing on the plan's prediction.
+       cycles around the rising edge of ``sleep``, each trial bounded). Known
+       failing, it hangs in its first trial.
    * - DR-22
      - Tier 2 is reset while every router of tier 1 is Off. Recovery step 4
        counts the network quiet only when every link is up, but the links
        between tier 1 and tiers 0 and 2 stay down until those routers wake,
        and nothing wakes them while injection is held. A model written from
        step 4 never leaves recovery, while the tile idle rule in Power
-       states counts a link that is down beside a sleeping end as idle.
-     - Minor
+       states counts a link that is down beside a sleeping end as idle. The
+       RTL follows step 4, so recovery ends only when a request at a tier 1
+       initiator wakes those routers.
+     - Serious
      - The proposed fix is that step 4 takes a vertical link that is down while either end
        reads ``sleep`` = 1 as idle, as the tile idle rule does.
      - mesh_small ``reset_beside_off`` (every tier leaves recovery while
-       tier 1 is still Off, then traffic wakes it). Not yet run.
+       tier 1 is still Off, then traffic wakes it). Known failing, no tier
+       leaves recovery in 6,000 cycles.
 
 Resets at the ports
 -------------------

@@ -113,25 +113,20 @@ Weaknesses found and not yet fixed
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
        again. This is legal but differs from the running tiers.
-   * - Mode write while routers are Off (review finding DR-06)
-     - Configuration is read only from the always-on register block.
-       ``mesh_small/mode_write_off`` writes ``MODE`` with every router Off
-       and wakes them with traffic, but it had not been run when it was
-       added, so that half of the finding has no passing test yet.
    * - Writes that meet a drain (review finding DR-21)
      - A hang in the plan. When two long packets reach a router from two
        inputs as it starts to drain, the abort keeps ``sleep`` high until
        every ``hold`` reads 1, the receivers return no credit while
        ``sleep`` is 1, and the second packet cannot finish, so its sender
-       never answers. ``mesh_small/drain_abort_writes`` makes the case, but it
-       had not been run when it was added. No fix is in the specification or
-       the RTL yet.
+       never answers. ``mesh_small/drain_abort_writes`` hangs in its first
+       trial. No fix is in the specification or the RTL yet.
    * - Recovery beside a tier that is Off (review finding DR-22)
-     - Recovery step 4 in the specification asks for every link up, which a
-       link toward a router that is Off never is, while the tile idle rule
-       counts that link idle. The specification text has not been changed.
-       ``mesh_small/reset_beside_off`` expects recovery to end with the
-       routers still Off. It had not been run when it was added.
+     - A hang. Recovery step 4 asks for every link up, which a link toward
+       a router that is Off never is, and the RTL follows it, so after a
+       reset of tier 2 with tier 1 Off no tier leaves recovery until a
+       request at a tier 1 initiator wakes its routers
+       (``mesh_small/reset_beside_off``). The tile idle rule counts that
+       link idle. Neither the specification nor the RTL has been changed.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.

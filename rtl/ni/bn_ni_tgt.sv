@@ -36,12 +36,14 @@ module bn_ni_tgt
   logic rd_valid;
   logic rd_pop;
   logic eject_idle;
+  logic hold_q;
 
   bn_ni_tgt_eject u_eject (
       .clk        (clk),
       .rst_n      (rst_n),
       .run        (run),
       .from_router(from_router),
+      .hold_i     (hold_q),
       .wr_flit    (wr_flit),
       .wr_valid   (wr_valid),
       .wr_pop     (wr_pop),
@@ -147,7 +149,6 @@ module bn_ni_tgt
   // A new packet also waits while the answer to the router's last sleep is still high.
   logic rsp_idle;
   logic open_q;
-  logic hold_q;
 
   bn_ni_tgt_rsp u_rsp (
       .clk       (clk),
@@ -186,9 +187,6 @@ module bn_ni_tgt
       hold_q <= from_router.sleep && !open_q && !to_router.valid && (from_router.credit == '0);
     end
   end
-
-  assign to_router.sleep = 1'b0;
-  assign from_router.hold = hold_q;
 
   // Use one ID and issue exclusive accesses as normal ones
   assign axi.awid = '0;

@@ -8,6 +8,7 @@ module bn_ni_tgt_eject
     input  logic         rst_n,
     input  logic         run,
            bn_link_if.rx from_router,
+    input  logic         hold_i,
     output flit_t        wr_flit,
     output logic         wr_valid,
     input  logic         wr_pop,
@@ -126,6 +127,7 @@ module bn_ni_tgt_eject
   end
 
   assign from_router.ready = run;
+  assign from_router.hold = hold_i;
 
   assign idle_o = wr_empty && rd_empty && !wr_credit && !rd_credit
       && (!from_router.alive || ((wr_unsent == '0) && (rd_unsent == '0)));

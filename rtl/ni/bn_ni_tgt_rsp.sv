@@ -275,6 +275,7 @@ module bn_ni_tgt_rsp
   // Wake the router as soon as the slice answers
   assign to_router.wake = bvalid || rvalid;
   assign to_router.alive = run;
+  assign to_router.sleep = 1'b0;
 
   assign idle_o = !busy && !out_valid && (slot_full == '0) && (fill_beat == '0) && brsp_empty
       && (!to_router.ready || ((credits[0] == CREDIT_W'(DEPTH_LOCAL))

@@ -79,16 +79,17 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
-   * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
-     - Data corruption, so it blocks a release. A read from node 16 to
-       node 3 that is in flight when tier 0 is reset completes with data
-       that no slice read returned. The tile idle count, the router's
-       vertical credit idle and the bond ``hold`` condition were each
-       restored to their earlier form in turn, and the fault stayed the
-       same to the cycle, so none of them is the cause. The run passed on
-       the tree before the later power-off changes to the links (the first
-       form of the neighbor handshake), and fails since them. The other
-       tier resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
+   * - False read error after a reset of tier 0 (``mesh/tier_reset_0``)
+     - The RTL returns the right data, and the fault is in the reference
+       model. A read from node 16 to node 3 completes with the three beats
+       that slice 3 returned for it (beat 0 SLVERR from the slice, beats 1
+       and 2 OKAY). Before that, an aborted read from node 41 of the same
+       address and length, answered SLVERR on every beat, has claimed the
+       same slice read as a one-beat prefix, because the model tries the
+       longest prefix first and an SLVERR beat carries RDATA 0 whichever
+       side made it. The correct read then matches no slice read. The model
+       must let an aborted read claim only the beats up to its last beat
+       that is not SLVERR.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

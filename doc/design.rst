@@ -667,7 +667,13 @@ it reads 1.
 
 A router input advertises credits only while its sender is alive and not
 asleep, and reloads its owed count to the full depth while the sender is
-not alive. An output clears its credit counter while its receiver is not
+not alive. While the sender is alive and asleep it still returns the credit
+of each flit the sender put into it. A per-VC ``due`` count (flits taken
+whose credit has not gone back, cleared with the owed count) allows this,
+so a router that aborts a drain and keeps ``sleep`` high can finish its
+packets. The vertical link receiver and both NIs keep the same count for
+their credits. Every ``hold`` stays 1 from the cycle it rises until the
+neighbor's ``sleep`` falls, because these credits may still pass after it. An output clears its credit counter while its receiver is not
 ready. The vertical ports are the exception, because the vertical link
 keeps its own account across bond sessions: a router power-off ends the
 session as a link reset of that end would, the link's count of the

@@ -1387,9 +1387,11 @@ idle. Wakes come from these sources:
      - While ``m_rvalid`` or ``m_bvalid`` is high
 
 Both NIs start a packet only while the router's ``ready`` toward them is
-high and its ``sleep`` is low, and return ejection credits only while its
-``alive`` is high and its ``sleep`` is low. ``alive`` and ``ready`` are high
-from the first cycle after the router domain leaves reset. After any tile reset
+high and its ``sleep`` is low, and return ejection credits while its
+``alive`` is high. While its ``sleep`` is high they return only the credits
+of flits it has sent them (section Neighbor handshake). ``alive`` and
+``ready`` are high from the first cycle after the router domain leaves
+reset. After any tile reset
 the router domain stays in reset for 8 more cycles (10 when the power
 controller answers at once) and ``PWR_STATE`` reads Waking until it is
 ready.
@@ -1451,7 +1453,8 @@ and Y answers:
    * - ``hold``
      - Y
      - Y answers X's ``sleep``: nothing Y sent toward X is still in flight,
-       and Y sends nothing more toward X until it reads ``sleep`` = 0 again.
+       and Y sends no flit or cost entry toward X until it reads ``sleep`` =
+       0 again. Once raised, ``hold`` stays 1 until ``sleep`` falls.
    * - ``wake``
      - X
      - X has traffic that needs Y. It is a level and stays high until the
@@ -1484,6 +1487,17 @@ on a horizontal link, nothing sent in that cycle (flit, cost entry or
 credit), and on the bond, an empty crossing FIFO as the sender sees it.
 Credits already returned need not be home. Head flits for the sleeper wait
 in their input VCs, and while one waits the neighbor drives ``wake``.
+
+As a receiver, a neighbor keeps returning to the sleeper the credit of every
+flit that the sleeper sent it, also after it has raised ``hold``. It lends
+no other slot while it reads ``sleep`` = 1, so the full depth that it owes
+after a reset of either end or a link going down waits until ``sleep``
+falls. The NIs do the same with their ejection
+credits. A router that aborts a drain keeps ``sleep`` high until every
+``hold`` reads 1, and this rule lets it finish the packets that it holds in
+the meantime, which a neighbor may need before it can raise ``hold``. The
+rule cannot break P1, because a router commits only once the credit of
+every flit it sent has come home.
 
 Power-off and abort
 ^^^^^^^^^^^^^^^^^^^
@@ -1540,7 +1554,8 @@ rule on the bond, and the length of the off period on horizontal links).
 own:
 
 * A receiver advertises its free slots, one credit per VC per cycle, only
-  while it reads the sender's ``alive`` = 1 and ``sleep`` = 0.
+  while it reads the sender's ``alive`` = 1 and ``sleep`` = 0 (apart from
+  the credits of flits the sender has sent, as above).
 * A sender uses the link once it reads ``ready`` = 1 and the receiver's
   ``sleep`` = 0. On the bond it also waits for its vertical link to report
   the session up, because the vertical link drops flits sent while it is

@@ -67,7 +67,9 @@ Specification describes it (section Power states, subsection Neighbor
 handshake): Active, clock-gated, drain, isolate, off request, off, power-up,
 reset and bring-up, with a tile power controller that acknowledges in any
 order the four-phase handshake allows. The idle thresholds are left free, so
-a router may start to gate or drain in any state in which it is idle.
+a router may start to gate or drain in any state in which it is idle. A
+router returns to a neighbor that reads ``sleep`` = 1 only the credits of
+flits that neighbor sent it, and lends it no other slot.
 
 Flits, credits, cost entries and the link-down and link-up events travel on
 ordered channels, one per direction. ``sleep``, ``hold`` and ``wake``
@@ -132,8 +134,9 @@ neighbor, and a wake that waits for the power controller.
      - An ID is picked again while its head is in release and the same slot
        is released twice
    * - ``bn_pwr``
-     - 1,256,936
-     - No error, every cover reached, about two minutes
+     - 1,311,147
+     - No error, every cover reached, 298 s while other builds shared the
+       machine
    * - ``bn_pwr``, ``EARLY_WITHDRAW``
      - found
      - A drain aborted before the neighbor's ``hold`` arrived is followed by
@@ -179,8 +182,9 @@ neighbor, and a wake that waits for the power controller.
        link goes down
    * - ``bn_pwr``, ``LEND_TO_SLEEPER``
      - found
-     - A receiver lends credits to a neighbor that reads ``sleep`` = 1, and
-       the counts no longer match when that neighbor's link goes down
+     - A receiver lends a neighbor that reads ``sleep`` = 1 slots that are
+       not credits of flits it sent, and the counts no longer match when
+       that neighbor's link goes down
    * - ``bn_pwr``, ``WAIT_ALL_LINKS``
      - found
      - A waking router that waits for every link never becomes Active

@@ -162,6 +162,7 @@ bind bn_tile bn_link_chk #(
 bind bn_tile bn_hold_chk u_east_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .far_alive(far_alive_q[bn_pkg::PORT_EAST]),
     .far_sleep(far_sleep_q[bn_pkg::PORT_EAST]),
     .hold     (hold_q[bn_top_pkg::DIR_EAST]),
     .sent     (east_fwd_o.valid || east_fwd_o.cost.valid),
@@ -171,6 +172,7 @@ bind bn_tile bn_hold_chk u_east_hold_chk (
 bind bn_tile bn_hold_chk u_west_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .far_alive(far_alive_q[bn_pkg::PORT_WEST]),
     .far_sleep(far_sleep_q[bn_pkg::PORT_WEST]),
     .hold     (hold_q[bn_top_pkg::DIR_WEST]),
     .sent     (west_fwd_o.valid || west_fwd_o.cost.valid),
@@ -180,6 +182,7 @@ bind bn_tile bn_hold_chk u_west_hold_chk (
 bind bn_tile bn_hold_chk u_north_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .far_alive(far_alive_q[bn_pkg::PORT_NORTH]),
     .far_sleep(far_sleep_q[bn_pkg::PORT_NORTH]),
     .hold     (hold_q[bn_top_pkg::DIR_NORTH]),
     .sent     (north_fwd_o.valid || north_fwd_o.cost.valid),
@@ -189,6 +192,7 @@ bind bn_tile bn_hold_chk u_north_hold_chk (
 bind bn_tile bn_hold_chk u_south_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .far_alive(far_alive_q[bn_pkg::PORT_SOUTH]),
     .far_sleep(far_sleep_q[bn_pkg::PORT_SOUTH]),
     .hold     (hold_q[bn_top_pkg::DIR_SOUTH]),
     .sent     (south_fwd_o.valid || south_fwd_o.cost.valid),
@@ -198,6 +202,7 @@ bind bn_tile bn_hold_chk u_south_hold_chk (
 bind bn_tile bn_hold_chk u_init_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .far_alive(router_to_init.alive),
     .far_sleep(router_to_init.sleep),
     .hold     (router_to_init.hold),
     .sent     (init_to_router.valid),
@@ -207,6 +212,7 @@ bind bn_tile bn_hold_chk u_init_hold_chk (
 bind bn_tile bn_hold_chk u_tgt_hold_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .far_alive(router_to_tgt.alive),
     .far_sleep(router_to_tgt.sleep),
     .hold     (router_to_tgt.hold),
     .sent     (tgt_to_router.valid),

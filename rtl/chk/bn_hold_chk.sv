@@ -3,6 +3,7 @@
 module bn_hold_chk (
     input logic clk,
     input logic rst_n,
+    input logic far_alive,
     input logic far_sleep,
     input logic hold,
     input logic sent,
@@ -18,14 +19,15 @@ module bn_hold_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hold ##1 !hold |-> !$past(far_sleep))
   else $error("bn_hold_chk %m: hold lowered while the far end still asks to sleep");
 
-  // Nothing is sent toward a held router, and no credit is advertised to one that asks to sleep
+  // Nothing is sent toward a held router, and no credit toward one that is down. A router that
+  // asks to sleep still gets the credits of the flits it sent.
   a_nothing_while_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !sent)
   else $error("bn_hold_chk %m: flit or cost entry sent while holding");
 
-  a_no_credit_to_sleeper :
-  assert property (@(posedge clk) disable iff (!rst_n) far_sleep && $past(far_sleep) |-> !credit)
-  else $error("bn_hold_chk %m: credit advertised to a router that asks to sleep");
+  a_no_credit_to_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !far_alive && $past(!far_alive) |-> !credit)
+  else $error("bn_hold_chk %m: credit returned to a router that is down");
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);

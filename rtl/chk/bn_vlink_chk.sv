@@ -23,6 +23,7 @@ module bn_vlink_chk
     input logic [    NUM_VCS-1:0]               rx_open,
     input logic [    NUM_VCS-1:0]               rx_cut,
     input logic [    NUM_VCS-1:0]               rx_lend,
+    input logic [    NUM_VCS-1:0]               rx_due,
     input logic                                 hold_lend,
     input logic                                 tx_valid,
     input logic [       VC_W-1:0]               tx_vc,
@@ -190,8 +191,8 @@ module bn_vlink_chk
   else $error("bn_vlink: flit or cost entry written toward a far router that is held");
 
   a_no_lend_to_sleeper :
-  assert property (@(posedge clk) disable iff (!rst_n) far_sleep |-> rx_lend == '0)
-  else $error("bn_vlink: credit lent to a far router that asks to sleep");
+  assert property (@(posedge clk) disable iff (!rst_n) far_sleep |-> (rx_lend & ~rx_due) == '0)
+  else $error("bn_vlink: slot lent to a far router that asks to sleep and sent nothing for it");
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);
@@ -219,6 +220,7 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .rx_open    (u_rx.open_packet),
     .rx_cut     (u_rx.cut),
     .rx_lend    (u_rx.lend),
+    .rx_due     (u_rx.due_nz),
     .hold_lend  (u_rx.hold_lend),
     .tx_valid   (from_router.valid),
     .tx_vc      (from_router.vc),

@@ -247,7 +247,8 @@ module bn_ni_init
       .flit_vc_i       (from_router.vc),
       .flit_i          (from_router.flit),
       .credit_o        (from_router.credit),
-      .router_alive_i  (from_router.alive && !from_router.sleep),
+      .router_alive_i  (from_router.alive),
+      .router_sleep_i  (from_router.sleep),
       .router_restart_i(!from_router.alive),
       .read_open_i     (read_open),
       .read_id_i       (read_id),
@@ -274,12 +275,12 @@ module bn_ni_init
       || (!inject_hold && (rq_valid || write_pending));
 
   // Answer the router's sleep once no packet is under way and no credit is on its way
-
+  // The answer stays until the sleep falls, because ejection credits keep going back after it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= from_router.sleep && !inject_busy && (from_router.credit == '0);
+      hold_q <= from_router.sleep && (hold_q || (!inject_busy && (from_router.credit == '0)));
     end
   end
 

@@ -14,6 +14,7 @@ module bn_ni_init_eject
     input  flit_t               flit_i,
     output logic  [NUM_VCS-1:0] credit_o,
     input  logic                router_alive_i,
+    input  logic                router_sleep_i,
     input  logic                router_restart_i,
 
     // Slot status
@@ -121,22 +122,28 @@ module bn_ni_init_eject
 
   // Return one credit per VC and cycle until every consumed slot is advertised
   logic [RSP_VCS-1:0][CREDIT_W-1:0] owed_q;
+  logic [RSP_VCS-1:0][CREDIT_W-1:0] due_q;
   logic [RSP_VCS-1:0] credit_q;
 
   // A router that goes down has lost its credits, so the whole depth is owed again
   always_ff @(posedge clk) begin
     if (!rst_n || router_restart_i) begin
       owed_q   <= {RSP_VCS{CREDIT_W'(DEPTH_EJECT)}};
+      due_q    <= '0;
       credit_q <= '0;
     end else begin
-      // Hold credits while the router is not alive or asks to sleep
+      // Hold credits while the router is not alive. A router that asks to sleep gets back only
+      // the credits of flits it sent here (due), never slots it was not lent before.
       for (int v = 0; v < RSP_VCS; v++) begin
         logic [CREDIT_W-1:0] owed;
+        logic                arrival;
         logic                send;
-        owed = owed_q[v] + CREDIT_W'(response_vc && (lane == v[0]));
-        send = router_alive_i && (owed != '0);
+        arrival = response_vc && (lane == v[0]);
+        owed = owed_q[v] + CREDIT_W'(arrival);
+        send = router_alive_i && (!router_sleep_i || (due_q[v] != '0)) && (owed != '0);
         credit_q[v] <= send;
         owed_q[v]   <= owed - CREDIT_W'(send);
+        due_q[v]    <= due_q[v] + CREDIT_W'(arrival) - CREDIT_W'(send && (due_q[v] != '0));
       end
     end
   end

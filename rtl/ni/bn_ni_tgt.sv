@@ -175,7 +175,7 @@ module bn_ni_tgt
   );
 
   // Answer the router's sleep once no response packet is under way and no credit is on its way
-
+  // The answer stays until the sleep falls, because ejection credits keep going back after it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= 1'b0;
@@ -184,7 +184,8 @@ module bn_ni_tgt
       if (to_router.valid) begin
         open_q <= !to_router.flit.tail;
       end
-      hold_q <= from_router.sleep && !open_q && !to_router.valid && (from_router.credit == '0);
+      hold_q <= from_router.sleep
+          && (hold_q || (!open_q && !to_router.valid && (from_router.credit == '0)));
     end
   end
 

@@ -98,23 +98,30 @@ module bn_ni_tgt_eject
   logic               wr_send;
   logic               rd_send;
 
-  // Hold credits while the router is not alive or asks to sleep. A router that goes down has
-  // lost its credits, so the whole depth is owed again.
-  logic               advertise;
+  // Hold credits while the router is not alive. A router that goes down has lost its credits, so
+  // the whole depth is owed again. A router that asks to sleep gets back only the credits of
+  // flits it sent here (due), never slots it was not lent before.
+  logic [COUNT_W-1:0] wr_due;
+  logic [COUNT_W-1:0] rd_due;
 
-  assign advertise = from_router.alive && !from_router.sleep;
-  assign wr_send   = advertise && ((wr_unsent != '0) || wr_pop);
-  assign rd_send   = advertise && ((rd_unsent != '0) || rd_pop);
+  assign wr_send = from_router.alive && (!from_router.sleep || (wr_due != '0))
+      && ((wr_unsent != '0) || wr_pop);
+  assign rd_send = from_router.alive && (!from_router.sleep || (rd_due != '0))
+      && ((rd_unsent != '0) || rd_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !from_router.alive) begin
       wr_unsent <= COUNT_W'(DEPTH_EJECT);
       rd_unsent <= COUNT_W'(DEPTH_EJECT);
+      wr_due    <= '0;
+      rd_due    <= '0;
       wr_credit <= 1'b0;
       rd_credit <= 1'b0;
     end else if (run) begin
       wr_unsent <= wr_unsent + COUNT_W'(wr_pop) - COUNT_W'(wr_send);
       rd_unsent <= rd_unsent + COUNT_W'(rd_pop) - COUNT_W'(rd_send);
+      wr_due    <= wr_due + COUNT_W'(wr_push) - COUNT_W'(wr_send && (wr_due != '0));
+      rd_due    <= rd_due + COUNT_W'(rd_push) - COUNT_W'(rd_send && (rd_due != '0));
       wr_credit <= wr_send;
       rd_credit <= rd_send;
     end

@@ -14,6 +14,7 @@ module bn_inport
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic        [  NUM_VCS-1:0]                            advertise_i,
+    input  logic        [  NUM_VCS-1:0]                            repay_i,
     input  logic        [  NUM_VCS-1:0]                            restart_i,
     input  node_t                                                  node_i,
     input  route_mode_e                                            mode_i,
@@ -60,6 +61,7 @@ module bn_inport
   addr_t      [NUM_VCS-1:0]                  rd_ptr_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] count_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q;
+  logic       [NUM_VCS-1:0][   CREDIT_W-1:0] due_q;
   logic       [NUM_VCS-1:0]                  credit_q;
 
   // Front flit of each VC
@@ -290,6 +292,7 @@ module bn_inport
     addr_t                rd_ptr_r;
     logic  [CREDIT_W-1:0] count_r;
     logic  [CREDIT_W-1:0] owed_r;
+    logic  [CREDIT_W-1:0] due_r;
     logic                 credit_r;
     logic                 front_head_r;
     logic                 front_tail_r;
@@ -299,6 +302,7 @@ module bn_inport
     assign rd_ptr_q[v] = rd_ptr_r;
     assign count_q[v] = count_r;
     assign owed_q[v] = owed_r;
+    assign due_q[v] = due_r;
     assign credit_q[v] = credit_r;
     assign front_head_q[v] = front_head_r;
     assign front_tail_q[v] = front_tail_r;
@@ -306,12 +310,13 @@ module bn_inport
 
     // Clock the VC only while it moves a flit, returns a credit or restarts its count
     logic restart_due;
+    logic may_send;
 
-    assign restart_due = restart_i[v] && (owed_q[v] != CREDIT_W'(DEPTH));
+    assign restart_due = restart_i[v] && ((owed_q[v] != CREDIT_W'(DEPTH)) || (due_q[v] != '0));
 
     bn_clk_gate u_cg (
         .clk(clk),
-        .en     (!rst_n || vc_write[v] || vc_read[v] || (advertise_i[v] && (owed_q[v] != '0))
+        .en     (!rst_n || vc_write[v] || vc_read[v] || (may_send && (owed_q[v] != '0))
             || credit_q[v] || restart_due),
         .test_en(1'b0),
         .gclk(vc_clk)
@@ -344,10 +349,22 @@ module bn_inport
     // Return one credit a cycle while the sender may take it
     // A sender that is down has lost its credits, so every slot is owed again. The input is
     // empty by then, because the sender went down only with all its credits home.
+    // A sender that asks to sleep still gets the credits of flits it sent here (due), so a drain
+    // that was aborted can finish its packets. Slots it was never lent wait until it is awake,
+    // because it may commit with the output toward this input not counted as up.
     logic send;
 
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
-    assign send = advertise_i[v] && (owed_total != '0);
+    assign may_send = advertise_i[v] || (repay_i[v] && (due_q[v] != '0));
+    assign send = may_send && (owed_total != '0);
+
+    always_ff @(posedge vc_clk) begin
+      if (!rst_n || restart_i[v]) begin
+        due_r <= '0;
+      end else begin
+        due_r <= due_q[v] + CREDIT_W'(vc_write[v]) - CREDIT_W'(send && (due_q[v] != '0));
+      end
+    end
 
     if (CREDIT_REG) begin : g_credit_reg
       always_ff @(posedge vc_clk) begin

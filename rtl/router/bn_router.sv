@@ -245,30 +245,38 @@ module bn_router
   assign in_down.hold          = 1'b0;
 
   // Credits are advertised only to a sender that is alive and awake, and a sender that goes
-  // down is owed its whole depth again. The vertical link keeps its own account across the bond.
+  // down is owed its whole depth again. A sender that asks to sleep gets back only the credits of
+  // flits it sent. The vertical link keeps its own account across the bond.
   port_mask_t advertise;
+  port_mask_t repay;
   port_mask_t restart;
 
   assign advertise[PORT_LOCAL] = 1'b0;
+  assign repay[PORT_LOCAL]     = 1'b0;
   assign restart[PORT_LOCAL]   = 1'b0;
 
   always_comb begin
     for (int p = int'(PORT_EAST); p < NUM_PORTS; p++) begin
       if ((port_e'(p) == PORT_UP) || (port_e'(p) == PORT_DOWN)) begin
         advertise[p] = 1'b1;
+        repay[p]     = 1'b1;
         restart[p]   = 1'b0;
       end else begin
         advertise[p] = far_alive[p] && !far_sleep[p];
+        repay[p]     = far_alive[p];
         restart[p]   = !far_alive[p];
       end
     end
   end
 
   logic [NUM_VCS-1:0] local_advertise;
+  logic [NUM_VCS-1:0] local_repay;
   logic [NUM_VCS-1:0] local_restart;
 
   assign local_advertise = ({NUM_VCS{from_ni_init.alive && !from_ni_init.sleep}} & REQ_VCS)
       | ({NUM_VCS{from_ni_tgt.alive && !from_ni_tgt.sleep}} & RSP_VCS);
+  assign local_repay = ({NUM_VCS{from_ni_init.alive}} & REQ_VCS)
+      | ({NUM_VCS{from_ni_tgt.alive}} & RSP_VCS);
   assign local_restart = ({NUM_VCS{!from_ni_init.alive}} & REQ_VCS)
       | ({NUM_VCS{!from_ni_tgt.alive}} & RSP_VCS);
 
@@ -297,6 +305,7 @@ module bn_router
       out_down.hold,
       cost_to[PORT_LOCAL],
       advertise[PORT_LOCAL],
+      repay[PORT_LOCAL],
       restart[PORT_LOCAL]
   };
 
@@ -340,6 +349,7 @@ module bn_router
           .clk         (clk),
           .rst_n       (rst_n),
           .advertise_i (local_advertise),
+          .repay_i     (local_repay),
           .restart_i   (local_restart),
           .node_i      (node_i),
           .mode_i      (cfg_i.route_mode),
@@ -373,6 +383,7 @@ module bn_router
           .clk         (clk),
           .rst_n       (rst_n),
           .advertise_i ({NUM_VCS{advertise[p]}}),
+          .repay_i     ({NUM_VCS{repay[p]}}),
           .restart_i   ({NUM_VCS{restart[p]}}),
           .node_i      (node_i),
           .mode_i      (cfg_i.route_mode),

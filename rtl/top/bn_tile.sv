@@ -602,13 +602,16 @@ module bn_tile
   assign touch = router_flags != router_flags_q;
 
   // Answer each neighbor's sleep once nothing is on its way to it
-  // A credit returned in this cycle is still in flight, so the answer waits a cycle for it.
+  // A credit returned in this cycle is still in flight, so the answer waits a cycle for it. The
+  // answer then stays until the sleep falls, because the credits of flits that the neighbor
+  // sends after an abort keep going back to it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_q <= '0;
     end else begin
       for (int dir = 0; dir < NUM_HORIZ; dir++) begin
-        hold_q[dir] <= far_sleep_q[dir+1] && drained[dir+1] && (horiz_bwd_out[dir].credit == '0);
+        hold_q[dir] <= far_sleep_q[dir+1]
+            && (hold_q[dir] || (drained[dir+1] && (horiz_bwd_out[dir].credit == '0)));
       end
     end
   end

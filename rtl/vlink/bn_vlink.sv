@@ -176,14 +176,15 @@ module bn_vlink
 
   // Answer the far sleep once nothing is left in the crossing FIFO as this end sees it
   // A session that is down has nothing in flight, and its pointers clear at each end at a
-  // different time, so they are not compared then.
+  // different time, so they are not compared then. The answer stays until the far sleep falls,
+  // because the credits of flits from the far router keep crossing after it.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= far_sleep && router_drained_i && (tx_empty || !link_up) && !from_router.valid
-          && !from_router.cost.valid;
+      hold_q <= far_sleep && (hold_q || (router_drained_i && (tx_empty || !link_up)
+          && !from_router.valid && !from_router.cost.valid));
     end
   end
 

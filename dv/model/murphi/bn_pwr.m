@@ -66,6 +66,8 @@ type
     sleep: boolean;
     buf: array [PortT] of Flit;
     unlent: array [PortT] of CreditT;
+    -- Flits taken from the other router whose credit has not gone back
+    due: CreditT;
     credit: array [PortT] of CreditT;
     cost_pending: boolean;
     resend: boolean;
@@ -275,6 +277,7 @@ procedure undefine_domain(r: RouterT);
 begin
   undefine router[r].buf;
   undefine router[r].unlent;
+  undefine router[r].due;
   undefine router[r].credit;
   undefine router[r].cost_pending;
   undefine router[r].resend;
@@ -287,6 +290,7 @@ begin
     router[r].buf[p].valid := false;
     router[r].unlent[p] := DEPTH;
   end;
+  router[r].due := 0;
   router[r].credit[NBR] := 0;
   router[r].credit[LOC] := DEPTH;
   router[r].cost_pending := false;
@@ -314,6 +318,7 @@ begin
       router[r].hold_seen[p] := false;
       router[r].wake_seen[p] := false;
     end;
+    router[r].due := 0;
     router[r].cost_pending := false;
     router[r].resend := false;
     router[r].far_up := true;
@@ -578,13 +583,17 @@ ruleset r: RouterT do
     router[r].unlent[NBR] := router[r].unlent[NBR] + 1;
   end;
 
+  -- A router that asks to sleep gets back only the credits of flits it sent
   rule "lend a slot to the other router"
     running(r) & router[r].unlent[NBR] > 0 & router[r].far_up
-    & (LEND_TO_SLEEPER | !router[r].sleep_seen) & room(rr[r])
+    & (LEND_TO_SLEEPER | !router[r].sleep_seen | router[r].due > 0) & room(rr[r])
   ==>
   begin
     push(rr[r], M_CREDIT, r, 0);
     router[r].unlent[NBR] := router[r].unlent[NBR] - 1;
+    if router[r].due > 0 then
+      router[r].due := router[r].due - 1;
+    end;
   end;
 
   rule "lend a slot to the NI"
@@ -641,6 +650,9 @@ ruleset r: RouterT do
           router[r].buf[p].valid := true;
           router[r].buf[p].src := m.src;
           router[r].buf[p].seq := m.seq;
+          if p = NBR then
+            router[r].due := router[r].due + 1;
+          end;
           router[r].buf[p].fresh := WAKE_PULSE & p = LOC;
 
         case M_CREDIT:
@@ -679,6 +691,7 @@ ruleset r: RouterT do
             end;
             router[r].credit[NBR] := 0;
             router[r].unlent[NBR] := DEPTH;
+            router[r].due := 0;
           end;
       end;
 

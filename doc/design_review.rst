@@ -466,14 +466,15 @@ were recomputed. Only the cases below fail on the plan.
        both writes hang. The power model cannot reach this, because it has
        one flit per packet and one VC of depth 1.
      - Serious
-     - The proposed fix is that a receiver keeps returning the credit of every flit it took
-       from a router whose ``sleep`` is 1, because that router cannot be
-       idle or commit until the credit is home. Only lending slots that the
-       sender has not been lent since a reset or link down waits for
-       ``sleep`` = 0. Not yet changed in the specification or the RTL.
+     - A receiver keeps returning the credit of every flit that a sender
+       whose ``sleep`` is 1 put into it, counted per VC, because that sender
+       cannot be idle or commit until the credit is home. It lends no other
+       slot while the sender sleeps. Every ``hold`` stays 1 until the far
+       ``sleep`` falls. The rule is in the specification (Waking, the
+       neighbor handshake) and the power model, and in ``bn_inport``,
+       ``bn_vlink_rx`` and both NIs.
      - mesh_small ``drain_abort_writes`` (both writes pushed on each of 14
-       cycles around the rising edge of ``sleep``, each trial bounded). Known
-       failing, it hangs in its first trial.
+       cycles around the rising edge of ``sleep``, each trial bounded)
    * - DR-22
      - Tier 2 is reset while every router of tier 1 is Off. Recovery step 4
        counts the network quiet only when every link is up, but the links

@@ -168,13 +168,6 @@ Weaknesses found and not yet fixed
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
        again. This is legal but differs from the running tiers.
-   * - Writes that meet a drain (review finding DR-21)
-     - A hang in the plan. When two long packets reach a router from two
-       inputs as it starts to drain, the abort keeps ``sleep`` high until
-       every ``hold`` reads 1, the receivers return no credit while
-       ``sleep`` is 1, and the second packet cannot finish, so its sender
-       never answers. ``mesh_small/drain_abort_writes`` hangs in its first
-       trial. No fix is in the specification or the RTL yet.
    * - Recovery beside a tier that is Off (review finding DR-22)
      - A hang. Recovery step 4 asks for every link up, which a link toward
        a router that is Off never is, and the RTL follows it, so after a

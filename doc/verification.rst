@@ -26,7 +26,25 @@ These runs are the ``cost`` runs ``cost_random_init`` and
 ``cost_random_init_edge``, the ``vlink`` runs ``random_init`` and
 ``reset_random_init``, the ``ni_tgt`` runs ``ni_tgt_reset`` and
 ``ni_tgt_reset_early``, and the ``ni_pair`` runs ``ni_pair_reset`` and
-``ni_pair_reset_early``. Every other run starts with every flop at zero.
+``ni_pair_reset_early``. At the top level they are the ``mesh_small`` runs
+``rinit_random_errors`` (random traffic with slice errors),
+``rinit_phase`` (tiers at fixed and drifting phase offsets) and
+``rinit_poweron_first`` (an access in the first cycle after power-on), and
+the ``mesh`` run ``rinit_random_errors`` in ``tests_full.txt``. Every other
+run starts with every flop at zero.
+
+In the mesh runs the reset synchronizers and the reset sequencer also start
+random, so a bound checker would judge random state in the first cycles.
+These runs therefore pass ``+assert_after_por=1``, and the testbench then
+turns every assertion off at time 0, when ``por_n`` falls, and back on after
+11 rising edges of every tier clock. The count is two synchronizer stages,
+the ``RST_LEAD`` cycles (8) by which the core reset follows the link reset,
+and one edge for the core flops to take their reset values. The power-on
+pulse is 10 cycles long, but the sequencer holds the core reset for
+``RST_LEAD`` cycles on its own, so every tier is still in reset when the
+assertions come back on. The
+``+verilator+error+limit`` option is never used, so the first assertion that
+fails after that point stops the run and fails it.
 
 ``make model`` runs the Murphi protocol models outside CI (see the Protocol
 Models document).

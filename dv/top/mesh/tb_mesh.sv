@@ -987,6 +987,31 @@ module tb_mesh
 `include "tb_mesh_scn_sat.svh"
 `include "tb_mesh_scn_acc.svh"
 
+  // Hold assertions until power-on reset
+  // From random initial state the reset synchronizers start random too, so every assertion stays
+  // off until the core reset has reached each tier. The count is two synchronizer edges, RST_LEAD
+  // cycles from link to core reset and one edge to load the reset values. The sequencer holds the
+  // core reset for RST_LEAD cycles on its own, so the count may outlast the power-on pulse.
+  localparam int unsigned RST_LEAD = 8;
+  localparam int unsigned POR_SYNC_EDGES = 2;
+  localparam int unsigned ASSERT_HOLD_EDGES = POR_SYNC_EDGES + RST_LEAD + 1;
+
+  initial begin
+    if (plusarg_uint("assert_after_por", 0) != 0) begin
+      $assertoff;
+      $display("assertions off until %0d edges of every tier clock", ASSERT_HOLD_EDGES);
+      for (int z = 0; z < MESH_Z; z++) begin
+        automatic int tier = z;
+        fork
+          repeat (ASSERT_HOLD_EDGES) @(posedge clk[tier]);
+        join_none
+      end
+      wait fork;
+      $asserton;
+      $display("%0t: assertions on", $time);
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";

@@ -89,6 +89,15 @@ Weaknesses found and not yet fixed
        the tree before the later power-off changes to the links (the first
        form of the neighbor handshake), and fails since them. The other
        tier resets, ``full_reset`` and ``random_fill`` pass at 4x4x4.
+   * - Mesh runs from random initial state (``mesh_small/rinit_random_errors``,
+       ``mesh_small/rinit_phase``, ``mesh_small/rinit_poweron_first``)
+     - All three stop at the first clock edge, before the power-on reset has
+       reached the routers. The route legality monitor (``bn_route_legal_chk``)
+       reports its finding with a plain ``$error`` under the router's reset,
+       which is still random then, and ``$assertoff`` does not hold such a
+       check. The runs therefore say nothing yet about the design from random
+       initial state. The 4x4x4 run ``mesh/rinit_random_errors`` in
+       ``tests_full.txt`` has not been run.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

@@ -37,6 +37,13 @@ module bn_route_legal_chk
     if (!port_known) $error("bn_route_legal_chk %m: no input port in the instance path");
   end
 
+  // Describe an illegal choice
+  function automatic string choice_text(port_mask_t adm, node_id_t dst, port_t choice);
+    return $sformatf("node %s in %s dst %s mode %s chose %s outside %s", node_name(node_i),
+                     port_name(in_port), node_name(dst), mode_name(mode_i), port_name(choice),
+                     mask_name(adm));
+  endfunction
+
   // Check every head written at LT against the model's admissible set
   always @(posedge clk) begin
     if (rst_n) begin
@@ -45,11 +52,9 @@ module bn_route_legal_chk
           port_mask_t adm;
           adm = model_adm(node_i, lt_hdr[h].dst, in_port, mode_i);
           checked++;
-          if (!adm[lt_choice[h]]) begin
-            $error("bn_route_legal_chk %m: node %s in %s dst %s mode %s chose %s outside %s",
-                   node_name(node_i), port_name(in_port), node_name(lt_hdr[h].dst),
-                   mode_name(mode_i), port_name(lt_choice[h]), mask_name(adm));
-          end
+          // Report through an assertion, so that $assertoff holds it while the reset is still random
+          assert (adm[lt_choice[h]])
+          else $error("bn_route_legal_chk %m: %s", choice_text(adm, lt_hdr[h].dst, lt_choice[h]));
         end
       end
     end

@@ -100,9 +100,13 @@ Weaknesses found and not yet fixed
      - ``.ci/run`` has not been timed since ``make formal`` joined
        ``make ci``. The proofs alone take 7 to 9 minutes on three cores,
        beside the other targets.
-   * - Flow checker coverage in simulation
-     - ``bn_flow_chk`` runs only in the router testbench. The mesh and tile
-       testbenches do not list ``rtl/chk/bn_flow_binds.sv``.
+   * - Flow checker at the top level
+     - ``bn_flow_chk`` is bound to every router in every build, but no run
+       reports how often its link-down and power-off assertions
+       (``no_flit_down``, ``no_credit_down``, ``off_out_home``,
+       ``off_in_home``) were triggered, so a pass does not show that they
+       were reached. They cannot tell a neighbor that powers off from one
+       that is reset while it drains, and could fail on the second.
    * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
      - Data corruption, so it blocks a release. A read from node 16 to
        node 3 that is in flight when tier 0 is reset completes with data

@@ -1585,16 +1585,40 @@ depth.
      - ``rsp_progress``
 
 ``bn_flow_chk`` (``rtl/chk/bn_flow_chk.sv``) holds the concurrent SVA forms
-and is bound to every ``bn_router`` by ``rtl/chk/bn_flow_binds.sv``. The
-router testbench (``dv/unit/router``) includes both, so its ten tests run
-them on every landing. Simulation has no chosen packet, so the SVA forms of
-the chosen-packet rules count flits per class at the router's ports: no
-more flits or heads leave than entered (``flit_no_duplicate``), and the
-router reports idle only with every flit gone (``flit_no_loss``).
+and is bound to every ``bn_router`` by ``rtl/chk/bn_flow_binds.sv``, which
+``rtl/bn_chk.f`` lists. It therefore runs in the router testbench and in
+every build that contains routers: the tile library of ``mesh`` and
+``mesh_small``, ``noc``, ``noc_elab``, ``noc_elab_full``, ``tile_pair``,
+``tile_pwr`` and ``tile_stack``. Simulation has no chosen packet, so the SVA
+forms of the chosen-packet rules count flits per class at the router's
+ports: no more flits or heads leave than entered (``flit_no_duplicate``),
+and the router reports idle only with every flit gone (``flit_no_loss``).
+
+In a running network a link can go down while the router stays up, and the
+checker follows the link rules of the specification for this rather than
+the router's own counters:
+
+* Every ledger and flit count restarts at the router's own reset, which
+  also ends every power-off.
+* An output whose receiver drops ``ready`` restarts at zero credits with no
+  open packet, and must send nothing until ``ready`` is high again
+  (``no_flit_down``).
+* An input whose sender drops ``alive`` restarts with no credit
+  outstanding, and must return no credit until ``alive`` is high again
+  (``no_credit_down``). This does not apply to Up and Down, because the
+  vertical link keeps its router side up across its own sessions and only
+  its ``alive`` flag follows them.
+* When a horizontal neighbor goes off (``ready`` or ``alive`` falls while
+  it reads ``sleep`` = 1), every credit must be home in both directions
+  (``off_out_home``, ``off_in_home``).
+
 ``rsp_progress`` requires a response flit to leave within 16 cycles while
 response flits are inside, every response packet inside has fully entered,
-and every live output holds credit on both response VCs. It is reached in
-six of the ten router tests (each of them fails with a bound of 2).
+and every output that is not a tied-off edge holds credit on both response
+VCs toward a neighbor that is up, reads ``sleep`` = 0 and does not hold. A
+response that waits for a neighbor to wake therefore does not count. It is
+reached in six of the ten router tests (each of them fails with a bound of
+2).
 
 The cover statement ``chosen_leaves`` (a chosen response flit leaves) runs
 as its own task for each harness and must be reached, so that a harness

@@ -15,4 +15,6 @@ rtl/chk/bn_xbar_out_chk.sv
 rtl/chk/bn_cost_chk.sv
 rtl/chk/bn_pwr_chk.sv
 rtl/chk/bn_hold_chk.sv
+rtl/chk/bn_flow_chk.sv
 rtl/chk/bn_binds.sv
+rtl/chk/bn_flow_binds.sv

@@ -1,9 +1,14 @@
 // Flow checker bind for the router
 
-bind bn_router bn_flow_chk u_bn_flow_chk (
+bind bn_router bn_flow_chk #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y),
+    .MESH_Z(MESH_Z)
+) u_bn_flow_chk (
     .clk(clk),
     .rst_n(rst_n),
     .idle(idle_o),
+    .node(node_i),
     .in_valid({
       from_ni_tgt.valid,
       in_down.valid,
@@ -53,6 +58,26 @@ bind bn_router bn_flow_chk u_bn_flow_chk (
       in_west.credit,
       in_east.credit,
       from_ni_init.credit
+    }),
+    .in_alive({
+      from_ni_tgt.alive,
+      in_down.alive,
+      in_up.alive,
+      in_south.alive,
+      in_north.alive,
+      in_west.alive,
+      in_east.alive,
+      from_ni_init.alive
+    }),
+    .in_sleep({
+      from_ni_tgt.sleep,
+      in_down.sleep,
+      in_up.sleep,
+      in_south.sleep,
+      in_north.sleep,
+      in_west.sleep,
+      in_east.sleep,
+      from_ni_init.sleep
     }),
     .out_valid({
       to_ni_init.valid,
@@ -113,5 +138,15 @@ bind bn_router bn_flow_chk u_bn_flow_chk (
       out_west.ready,
       out_east.ready,
       to_ni_tgt.ready
+    }),
+    .out_hold({
+      to_ni_init.hold,
+      out_down.hold,
+      out_up.hold,
+      out_south.hold,
+      out_north.hold,
+      out_west.hold,
+      out_east.hold,
+      to_ni_tgt.hold
     })
 );

@@ -3,25 +3,32 @@
 module bn_flow_chk
   import bn_pkg::*;
 #(
+    parameter int unsigned MESH_X = MESH_X_DEFAULT,
+    parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
+    parameter int unsigned MESH_Z = MESH_Z_DEFAULT,
     // Cycles a response flit may wait while every response packet inside is whole and every
     // live output offers credit on both response VCs
     parameter int unsigned RSP_BOUND = 16
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    idle,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     idle,
+    input node_t                    node,
     // Links 0 and 7 are the Local halves (request and response), 1 to 6 the ports
-    input logic [7:0]              in_valid,
-    input logic [7:0][   VC_W-1:0] in_vc,
-    input logic [7:0]              in_head,
-    input logic [7:0]              in_tail,
-    input logic [7:0][NUM_VCS-1:0] in_credit,
-    input logic [7:0]              out_valid,
-    input logic [7:0][   VC_W-1:0] out_vc,
-    input logic [7:0]              out_head,
-    input logic [7:0]              out_tail,
-    input logic [7:0][NUM_VCS-1:0] out_credit,
-    input logic [7:0]              out_ready
+    input logic  [7:0]              in_valid,
+    input logic  [7:0][   VC_W-1:0] in_vc,
+    input logic  [7:0]              in_head,
+    input logic  [7:0]              in_tail,
+    input logic  [7:0][NUM_VCS-1:0] in_credit,
+    input logic  [7:0]              in_alive,
+    input logic  [7:0]              in_sleep,
+    input logic  [7:0]              out_valid,
+    input logic  [7:0][   VC_W-1:0] out_vc,
+    input logic  [7:0]              out_head,
+    input logic  [7:0]              out_tail,
+    input logic  [7:0][NUM_VCS-1:0] out_credit,
+    input logic  [7:0]              out_ready,
+    input logic  [7:0]              out_hold
 );
 
   localparam int unsigned LINKS = 8;
@@ -31,15 +38,32 @@ module bn_flow_chk
 
   function automatic int unsigned in_link_depth(input int unsigned link);
     if (link == 0 || link == 7) return DEPTH_LOCAL;
-    if (link == PORT_UP || link == PORT_DOWN) return DEPTH_VERT;
+    if (link == int'(PORT_UP) || link == int'(PORT_DOWN)) return DEPTH_VERT;
     return DEPTH_HORIZ;
   endfunction
 
   function automatic int unsigned out_link_depth(input int unsigned link);
     if (link == 0 || link == 7) return DEPTH_EJECT;
-    if (link == PORT_UP || link == PORT_DOWN) return DEPTH_VERT;
+    if (link == int'(PORT_UP) || link == int'(PORT_DOWN)) return DEPTH_VERT;
     return DEPTH_HORIZ;
   endfunction
+
+  function automatic bit vertical(input int unsigned link);
+    return link == int'(PORT_UP) || link == int'(PORT_DOWN);
+  endfunction
+
+  // Find the tied-off edge ports
+  logic [LINKS-1:0] edge_port;
+
+  always_comb begin
+    edge_port = '0;
+    edge_port[PORT_EAST] = node.x == COORD_W'(MESH_X - 1);
+    edge_port[PORT_WEST] = node.x == '0;
+    edge_port[PORT_NORTH] = node.y == COORD_W'(MESH_Y - 1);
+    edge_port[PORT_SOUTH] = node.y == '0;
+    edge_port[PORT_UP] = node.z == COORD_W'(MESH_Z - 1);
+    edge_port[PORT_DOWN] = node.z == '0;
+  end
 
   // Credit ledgers and open packets on both sides
   logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] in_ledger_q;
@@ -55,6 +79,15 @@ module bn_flow_chk
       assign in_sent  = in_valid[l] && in_vc[l] == v;
       assign out_sent = out_valid[l] && out_vc[l] == v;
 
+      logic in_restart;
+      logic out_restart;
+
+      // A sender that drops alive, or a receiver that drops ready, ends the link. Both ends then
+      // start again from zero credits. The vertical link keeps its router side up across its
+      // own sessions, so only its ready restarts the router's output count.
+      assign in_restart  = !vertical(l) && !in_alive[l];
+      assign out_restart = !out_ready[l];
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           in_ledger_q[l][v]  <= '0;
@@ -62,12 +95,77 @@ module bn_flow_chk
           in_open_q[l][v]    <= 1'b0;
           out_open_q[l][v]   <= 1'b0;
         end else begin
-          in_ledger_q[l][v] <= in_ledger_q[l][v] + LEDGER_W'(in_credit[l][v]) - LEDGER_W'(in_sent);
-          out_ledger_q[l][v] <= out_ledger_q[l][v] + LEDGER_W'(out_credit[l][v])
-              - LEDGER_W'(out_sent);
-          if (in_sent) in_open_q[l][v] <= !in_tail[l];
-          if (out_sent) out_open_q[l][v] <= !out_tail[l];
+          if (in_restart) begin
+            in_ledger_q[l][v] <= '0;
+            in_open_q[l][v]   <= 1'b0;
+          end else begin
+            in_ledger_q[l][v] <= in_ledger_q[l][v] + LEDGER_W'(in_credit[l][v])
+                - LEDGER_W'(in_sent);
+            if (in_sent) in_open_q[l][v] <= !in_tail[l];
+          end
+          if (out_restart) begin
+            out_ledger_q[l][v] <= '0;
+            out_open_q[l][v]   <= 1'b0;
+          end else begin
+            out_ledger_q[l][v] <= out_ledger_q[l][v] + LEDGER_W'(out_credit[l][v])
+                - LEDGER_W'(out_sent);
+            if (out_sent) out_open_q[l][v] <= !out_tail[l];
+          end
         end
+      end
+
+      // Nothing crosses a link that is down
+      no_credit_down :
+      assert property (@(posedge clk) disable iff (!rst_n) in_restart |-> !in_credit[l][v])
+      else $error("bn_flow_chk %m: input link %0d VC %0d returned a credit while down", l, v);
+
+      no_flit_down :
+      assert property (@(posedge clk) disable iff (!rst_n) out_restart |-> !out_sent)
+      else $error("bn_flow_chk %m: output link %0d VC %0d sent while down", l, v);
+
+      // A neighbor powers off only with every credit home in both directions
+      if (l >= int'(PORT_EAST) && l <= int'(PORT_SOUTH)) begin : g_off
+        logic ready_q;
+        logic alive_q;
+        logic out_off;
+        logic in_off;
+        logic out_home;
+        logic in_home;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            ready_q <= 1'b0;
+            alive_q <= 1'b0;
+          end else begin
+            ready_q <= out_ready[l];
+            alive_q <= in_alive[l];
+          end
+        end
+
+        assign out_off  = ready_q && !out_ready[l] && in_sleep[l];
+        assign in_off   = alive_q && !in_alive[l] && in_sleep[l];
+        assign out_home = out_ledger_q[l][v] == LEDGER_W'(out_link_depth(l));
+        assign in_home  = in_ledger_q[l][v] == LEDGER_W'(in_link_depth(l));
+
+        off_out_home :
+        assert property (@(posedge clk) disable iff (!rst_n) out_off |-> out_home)
+        else
+          $error(
+              "bn_flow_chk %m: output link %0d VC %0d held %0d credits when the neighbor went off",
+              l,
+              v,
+              out_ledger_q[l][v]
+          );
+
+        off_in_home :
+        assert property (@(posedge clk) disable iff (!rst_n) in_off |-> in_home)
+        else
+          $error(
+              "bn_flow_chk %m: input link %0d VC %0d had %0d credits out when the neighbor went off",
+              l,
+              v,
+              in_ledger_q[l][v]
+          );
       end
 
       // The router never returns more credits than its depth
@@ -182,6 +280,15 @@ module bn_flow_chk
   logic rsp_credit;
   logic rsp_left;
   logic [WAIT_W-1:0] rsp_wait_q;
+  logic [LINKS-1:0] usable;
+
+  // Count an output only while its neighbor is up, awake and not holding
+  always_comb begin
+    usable = out_ready & ~out_hold;
+    for (int p = int'(PORT_EAST); p <= int'(PORT_DOWN); p++) begin
+      if (!in_alive[p] || in_sleep[p]) usable[p] = 1'b0;
+    end
+  end
 
   always_comb begin
     rsp_whole  = 1'b1;
@@ -190,7 +297,7 @@ module bn_flow_chk
     for (int l = 0; l < LINKS; l++) begin
       if (in_open_q[l][VC_RSP0] || in_open_q[l][VC_RSP1]) rsp_whole = 1'b0;
       if (in_valid[l] && in_vc[l][1]) rsp_whole = 1'b0;
-      if (out_ready[l] && l != 0 && ($signed(
+      if (l != 0 && !edge_port[l] && (!usable[l] || $signed(
               out_ledger_q[l][VC_RSP0]
           ) <= 0 || $signed(
               out_ledger_q[l][VC_RSP1]

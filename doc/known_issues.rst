@@ -94,8 +94,8 @@ Weaknesses found and not yet fixed
        all, because no chosen flit can wait its bound of 6 cycles within the
        depth. The link pair's bound of 8 cycles is proved only for flits
        that enter in the first cycle of traffic. Depth 16 on the router
-       did not finish in 10 minutes, and ``abc pdr`` did not finish on the
-       router harness in 8 minutes.
+       did not finish in 10 minutes, and ``abc pdr`` finished neither on
+       the router harness in 8 minutes nor on the link pair in 7.
    * - CI time with ``make formal``
      - ``.ci/run`` has not been timed since ``make formal`` joined
        ``make ci``. The proofs alone take 7 to 9 minutes on three cores,

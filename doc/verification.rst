@@ -1668,7 +1668,9 @@ In the router proofs none does (no flit enters before cycle 3, the bound is
 6 and the depth ends in cycle 7), so the router's progress bound is not
 proved. In the link pair proof it holds only for flits that enter in
 cycle 32. Depth 16 on the router did not finish in 10 minutes, and
-``abc pdr`` did not finish on the router harness in 8 minutes.
+``abc pdr`` did not finish on the router harness in 8 minutes. On the link
+pair harness (``vlink.sby`` task ``rsp`` in ``mode prove``), ``abc pdr``
+reached frame 29 in 7 minutes without a proof and was stopped.
 
 Cover points
 ------------

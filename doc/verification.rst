@@ -1605,9 +1605,13 @@ the router's own counters:
   (``no_flit_down``).
 * An input whose sender drops ``alive`` restarts with no credit
   outstanding, and must return no credit until ``alive`` is high again
-  (``no_credit_down``). This does not apply to Up and Down, because the
-  vertical link keeps its router side up across its own sessions and only
-  its ``alive`` flag follows them.
+  (``no_credit_down``).
+* Neither rule applies to Up and Down. The vertical link drops what the
+  router sends while the link is down and returns its credits, and the
+  router keeps its counts across a session end, so these ledgers restart
+  only at the router's own reset. Note that the link reset drops the
+  vertical link's ``ready`` ``RST_LEAD`` cycles before the router's reset,
+  and the router may still send on Up and Down in that window.
 * When a horizontal neighbor goes off (``ready`` or ``alive`` falls while
   it reads ``sleep`` = 1), every credit must be home in both directions
   (``off_out_home``, ``off_in_home``).

@@ -83,10 +83,10 @@ module bn_flow_chk
       logic out_restart;
 
       // A sender that drops alive, or a receiver that drops ready, ends the link. Both ends then
-      // start again from zero credits. The vertical link keeps its router side up across its
-      // own sessions, so only its ready restarts the router's output count.
+      // start again from zero credits. Up and Down are exempt because the vertical link drops
+      // and refunds what the router sends while it is down, and the router keeps its counts.
       assign in_restart  = !vertical(l) && !in_alive[l];
-      assign out_restart = !out_ready[l];
+      assign out_restart = !vertical(l) && !out_ready[l];
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin

@@ -106,7 +106,10 @@ Weaknesses found and not yet fixed
        (``no_flit_down``, ``no_credit_down``, ``off_out_home``,
        ``off_in_home``) were triggered, so a pass does not show that they
        were reached. They cannot tell a neighbor that powers off from one
-       that is reset while it drains, and could fail on the second.
+       that is reset while it drains, and could fail on the second. The
+       4x4x4 mesh, ``noc``, ``noc_elab`` and ``noc_elab_full`` have not
+       been run with the checker bound. ``mesh_small``, ``tile_pair``,
+       ``tile_pwr``, ``tile_stack`` and the router testbench have.
    * - Read data after a reset of tier 0 (``mesh/tier_reset_0``)
      - Data corruption, so it blocks a release. A read from node 16 to
        node 3 that is in flight when tier 0 is reset completes with data

@@ -118,8 +118,8 @@ Weaknesses found and not yet fixed
        all, because no chosen flit can wait its bound of 6 cycles within the
        depth. The link pair's bound of 8 cycles is proved only for flits
        that enter in the first cycle of traffic. Depth 16 on the router
-       did not finish in 10 minutes, and ``abc pdr`` did not finish on the
-       router harness in 8 minutes.
+       did not finish in 10 minutes, and ``abc pdr`` finished neither on
+       the router harness in 8 minutes nor on the link pair in 7.
    * - CI time with coverage and formal
      - ``make ci`` now also runs ``make coverage``, which builds the unit
        testbenches and the 2x2x4 mesh a second time with counters, and
@@ -127,9 +127,16 @@ Weaknesses found and not yet fixed
        Before ``.ci/run`` was timed on a clean clone, it was timed only on
        the shared machine under a load average of 25 to 38 from other work,
        where the coverage step alone took 54 minutes.
-   * - Flow checker coverage in simulation
-     - ``bn_flow_chk`` runs only in the router testbench. The mesh and tile
-       testbenches do not list ``rtl/chk/bn_flow_binds.sv``.
+   * - Flow checker at the top level
+     - ``bn_flow_chk`` is bound to every router in every build, but no run
+       reports how often its link-down and power-off assertions
+       (``no_flit_down``, ``no_credit_down``, ``off_out_home``,
+       ``off_in_home``) were triggered, so a pass does not show that they
+       were reached. They cannot tell a neighbor that powers off from one
+       that is reset while it drains, and could fail on the second. The
+       4x4x4 mesh, ``noc``, ``noc_elab`` and ``noc_elab_full`` have not
+       been run with the checker bound. ``mesh_small``, ``tile_pair``,
+       ``tile_pwr``, ``tile_stack`` and the router testbench have.
    * - Mesh runs from random initial state (``mesh_small/rinit_random_errors``,
        ``mesh_small/rinit_phase``, ``mesh_small/rinit_poweron_first``)
      - All three stop at the first clock edge, before the power-on reset has

@@ -137,15 +137,6 @@ Weaknesses found and not yet fixed
        4x4x4 mesh, ``noc``, ``noc_elab`` and ``noc_elab_full`` have not
        been run with the checker bound. ``mesh_small``, ``tile_pair``,
        ``tile_pwr``, ``tile_stack`` and the router testbench have.
-   * - Mesh runs from random initial state (``mesh_small/rinit_random_errors``,
-       ``mesh_small/rinit_phase``, ``mesh_small/rinit_poweron_first``)
-     - All three stop at the first clock edge, before the power-on reset has
-       reached the routers. The route legality monitor (``bn_route_legal_chk``)
-       reports its finding with a plain ``$error`` under the router's reset,
-       which is still random then, and ``$assertoff`` does not hold such a
-       check. The runs therefore say nothing yet about the design from random
-       initial state. The 4x4x4 run ``mesh/rinit_random_errors`` in
-       ``tests_full.txt`` has not been run.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path

@@ -42,8 +42,8 @@ the ``RST_LEAD`` cycles (8) by which the core reset follows the link reset,
 and one edge for the core flops to take their reset values. The power-on
 pulse is 10 cycles long, but the sequencer holds the core reset for
 ``RST_LEAD`` cycles on its own, so every tier is still in reset when the
-assertions come back on. The
-``+verilator+error+limit`` option is never used, so the first assertion that
+assertions come back on. The route legality monitor reports through an
+immediate assertion for the same reason. The ``+verilator+error+limit`` option is never used, so the first assertion that
 fails after that point stops the run and fails it.
 
 ``make model`` runs the Murphi protocol models outside CI (see the Protocol

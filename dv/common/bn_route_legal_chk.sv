@@ -38,7 +38,7 @@ module bn_route_legal_chk
   end
 
   // Describe an illegal choice
-  function automatic string choice_text(port_mask_t adm, node_id_t dst, port_t choice);
+  function automatic string choice_text(port_mask_t adm, node_t dst, port_e choice);
     return $sformatf("node %s in %s dst %s mode %s chose %s outside %s", node_name(node_i),
                      port_name(in_port), node_name(dst), mode_name(mode_i), port_name(choice),
                      mask_name(adm));

@@ -485,11 +485,13 @@ were recomputed. Only the cases below fail on the plan.
        RTL follows step 4, so recovery ends only when a request at a tier 1
        initiator wakes those routers.
      - Serious
-     - The proposed fix is that step 4 takes a vertical link that is down while either end
-       reads ``sleep`` = 1 as idle, as the tile idle rule does.
+     - Step 4 now takes its idle test from the tile idle rule, so a link
+       that is down while either end asks to sleep is idle. In the RTL the
+       tiles of tier 1 stayed busy because ``bn_vlink_tx`` took the credits
+       that it keeps for a router that is Off as not home. They now count
+       as home while the router domain is reset.
      - mesh_small ``reset_beside_off`` (every tier leaves recovery while
-       tier 1 is still Off, then traffic wakes it). Known failing, no tier
-       leaves recovery in 6,000 cycles.
+       tier 1 is still Off, then traffic wakes it)
 
 Resets at the ports
 -------------------

@@ -1052,14 +1052,16 @@ and every tier leaves recovery only when the whole network is quiet.
    a response whose slot holds no injected transaction, which is how a tier
    that was reset discards answers to the transactions it dropped. The
    epoch advances in the reset tier too, because it survives ``rst_n``.
-4. The network is quiet when every tier is held, every router, vertical link
-   and NI is idle (nothing partly injected, nothing outstanding at any
-   slice, every credit home in both directions), and every link is up.
-   Requests that wait behind the hold are not in the network and count as
-   idle, so an initiator that keeps issuing during recovery cannot keep it
-   from ending. A tier leaves RECOVER once the network has been quiet for
-   ``QUIET_CYCLES`` cycles, or once a neighbor tier reports that it has
-   left RECOVER, so that no tier misses the window.
+4. The network is quiet when every tier is held and every tile is idle by
+   the rule in section Idle count and thresholds (nothing partly injected,
+   nothing outstanding at any slice, every credit home in both directions).
+   A link that is down while either end asks to sleep counts as idle, so a
+   router that is Off does not keep recovery from ending and is not woken
+   by it. Requests that wait behind the hold are not in the network and
+   count as idle, so an initiator that keeps issuing during recovery cannot
+   keep it from ending. A tier leaves RECOVER once the network has been
+   quiet for ``QUIET_CYCLES`` cycles, or once a neighbor tier reports that
+   it has left RECOVER, so that no tier misses the window.
 5. On leaving RECOVER each initiator port answers every aborted transaction
    with SLVERR in ID order and resumes injection.
 
@@ -1357,6 +1359,8 @@ A tile is idle when all of these hold:
 * Each vertical link is up with its crossing FIFO read to the end and every
   credit home, or it is down while either end asks to sleep with every
   credit of its router home, or the tile is at the stack end on that side.
+  The link keeps the credits of a router that is Off, and they count as
+  home.
 
 Waking
 ~~~~~~

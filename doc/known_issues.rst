@@ -177,13 +177,6 @@ Weaknesses found and not yet fixed
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
        again. This is legal but differs from the running tiers.
-   * - Recovery beside a tier that is Off (review finding DR-22)
-     - A hang. Recovery step 4 asks for every link up, which a link toward
-       a router that is Off never is, and the RTL follows it, so after a
-       reset of tier 2 with tier 1 Off no tier leaves recovery until a
-       request at a tier 1 initiator wakes its routers
-       (``mesh_small/reset_beside_off``). The tile idle rule counts that
-       link idle. Neither the specification nor the RTL has been changed.
    * - Mutant waivers
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.

@@ -247,12 +247,19 @@ module bn_vlink_tx
   end
 
   // A session held down by a sleeping end is idle once the router's credits are home
+  // While the router domain is off its credits are parked in the refund count, and they count as
+  // home there. Otherwise an Off router beside an awake tier would never read as idle.
   logic down_home;
 
   always_comb begin
     down_home = asleep_i && !up_i;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if ((held[v] != count_t'(DEPTH_VERT)) || discard[v] || refund_nz[v]) down_home = 1'b0;
+      if (router_rst_n_i) begin
+        if ((held[v] != count_t'(DEPTH_VERT)) || refund_nz[v]) down_home = 1'b0;
+      end else if (refund[v] != count_t'(DEPTH_VERT)) begin
+        down_home = 1'b0;
+      end
+      if (discard[v]) down_home = 1'b0;
     end
   end
 

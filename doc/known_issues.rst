@@ -49,15 +49,15 @@ Missed targets
        are the cost table's use of the Local-port admissible set (DR-16) and
        ranks that lag the buffers under load.
    * - Tile size
-     - 247,447 cells, 35,972 flops, 193 clock gates and 63 register-file
+     - 249,908 cells, 36,130 flops, 193 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
        macros in the plan. The 256-bit request queues in
        ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
        cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
        groups.
    * - Tile timing after placement
-     - ``make synth`` meets 400 MHz with a worst slack of +200.1 ps, and
-       +813.8 ps between registers, but synthesis has no wire delay. The
+     - ``make synth`` meets 400 MHz with a worst slack of +221.1 ps, and
+       +798.2 ps between registers, but synthesis has no wire delay. The
        worst paths start at the tier straps ``down_absent_i`` and
        ``up_absent_i``, which carry the full input budget of 750 ps although
        they never change in operation, and run through allocation into the

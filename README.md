@@ -68,9 +68,9 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +200.1 ps (from the tier strap `down_absent_i` through allocation to the Down input's clock-gate enable), +813.8 ps between registers, WNS and TNS 0. Measured before the fix of the two duplicate drivers in `bn_ni_tgt` was merged, on a copy with the same change | `make synth` |
-| Tile size | about 60,000 cells (plan) | 247,447 cells, 35,972 flops, 193 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 15,870,276 cells, 2,307,504 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +221.1 ps (from the tier strap `up_absent_i` through allocation to an input buffer's clock-gate enable), +798.2 ps between registers, WNS and TNS 0. Measured on the RTL with the credit return to a sleeping sender, before the last change to the vertical link's idle term | `make synth` |
+| Tile size | about 60,000 cells (plan) | 249,908 cells, 36,130 flops, 193 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 16,027,780 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `bn_route` and `bn_pwr` met (worst hold at BC +38.1 and +18.6 ps). `bn_inport` failed hold repair on its port-to-macro write data. `bn_alloc` missed setup at its grant outputs after clock tree synthesis (-47.4 ps) and was stopped before routing finished. The other units were not laid out (doc/known_issues.rst) | `make pnr` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the netlist of that synthesis | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |

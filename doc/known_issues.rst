@@ -120,13 +120,6 @@ Weaknesses found and not yet fixed
        that enter in the first cycle of traffic. Depth 16 on the router
        did not finish in 10 minutes, and ``abc pdr`` finished neither on
        the router harness in 8 minutes nor on the link pair in 7.
-   * - CI time with coverage and formal
-     - ``make ci`` now also runs ``make coverage``, which builds the unit
-       testbenches and the 2x2x4 mesh a second time with counters, and
-       ``make formal``, whose proofs take 7 to 9 minutes on three cores.
-       Before ``.ci/run`` was timed on a clean clone, it was timed only on
-       the shared machine under a load average of 25 to 38 from other work,
-       where the coverage step alone took 54 minutes.
    * - Flow checker at the top level
      - ``bn_flow_chk`` is bound to every router in every build, but no run
        reports how often its link-down and power-off assertions

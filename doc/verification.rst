@@ -77,14 +77,14 @@ linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
 of C++ without saving any work. The mesh builds make the same split by
 hand instead (see the Mesh section).
 
-A ``.ci/run`` on a clean clone of this tree took 18 minutes 18 seconds on
-the 8-core development machine (``/usr/bin/time -v``): lint, elab, 240 test
-runs (235 passed, 5 known failing) and 30 mutant rows. The longest builds
-within it were ``noc_elab`` (980 seconds), which still builds the whole
-network at two sizes, and ``noc_elab_full`` (850 seconds) and the 4x4x4
-mesh (563 seconds), both built around the tile library. That run was made
-before ``make formal`` joined ``make ci``, and ``.ci/run`` has not been
-timed with it. ``make formal`` alone takes 7 to 9 minutes on three cores.
+A ``.ci/run`` on a clean clone of this tree took 27 minutes 1 second on
+the 8-core development machine (``/usr/bin/time -v``): lint, elab, 261 test
+runs (260 passed, 1 known failing), 30 mutant rows, the coverage step over
+233 runs (1,444 seconds) and six proofs, with a peak of 4.0 GB in one
+process. The longest builds within it were ``noc_elab`` (1,511 seconds),
+which still builds the whole network at two sizes, and ``noc_elab_full``
+(1,371 seconds) and the 4x4x4 mesh (1,056 seconds), both built around the
+tile library. ``make formal`` alone takes 7 to 9 minutes on three cores.
 
 Coverage
 --------

@@ -84,13 +84,13 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
-| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 98.5% of lines (946 of 960) and 99.1% of branches (656 of 662) over the unit testbenches and the 2x2x4 mesh, every unit at 92% or more | `make coverage` |
+| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (958 of 968) and 99.3% of branches (663 of 668) over the unit testbenches and the 2x2x4 mesh | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |
-| Mutants | 30 over ten units | 30 rows over the ten units: 24 killed, 1 proved equivalent (M24), 2 waived (M03, M14) and 3 register-block rows not run yet. The 27 rows that pass run in CI | `make mutants-ci` |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 8 min 23 s wall time, 0.77 GB | `make formal` |
+| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI | `make mutants-ci` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 8 min 23 s wall time alone, 0.77 GB | `make formal` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 18 min 18 s for `.ci/run` on a clean clone (lint, elab, 240 test runs and 30 mutants side by side; 235 passed, 5 known failing), 2.6 GB peak per process. The 4x4x4 build took 563 s and `noc_elab` 980 s within it. Since `make coverage` joined `make ci`, no run on an idle machine has been made. At a load average of 25 to 38 from other work, the coverage step within `make ci` took 54 min | `.ci/run` under `/usr/bin/time -v`; `make ci` |
+| CI run time, 8 cores | aim of 30 minutes | 27 min 1 s for `.ci/run` on a clean clone (lint, elab, 261 test runs with 260 passed and 1 known failing, 30 mutants, coverage over 233 runs and 6 proofs side by side), 4.0 GB peak per process. Within it the 4x4x4 mesh built in 1,056 s, `noc_elab` in 1,511 s and the coverage step took 1,444 s | `.ci/run` under `/usr/bin/time -v`; `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 

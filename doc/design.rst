@@ -329,7 +329,14 @@ the NI answers itself (an error, or the remainder of a cut or aborted read)
 reads no storage and carries RDATA 0.
 
 On the rising edge of ``recover_i`` the NI advances its epoch and marks every
-injected, unfinished slot as aborted. The beats that a read has already
+injected, unfinished slot as aborted. The register that finds the edge
+resets to 1, the value that ``bn_recover`` takes in its own reset, so the
+end of a reset is never taken for an edge. This holds whether the two resets
+are released together, as ``bn_rst_seq`` does, or a few cycles apart. A
+running tier that is reset by ``rst_n`` still sees one edge, in the eight
+cycles of the link reset's lead, and that edge aborts and advances the epoch
+as any other. A request that the port accepts in the first cycle after
+reset therefore keeps its slot and completes normally after recovery. The beats that a read has already
 received stay in storage and may still be returned, and its remaining beats
 wait as SLVERR until recovery ends. Requests that wait behind the injection
 hold do not keep the NI from reporting idle, because they enter the network

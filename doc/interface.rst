@@ -1002,6 +1002,24 @@ In the first cycle after reset every control flop holds its reset value. An
 AXI request presented in that cycle may be accepted, and is then held in its
 slot until recovery ends like any other.
 
+The end of a reset is never a recovery entry for the initiator ports it
+covers. In the first cycle after the link and core resets of a tier have
+both ended, whether they end together or up to two cycles apart, every
+initiator port of the tier shows the following:
+
+* It is in recovery, with injection held, and accepts AR, AW and W into free
+  slots.
+* Its epoch is 0 after ``por_n``. After ``rst_n`` it is the epoch the port
+  had when the reset began, plus one if the tier was running then, because
+  the tier enters recovery in the link reset's lead while the core is still
+  out of reset. It does not change again when the reset ends.
+* A request accepted in that cycle is not aborted. It is injected with that
+  epoch when recovery ends and completes with the response of its target
+  (OKAY from a slice that answers OKAY).
+
+A reset of the router domain alone (section Power states) does not touch
+the initiator port, its epoch or its recovery state.
+
 After a lone ``por_n`` the tier's mode must match the running tiers, so the
 mode is merged along the stack like the other status bits:
 
@@ -1051,7 +1069,9 @@ and every tier leaves recovery only when the whole network is quiet.
    arrives later with another epoch is discarded and counted as stale. So is
    a response whose slot holds no injected transaction, which is how a tier
    that was reset discards answers to the transactions it dropped. The
-   epoch advances in the reset tier too, because it survives ``rst_n``.
+   epoch advances in the reset tier too, because it survives ``rst_n``. There
+   the edge comes when the link reset begins, and the end of the reset is
+   not an edge (section Reset inputs).
 4. The network is quiet when every tier is held and every tile is idle by
    the rule in section Idle count and thresholds (nothing partly injected,
    nothing outstanding at any slice, every credit home in both directions).

@@ -1443,7 +1443,8 @@ runs the protocol model's two-router cases on a horizontal link. Every read
 must return the data the slice holds, and the bound checkers run
 throughout. ``dv/unit/tile_stack`` runs the same testbench with the second
 tile above the first (a 1x1x2 mesh), joined through the bond on one clock,
-as the ``stack_`` tests. There ``stack_abort_both`` also aborts drains while
+as the ``stack_`` tests (``stack_reset_first`` for ``pair_reset_first``).
+There ``stack_abort_both`` also aborts drains while
 the far ``hold`` is still in its synchronizer, which is the situation of
 PWR-03, though not at one chosen cycle.
 
@@ -1475,6 +1476,18 @@ PWR-03, though not at one chosen cycle.
        while the second is still Off or Waking, and the data reads back
        (PWR-08)
      - C1
+   * - ``pair_reset_first``
+     - The tier's ``bn_rst_seq`` and ``bn_recover`` drive both tiles. The
+       resets are ``rst_n`` and ``por_n`` with the link reset released from
+       two cycles before to two cycles after the core reset, each reset pin
+       through the sequencer, a reset of another tier reported over the bond
+       with a read in flight, and the router domain reset after Off. After
+       each one both tiles present a write and a read in the first cycle
+       after it. AW and AR must be taken in that cycle, all four complete
+       OKAY, the writes read back, and both epochs are as the Interface
+       Specification states (section Reset inputs). The read in flight at
+       the bond reset may end OKAY or SLVERR, and the epochs advance once.
+     - R
 
 Mesh scenarios
 ~~~~~~~~~~~~~~

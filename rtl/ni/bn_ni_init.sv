@@ -33,9 +33,11 @@ module bn_ni_init
   logic abort;
   logic [EPOCH_W-1:0] epoch_q;
 
+  // Leave reset as if recovery had already been entered. The recovery controller also resets
+  // into recovery, so a reset alone must not read as a new entry and abort or move the epoch.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      recover_q <= 1'b0;
+      recover_q <= 1'b1;
     end else begin
       recover_q <= recover_i;
     end

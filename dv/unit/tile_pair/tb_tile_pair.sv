@@ -16,8 +16,22 @@ module tb_tile_pair #(
   logic por_n;
   logic rst_link_n;
   logic rst_n;
-  logic recover_i = 1'b0;
+  logic recover_i;
   logic port_open_i;
+
+  // Reset drives: straight from the testbench, or through the tier's sequencer
+  logic direct_por_n;
+  logic direct_link_n;
+  logic direct_core_n;
+  logic pin_por_n = 1'b0;
+  logic pin_rst_n = 1'b0;
+  logic seq_por_n;
+  logic seq_link_n;
+  logic seq_core_n;
+  bit use_seq = 1'b0;
+  bit use_recover = 1'b0;
+  logic recover;
+  bond_tier_t below_tier = '0;
 
   node_t node_i[2];
   cfg_t cfg_i[2];
@@ -50,6 +64,44 @@ module tb_tile_pair #(
   always #1250 clk = !clk;
   assign port_open_i = rst_n && rst_link_n;
 
+  bn_rst_seq u_rst_seq (
+      .clk       (clk),
+      .por_in_n  (pin_por_n),
+      .rst_in_n  (pin_rst_n),
+      .por_n     (seq_por_n),
+      .rst_link_n(seq_link_n),
+      .rst_n     (seq_core_n)
+  );
+
+  assign por_n      = use_seq ? seq_por_n : direct_por_n;
+  assign rst_link_n = use_seq ? seq_link_n : direct_link_n;
+  assign rst_n      = use_seq ? seq_core_n : direct_core_n;
+
+  // Recovery controller of the tier, used by the reset tests only
+  logic [1:0] tile_quiet;
+
+  bn_recover u_recover (
+      .clk               (clk),
+      .rst_n             (rst_link_n),
+      .up_absent_i       (1'b1),
+      .down_absent_i     (1'b1),
+      .quiet_i           (&tile_quiet),
+      .up_tier_i         ('0),
+      .down_tier_i       (below_tier),
+      .up_tier_o         (),
+      .down_tier_o       (),
+      .recover_o         (recover),
+      .all_held_idle_o   (),
+      .mode_i            (MODE_BALANCED),
+      .mode_known_i      (1'b1),
+      .mode_adopt_o      (),
+      .mode_adopt_value_o(),
+      .mode_default_o    (),
+      .mode_match_o      ()
+  );
+
+  assign recover_i = use_recover && recover;
+
   for (genvar i = 0; i < 2; i++) begin : g_tile
     logic up_absent_i;
     logic down_absent_i;
@@ -59,6 +111,7 @@ module tb_tile_pair #(
 
     assign up_absent_i   = !VERTICAL || (i == 1);
     assign down_absent_i = !VERTICAL || (i == 0);
+    assign tile_quiet[i] = u_bench.u_tile.idle_o && u_bench.u_tile.held_o;
 
     bn_tile_bench #(
         .MESH_X(PAIR_X),
@@ -203,14 +256,18 @@ module tb_tile_pair #(
   endtask
 
   task automatic reset_pair();
-    por_n = 1'b0;
-    rst_link_n = 1'b0;
-    rst_n = 1'b0;
+    direct_por_n = 1'b0;
+    direct_link_n = 1'b0;
+    direct_core_n = 1'b0;
+    pin_por_n = 1'b0;
+    pin_rst_n = 1'b0;
     wait_cycles(10);
     @(negedge clk);
-    por_n = 1'b1;
-    rst_link_n = 1'b1;
-    rst_n = 1'b1;
+    direct_por_n = 1'b1;
+    direct_link_n = 1'b1;
+    direct_core_n = 1'b1;
+    pin_por_n = 1'b1;
+    pin_rst_n = 1'b1;
   endtask
 
   task automatic set_thresholds(int tile, int gate, int off);
@@ -360,6 +417,239 @@ module tb_tile_pair #(
     end
   endtask
 
+  function automatic logic [EPOCH_W-1:0] epoch_of(int tile);
+    return (tile == 0) ? g_tile[0].u_bench.u_tile.u_ni_init.epoch_q :
+        g_tile[1].u_bench.u_tile.u_ni_init.epoch_q;
+  endfunction
+
+  function automatic logic router_reset_done(int tile);
+    return (tile == 0) ? g_tile[0].u_bench.u_tile.router_rst_n :
+        g_tile[1].u_bench.u_tile.router_rst_n;
+  endfunction
+
+  // Check that AW and AR of the first tiles handshake at the end of this cycle. W follows its AW.
+  task automatic check_first_accept(string what, int tiles);
+    logic [1:0] taken[2];
+    #1200;
+    taken[0] = {
+      g_tile[0].u_bench.init_axi.awvalid && g_tile[0].u_bench.init_axi.awready,
+      g_tile[0].u_bench.init_axi.arvalid && g_tile[0].u_bench.init_axi.arready
+    };
+    taken[1] = {
+      g_tile[1].u_bench.init_axi.awvalid && g_tile[1].u_bench.init_axi.awready,
+      g_tile[1].u_bench.init_axi.arvalid && g_tile[1].u_bench.init_axi.arready
+    };
+    for (int t = 0; t < tiles; t++) begin
+      if (taken[t] != 2'b11) begin
+        errors++;
+        $display("[%0d] ERROR %s: tile %0d took AW, AR %b in the first cycle", cycles, what, t,
+                 taken[t]);
+      end
+    end
+  endtask
+
+  // Present a write and a read on both tiles, or on tile 0 alone, from the next falling edge,
+  // which must start the first cycle after the reset. Each must complete OKAY, and the epochs
+  // must be the ones given.
+  task automatic first_access(string what, int round, logic [EPOCH_W-1:0] epoch0,
+                              logic [EPOCH_W-1:0] epoch1, bit tile0_only = 1'b0);
+    int lat0;
+    int lat1;
+    logic [31:0] write0;
+    logic [31:0] write1;
+    logic [31:0] read0;
+    logic [31:0] read1;
+    write0 = slice_addr(1, 16384 + round * 128);
+    write1 = slice_addr(0, 16384 + round * 128);
+    read0  = slice_addr(1, 16384 + round * 128 + 64);
+    read1  = slice_addr(0, 16384 + round * 128 + 64);
+    fork
+      do_write(0, write0, {8{32'h7e57_0000 + 32'(round)}});
+      do_read(0, read0, {8{read0}}, lat0);
+      if (!tile0_only) do_write(1, write1, {8{32'h7e57_1000 + 32'(round)}});
+      if (!tile0_only) do_read(1, read1, {8{read1}}, lat1);
+      begin
+        @(negedge clk);
+        check_first_accept(what, tile0_only ? 1 : 2);
+      end
+    join
+    do_read(0, write0, {8{32'h7e57_0000 + 32'(round)}}, lat0);
+    if (!tile0_only) do_read(1, write1, {8{32'h7e57_1000 + 32'(round)}}, lat1);
+    if (epoch_of(0) != epoch0 || epoch_of(1) != epoch1) begin
+      errors++;
+      $display("[%0d] ERROR %s: epochs %0d %0d, expected %0d %0d", cycles, what, epoch_of(0),
+               epoch_of(1), epoch0, epoch1);
+    end else begin
+      $display("[%0d] %s: first-cycle writes and reads done, epochs %0d %0d", cycles, what, epoch0,
+               epoch1);
+    end
+  endtask
+
+  task automatic wait_run(string what);
+    int waited = 0;
+    while (recover && waited < 3000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (recover) begin
+      errors++;
+      $display("[%0d] ERROR %s: recovery never ended", cycles, what);
+    end
+  endtask
+
+  // Assert the direct resets together and release the link reset skew cycles after the core
+  // reset (before it when negative)
+  task automatic direct_reset(bit power_on, int skew, int round);
+    int link_at;
+    int core_at;
+    int open_at;
+    logic [EPOCH_W-1:0] epoch0;
+    logic [EPOCH_W-1:0] epoch1;
+    string what;
+    what = $sformatf("%s, link released %0d cycles after core", power_on ? "por_n" : "rst_n", skew);
+    link_at = skew > 0 ? skew : 0;
+    core_at = skew < 0 ? -skew : 0;
+    open_at = link_at > core_at ? link_at : core_at;
+    epoch0 = power_on ? '0 : epoch_of(0);
+    epoch1 = power_on ? '0 : epoch_of(1);
+    @(negedge clk);
+    direct_link_n = 1'b0;
+    direct_core_n = 1'b0;
+    if (power_on) direct_por_n = 1'b0;
+    wait_cycles(12);
+    fork
+      for (int c = 0; c <= open_at; c++) begin
+        @(negedge clk);
+        if (c == link_at) direct_link_n = 1'b1;
+        if (c == core_at) begin
+          direct_core_n = 1'b1;
+          direct_por_n  = 1'b1;
+        end
+      end
+      begin
+        repeat (open_at) @(negedge clk);
+        first_access(what, round, epoch0, epoch1);
+      end
+    join
+    wait_run(what);
+  endtask
+
+  // Pulse a reset pin of the sequencer and meet the release on its first cycle
+  task automatic seq_reset(bit power_on, int round);
+    logic [EPOCH_W-1:0] epoch0;
+    logic [EPOCH_W-1:0] epoch1;
+    string what;
+    what   = power_on ? "por_n through the sequencer" : "rst_n through the sequencer";
+
+    // A running tier enters recovery in the link reset's lead, which advances the epoch once
+    epoch0 = power_on ? '0 : epoch_of(0) + 1'b1;
+    epoch1 = power_on ? '0 : epoch_of(1) + 1'b1;
+    @(negedge clk);
+    if (power_on) pin_por_n = 1'b0;
+    else pin_rst_n = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    pin_por_n = 1'b1;
+    pin_rst_n = 1'b1;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (port_open_i);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!port_open_i);
+    first_access(what, round, epoch0, epoch1);
+    wait_run(what);
+  endtask
+
+  // Wake tile 0 from Off through a read from tile 1, and meet the end of its router reset
+  task automatic router_reset(int round);
+    int lat;
+    logic [EPOCH_W-1:0] epoch0;
+    logic [EPOCH_W-1:0] epoch1;
+    epoch0 = epoch_of(0);
+    epoch1 = epoch_of(1);
+    wait_state(0, PWR_OFF, 5000, "tile 0 to off");
+    fork
+      do_read(1, slice_addr(0, 24576), {8{slice_addr(0, 24576)}}, lat);
+      begin
+        do begin
+          @(posedge clk);
+          #1;
+        end while (router_reset_done(
+            0
+        ));
+        do begin
+          @(posedge clk);
+          #1;
+        end while (!router_reset_done(
+            0
+        ));
+        first_access("router domain reset of tile 0", round, epoch0, epoch1, 1'b1);
+      end
+    join
+  endtask
+
+  // A reset of another tier reported over the bond aborts once, with a read in flight
+  task automatic bond_reset(int round);
+    data_t data;
+    logic [1:0] resp;
+    int unsigned latency;
+    bit answered;
+    logic [EPOCH_W-1:0] epoch0;
+    logic [EPOCH_W-1:0] epoch1;
+    epoch0 = epoch_of(0) + 1'b1;
+    epoch1 = epoch_of(1) + 1'b1;
+    fork
+      g_tile[0].u_bench.read(slice_addr(1, 28672), data, resp, latency, answered);
+      begin
+        wait_cycles(3);
+        @(negedge clk);
+        below_tier.in_reset = 1'b1;
+        below_tier.busy = 1'b1;
+        wait_cycles(20);
+        @(negedge clk);
+        below_tier.in_reset = 1'b0;
+        below_tier.busy = 1'b0;
+      end
+    join
+    if (!answered || !(resp == 2'b00 && data == {8{slice_addr(1, 28672)}} || resp == 2'b10)) begin
+      errors++;
+      $display("[%0d] ERROR bond reset: read in flight answered %b resp %0d", cycles, answered,
+               resp);
+    end else begin
+      $display("[%0d] bond reset: read in flight answered with resp %0d", cycles, resp);
+    end
+    if (epoch_of(0) != epoch0 || epoch_of(1) != epoch1) begin
+      errors++;
+      $display("[%0d] ERROR bond reset: epochs %0d %0d, expected %0d %0d", cycles, epoch_of(0),
+               epoch_of(1), epoch0, epoch1);
+    end
+    wait_run("bond reset");
+    first_access("after the bond reset", round, epoch0, epoch1);
+  endtask
+
+  // Requests in the first cycle after every kind of reset, with the tier's recovery controller
+  task automatic run_reset_first();
+    int round = 0;
+    use_recover = 1'b1;
+    set_thresholds(0, 8, 60);
+    set_thresholds(1, 8, 5000);
+    reset_pair();
+    wait_run("power-on");
+    for (int skew = -2; skew <= 2; skew++) begin
+      direct_reset(1'b0, skew, round++);
+      direct_reset(1'b1, skew, round++);
+    end
+    use_seq = 1'b1;
+    seq_reset(1'b0, round++);
+    seq_reset(1'b1, round++);
+    seq_reset(1'b0, round++);
+    bond_reset(round++);
+    router_reset(round++);
+  endtask
+
   initial begin
     int pctl_total;
     string scenario;
@@ -372,6 +662,7 @@ module tb_tile_pair #(
       "pair_wake_beside_drain": run_wake_beside_drain();
       "pair_gated_neighbor": run_gated_neighbor();
       "pair_both_off": run_both_off();
+      "pair_reset_first": run_reset_first();
       default: run_abort_both();
     endcase
     pctl_total = g_tile[0].pctl_errors + g_tile[1].pctl_errors;

@@ -12,6 +12,7 @@ rtl/lib/bn_clk_gate.sv
 rtl/lib/bn_sync2.sv
 rtl/lib/bn_rst_sync.sv
 rtl/lib/bn_iso_clamp.sv
+rtl/lib/bn_due_count.sv
 rtl/router/bn_alloc.sv
 rtl/router/bn_alloc_rr.sv
 rtl/router/bn_inport.sv

@@ -3,6 +3,7 @@ rtl/router/bn_router_pkg.sv
 rtl/if/bn_link_if.sv
 rtl/lib/bn_ram_1r1w.sv
 rtl/lib/bn_clk_gate.sv
+rtl/lib/bn_due_count.sv
 rtl/router/bn_route.sv
 rtl/router/bn_alloc_rr.sv
 rtl/router/bn_alloc.sv

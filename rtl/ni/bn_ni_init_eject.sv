@@ -122,30 +122,41 @@ module bn_ni_init_eject
 
   // Return one credit per VC and cycle until every consumed slot is advertised
   logic [RSP_VCS-1:0][CREDIT_W-1:0] owed_q;
-  logic [RSP_VCS-1:0][CREDIT_W-1:0] due_q;
   logic [RSP_VCS-1:0] credit_q;
+  logic [RSP_VCS-1:0] arrival;
+  logic [RSP_VCS-1:0] send;
+  logic [RSP_VCS-1:0] due_owed;
 
-  // A router that goes down has lost its credits, so the whole depth is owed again
-  always_ff @(posedge clk) begin
-    if (!rst_n || router_restart_i) begin
-      owed_q   <= {RSP_VCS{CREDIT_W'(DEPTH_EJECT)}};
-      due_q    <= '0;
-      credit_q <= '0;
-    end else begin
-      // Hold credits while the router is not alive. A router that asks to sleep gets back only
-      // the credits of flits it sent here (due), never slots it was not lent before.
-      for (int v = 0; v < RSP_VCS; v++) begin
-        logic [CREDIT_W-1:0] owed;
-        logic                arrival;
-        logic                send;
-        arrival = response_vc && (lane == v[0]);
-        owed = owed_q[v] + CREDIT_W'(arrival);
-        send = router_alive_i && (!router_sleep_i || (due_q[v] != '0)) && (owed != '0);
-        credit_q[v] <= send;
-        owed_q[v]   <= owed - CREDIT_W'(send);
-        due_q[v]    <= due_q[v] + CREDIT_W'(arrival) - CREDIT_W'(send && (due_q[v] != '0));
+  // Hold credits while the router is not alive. A router that asks to sleep gets back only the
+  // credits of flits it sent here (due), never slots it was not lent before.
+  for (genvar v = 0; v < RSP_VCS; v++) begin : g_vc
+    logic [CREDIT_W-1:0] owed;
+
+    assign arrival[v] = response_vc && (lane == 1'(v));
+    assign owed = owed_q[v] + CREDIT_W'(arrival[v]);
+    assign send[v] = router_alive_i && (!router_sleep_i || due_owed[v]) && (owed != '0);
+
+    // A router that goes down has lost its credits, so the whole depth is owed again
+    always_ff @(posedge clk) begin
+      if (!rst_n || router_restart_i) begin
+        owed_q[v]   <= CREDIT_W'(DEPTH_EJECT);
+        credit_q[v] <= 1'b0;
+      end else begin
+        owed_q[v]   <= owed - CREDIT_W'(send[v]);
+        credit_q[v] <= send[v];
       end
     end
+
+    bn_due_count #(
+        .WIDTH(CREDIT_W)
+    ) u_due (
+        .clk      (clk),
+        .clear_i  (!rst_n || router_restart_i),
+        .advance_i(1'b1),
+        .arrive_i (arrival[v]),
+        .repay_i  (send[v]),
+        .owed_o   (due_owed[v])
+    );
   end
 
   assign credit_o = {credit_q, 2'b00};

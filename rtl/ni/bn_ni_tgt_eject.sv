@@ -101,27 +101,45 @@ module bn_ni_tgt_eject
   // Hold credits while the router is not alive. A router that goes down has lost its credits, so
   // the whole depth is owed again. A router that asks to sleep gets back only the credits of
   // flits it sent here (due), never slots it was not lent before.
-  logic [COUNT_W-1:0] wr_due;
-  logic [COUNT_W-1:0] rd_due;
+  logic               wr_due;
+  logic               rd_due;
 
-  assign wr_send = from_router.alive && (!from_router.sleep || (wr_due != '0))
+  assign wr_send = from_router.alive && (!from_router.sleep || wr_due)
       && ((wr_unsent != '0) || wr_pop);
-  assign rd_send = from_router.alive && (!from_router.sleep || (rd_due != '0))
+  assign rd_send = from_router.alive && (!from_router.sleep || rd_due)
       && ((rd_unsent != '0) || rd_pop);
+
+  bn_due_count #(
+      .WIDTH(COUNT_W)
+  ) u_wr_due (
+      .clk      (clk),
+      .clear_i  (!rst_n || !from_router.alive),
+      .advance_i(run),
+      .arrive_i (wr_push),
+      .repay_i  (wr_send),
+      .owed_o   (wr_due)
+  );
+
+  bn_due_count #(
+      .WIDTH(COUNT_W)
+  ) u_rd_due (
+      .clk      (clk),
+      .clear_i  (!rst_n || !from_router.alive),
+      .advance_i(run),
+      .arrive_i (rd_push),
+      .repay_i  (rd_send),
+      .owed_o   (rd_due)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || !from_router.alive) begin
       wr_unsent <= COUNT_W'(DEPTH_EJECT);
       rd_unsent <= COUNT_W'(DEPTH_EJECT);
-      wr_due    <= '0;
-      rd_due    <= '0;
       wr_credit <= 1'b0;
       rd_credit <= 1'b0;
     end else if (run) begin
       wr_unsent <= wr_unsent + COUNT_W'(wr_pop) - COUNT_W'(wr_send);
       rd_unsent <= rd_unsent + COUNT_W'(rd_pop) - COUNT_W'(rd_send);
-      wr_due    <= wr_due + COUNT_W'(wr_push) - COUNT_W'(wr_send && (wr_due != '0));
-      rd_due    <= rd_due + COUNT_W'(rd_push) - COUNT_W'(rd_send && (rd_due != '0));
       wr_credit <= wr_send;
       rd_credit <= rd_send;
     end

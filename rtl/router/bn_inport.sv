@@ -61,7 +61,6 @@ module bn_inport
   addr_t      [NUM_VCS-1:0]                  rd_ptr_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] count_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q;
-  logic       [NUM_VCS-1:0][   CREDIT_W-1:0] due_q;
   logic       [NUM_VCS-1:0]                  credit_q;
 
   // Front flit of each VC
@@ -292,7 +291,6 @@ module bn_inport
     addr_t                rd_ptr_r;
     logic  [CREDIT_W-1:0] count_r;
     logic  [CREDIT_W-1:0] owed_r;
-    logic  [CREDIT_W-1:0] due_r;
     logic                 credit_r;
     logic                 front_head_r;
     logic                 front_tail_r;
@@ -302,7 +300,6 @@ module bn_inport
     assign rd_ptr_q[v] = rd_ptr_r;
     assign count_q[v] = count_r;
     assign owed_q[v] = owed_r;
-    assign due_q[v] = due_r;
     assign credit_q[v] = credit_r;
     assign front_head_q[v] = front_head_r;
     assign front_tail_q[v] = front_tail_r;
@@ -311,8 +308,9 @@ module bn_inport
     // Clock the VC only while it moves a flit, returns a credit or restarts its count
     logic restart_due;
     logic may_send;
+    logic due_owed;
 
-    assign restart_due = restart_i[v] && ((owed_q[v] != CREDIT_W'(DEPTH)) || (due_q[v] != '0));
+    assign restart_due = restart_i[v] && ((owed_q[v] != CREDIT_W'(DEPTH)) || due_owed);
 
     bn_clk_gate u_cg (
         .clk(clk),
@@ -355,16 +353,19 @@ module bn_inport
     logic send;
 
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
-    assign may_send = advertise_i[v] || (repay_i[v] && (due_q[v] != '0));
+    assign may_send = advertise_i[v] || (repay_i[v] && due_owed);
     assign send = may_send && (owed_total != '0);
 
-    always_ff @(posedge vc_clk) begin
-      if (!rst_n || restart_i[v]) begin
-        due_r <= '0;
-      end else begin
-        due_r <= due_q[v] + CREDIT_W'(vc_write[v]) - CREDIT_W'(send && (due_q[v] != '0));
-      end
-    end
+    bn_due_count #(
+        .WIDTH(CREDIT_W)
+    ) u_due (
+        .clk      (vc_clk),
+        .clear_i  (!rst_n || restart_i[v]),
+        .advance_i(1'b1),
+        .arrive_i (vc_write[v]),
+        .repay_i  (send),
+        .owed_o   (due_owed)
+    );
 
     if (CREDIT_REG) begin : g_credit_reg
       always_ff @(posedge vc_clk) begin

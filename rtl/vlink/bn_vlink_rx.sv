@@ -49,7 +49,6 @@ module bn_vlink_rx
   // this end has lent them again.
   count_t own[NUM_VCS];
   lent_t lent[NUM_VCS];
-  count_t due[NUM_VCS];
   logic [NUM_VCS-1:0] due_nz;
   count_t credit_gray[NUM_VCS];
   logic [NUM_VCS-1:0] open_packet;
@@ -163,14 +162,23 @@ module bn_vlink_rx
     // Lend a credit in the cycle it comes back from the router. A far router that asks to sleep
     // gets back only as many as it sent flits in this session (due).
     assign unlent = lent_t'(own[v]) - lent[v] + lent_t'(to_router.credit[v]);
-    assign due_nz[v] = due[v] != '0;
     assign lend[v] = up_i && (!far_sleep_i || due_nz[v]) && !cut[v] && !hold_lend && (unlent > 0);
+
+    bn_due_count #(
+        .WIDTH(CREDIT_W)
+    ) u_due (
+        .clk      (clk),
+        .clear_i  (!rst_n || !up_i),
+        .advance_i(1'b1),
+        .arrive_i (flit_from_bond[v]),
+        .repay_i  (lend[v]),
+        .owed_o   (due_nz[v])
+    );
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         own[v]         <= '0;
         lent[v]        <= '0;
-        due[v]         <= '0;
         credit_gray[v] <= '0;
         open_packet[v] <= 1'b0;
         cut[v]         <= 1'b0;
@@ -185,10 +193,8 @@ module bn_vlink_rx
         // Take back what the far sender held once the session ends
         if (!up_i) begin
           lent[v] <= '0;
-          due[v]  <= '0;
         end else begin
           lent[v] <= lent[v] + lent_t'(lend[v]) - lent_t'(flit_from_bond[v]);
-          due[v]  <= due[v] + count_t'(flit_from_bond[v]) - count_t'(lend[v] && due_nz[v]);
         end
 
         if (clear_i) begin

@@ -3,6 +3,7 @@ rtl/if/bn_link_if.sv
 rtl/lib/bn_ram_1r1w.sv
 rtl/chk/bn_ram_1r1w_chk.sv
 rtl/lib/bn_clk_gate.sv
+rtl/lib/bn_due_count.sv
 rtl/router/bn_router_pkg.sv
 rtl/router/bn_route.sv
 rtl/router/bn_cost_pick.sv

@@ -13,6 +13,7 @@ rtl/lib/bn_sync2.sv
 rtl/lib/bn_rst_sync.sv
 rtl/lib/bn_iso_clamp.sv
 rtl/lib/bn_due_count.sv
+rtl/lib/bn_sticky_hold.sv
 rtl/router/bn_alloc.sv
 rtl/router/bn_alloc_rr.sv
 rtl/router/bn_inport.sv

@@ -3,6 +3,7 @@ rtl/if/bn_link_if.sv
 rtl/lib/bn_clk_gate.sv
 rtl/lib/bn_sync2.sv
 rtl/lib/bn_due_count.sv
+rtl/lib/bn_sticky_hold.sv
 rtl/vlink/bn_vlink.sv
 rtl/vlink/bn_vlink_ctrl.sv
 rtl/vlink/bn_vlink_rx.sv

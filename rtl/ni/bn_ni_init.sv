@@ -278,13 +278,13 @@ module bn_ni_init
 
   // Answer the router's sleep once no packet is under way and no credit is on its way
   // The answer stays until the sleep falls, because ejection credits keep going back after it.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_q <= 1'b0;
-    end else begin
-      hold_q <= from_router.sleep && (hold_q || (!inject_busy && (from_router.credit == '0)));
-    end
-  end
+  bn_sticky_hold u_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .sleep_i(from_router.sleep),
+      .ready_i(!inject_busy && (from_router.credit == '0)),
+      .hold_o (hold_q)
+  );
 
   assign from_router.hold = hold_q;
 

@@ -179,15 +179,18 @@ module bn_ni_tgt
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= 1'b0;
-      hold_q <= 1'b0;
-    end else begin
-      if (to_router.valid) begin
-        open_q <= !to_router.flit.tail;
-      end
-      hold_q <= from_router.sleep
-          && (hold_q || (!open_q && !to_router.valid && (from_router.credit == '0)));
+    end else if (to_router.valid) begin
+      open_q <= !to_router.flit.tail;
     end
   end
+
+  bn_sticky_hold u_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .sleep_i(from_router.sleep),
+      .ready_i(!open_q && !to_router.valid && (from_router.credit == '0)),
+      .hold_o (hold_q)
+  );
 
   // Use one ID and issue exclusive accesses as normal ones
   assign axi.awid = '0;

@@ -605,15 +605,18 @@ module bn_tile
   // A credit returned in this cycle is still in flight, so the answer waits a cycle for it. The
   // answer then stays until the sleep falls, because the credits of flits that the neighbor
   // sends after an abort keep going back to it.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_q <= '0;
-    end else begin
-      for (int dir = 0; dir < NUM_HORIZ; dir++) begin
-        hold_q[dir] <= far_sleep_q[dir+1]
-            && (hold_q[dir] || (drained[dir+1] && (horiz_bwd_out[dir].credit == '0)));
-      end
-    end
+  // The NIs answer for the Local port themselves
+  logic unused_drained;
+  assign unused_drained = drained[PORT_LOCAL];
+
+  for (genvar dir = 0; dir < NUM_HORIZ; dir++) begin : g_hold
+    bn_sticky_hold u_hold (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .sleep_i(far_sleep_q[dir+1]),
+        .ready_i(drained[dir+1] && (horiz_bwd_out[dir].credit == '0)),
+        .hold_o (hold_q[dir])
+    );
   end
 
   // Sum up the answers to this router's sleep

@@ -179,14 +179,14 @@ module bn_vlink
   // different time, so they are not compared then. The answer stays until the far sleep falls,
   // because the credits of flits from the far router keep crossing after it.
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_q <= 1'b0;
-    end else begin
-      hold_q <= far_sleep && (hold_q || (router_drained_i && (tx_empty || !link_up)
-          && !from_router.valid && !from_router.cost.valid));
-    end
-  end
+  bn_sticky_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sleep_i(far_sleep),
+      .ready_i(router_drained_i && (tx_empty || !link_up) && !from_router.valid
+          && !from_router.cost.valid),
+      .hold_o(hold_q)
+  );
 
   // Drive the bond flags
   assign fwd_o.alive = alive;

@@ -4,6 +4,7 @@ rtl/if/bn_axi_if.sv
 rtl/lib/bn_ram_1r1w.sv
 rtl/lib/bn_ram_1p.sv
 rtl/lib/bn_due_count.sv
+rtl/lib/bn_sticky_hold.sv
 rtl/router/bn_route.sv
 rtl/ni/bn_ni_init_decode.sv
 rtl/ni/bn_ni_init_order.sv

@@ -36,6 +36,7 @@ rtl/ni/bn_ni_init_eject.sv
 rtl/ni/bn_ni_init_inject.sv
 rtl/ni/bn_ni_init_order.sv
 rtl/ni/bn_ni_init_reroute.sv
+rtl/ni/bn_ni_init_slot_pick.sv
 rtl/ni/bn_ni_init_rd.sv
 rtl/ni/bn_ni_init_wr.sv
 rtl/ni/bn_ni_tgt.sv

@@ -106,26 +106,6 @@ module bn_ni_init_rd
       .pick   (ar_pick)
   );
 
-  // Keep the lowest set bit, using a log-depth prefix OR so no ripple chain forms
-  function automatic logic [READ_SLOTS-1:0] lowest_set(input logic [READ_SLOTS-1:0] bits);
-    logic [READ_SLOTS-1:0] at_or_above;
-    at_or_above = bits;
-    for (int shift = 1; shift < READ_SLOTS; shift = shift * 2) begin
-      at_or_above = at_or_above | (at_or_above << shift);
-    end
-    return bits & ~(at_or_above << 1);
-  endfunction
-
-  // Encode a one-hot vector with one OR tree per bit
-  function automatic logic [TAG_W-1:0] encode(input logic [READ_SLOTS-1:0] onehot);
-    logic [TAG_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < READ_SLOTS; i++) begin
-      index = index | ({TAG_W{onehot[i]}} & TAG_W'(i));
-    end
-    return index;
-  endfunction
-
   // Pick the lowest free slot
   logic [TAG_W-1:0] alloc_slot;
   logic ar_fire;
@@ -134,13 +114,18 @@ module bn_ni_init_rd
   logic [READ_SLOTS-1:0] alloc_onehot;
   logic free_any;
 
-  assign free_any     = !(&busy_q);
-  assign alloc_onehot = lowest_set(~busy_q);
-  assign alloc_slot   = encode(alloc_onehot);
+  bn_ni_init_slot_pick #(
+      .SLOTS(READ_SLOTS)
+  ) u_slot_pick (
+      .busy_i    (busy_q),
+      .free_any_o(free_any),
+      .onehot_o  (alloc_onehot),
+      .slot_o    (alloc_slot)
+  );
 
-  assign arready      = rst_n && free_any;
-  assign ar_fire      = arvalid && arready;
-  assign ar_error     = ar_resp != RESP_OKAY;
+  assign arready  = rst_n && free_any;
+  assign ar_fire  = arvalid && arready;
+  assign ar_error = ar_resp != RESP_OKAY;
 
   // Injection queue
   logic [QUEUE_PTR_W-1:0] queue_wr_q;

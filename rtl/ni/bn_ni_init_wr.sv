@@ -109,26 +109,6 @@ module bn_ni_init_wr
       .pick   (aw_pick)
   );
 
-  // Keep the lowest set bit, using a log-depth prefix OR so no ripple chain forms
-  function automatic logic [WRITE_SLOTS-1:0] lowest_set(input logic [WRITE_SLOTS-1:0] bits);
-    logic [WRITE_SLOTS-1:0] at_or_above;
-    at_or_above = bits;
-    for (int shift = 1; shift < WRITE_SLOTS; shift = shift * 2) begin
-      at_or_above = at_or_above | (at_or_above << shift);
-    end
-    return bits & ~(at_or_above << 1);
-  endfunction
-
-  // Encode a one-hot vector with one OR tree per bit
-  function automatic logic [TAG_W-1:0] encode(input logic [WRITE_SLOTS-1:0] onehot);
-    logic [TAG_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < WRITE_SLOTS; i++) begin
-      index = index | ({TAG_W{onehot[i]}} & TAG_W'(i));
-    end
-    return index;
-  endfunction
-
   // Pick the lowest free slot
   logic [TAG_W-1:0] alloc_slot;
   logic aw_fire;
@@ -136,9 +116,14 @@ module bn_ni_init_wr
   logic [WRITE_SLOTS-1:0] alloc_onehot;
   logic free_any;
 
-  assign free_any     = !(&busy_q);
-  assign alloc_onehot = lowest_set(~busy_q);
-  assign alloc_slot   = encode(alloc_onehot);
+  bn_ni_init_slot_pick #(
+      .SLOTS(WRITE_SLOTS)
+  ) u_slot_pick (
+      .busy_i    (busy_q),
+      .free_any_o(free_any),
+      .onehot_o  (alloc_onehot),
+      .slot_o    (alloc_slot)
+  );
 
   // A burst answered by the NI frees its slot before it leaves the queue, so the queue can fill
   logic queue_full;

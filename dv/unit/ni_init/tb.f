@@ -9,6 +9,7 @@ rtl/router/bn_route.sv
 rtl/ni/bn_ni_init_decode.sv
 rtl/ni/bn_ni_init_order.sv
 rtl/ni/bn_ni_init_reroute.sv
+rtl/ni/bn_ni_init_slot_pick.sv
 rtl/ni/bn_ni_init_rd.sv
 rtl/ni/bn_ni_init_wr.sv
 rtl/ni/bn_ni_init_inject.sv

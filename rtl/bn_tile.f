@@ -7,6 +7,7 @@ rtl/if/bn_axi_if.sv
 rtl/if/bn_apb_if.sv
 rtl/if/bn_pctl_if.sv
 rtl/lib/bn_ram_1r1w.sv
+rtl/lib/bn_ram_macros.sv
 rtl/lib/bn_ram_1p.sv
 rtl/lib/bn_clk_gate.sv
 rtl/lib/bn_sync2.sv

@@ -19,138 +19,25 @@ module bn_ram_1p #(
   // Arrays up to this size stay in flops
   localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit USE_MACROS = (WIDTH * DEPTH > FLOP_MAX_BITS);
-
-  // One-port SRAM macros: depth, width and area in units of 0.1 um2
-  localparam int unsigned NUM_MACROS = 4;
-  localparam int unsigned MACRO_DEPTHS[NUM_MACROS] = '{64, 128, 256, 256};
-  localparam int unsigned MACRO_WIDTHS[NUM_MACROS] = '{256, 64, 32, 256};
-  localparam int unsigned MACRO_AREAS[NUM_MACROS] = '{15174, 3440, 3440, 27519};
-
-  // Pick the macro with the least total area
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    int unsigned best_area;
-    best = 0;
-    best_area = '1;
-    for (int unsigned m = 0; m < NUM_MACROS; m++) begin
-      int unsigned area;
-      area = ((DEPTH + MACRO_DEPTHS[m] - 1) / MACRO_DEPTHS[m]) *
-          ((WIDTH + MACRO_WIDTHS[m] - 1) / MACRO_WIDTHS[m]) * MACRO_AREAS[m];
-      if (area < best_area) begin
-        best = m;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
 
   if (USE_MACROS) begin : g_macros
 `ifdef BN_ASAP7
-    localparam int unsigned MACRO = pick_macro();
-    localparam int unsigned MACRO_DEPTH = MACRO_DEPTHS[MACRO];
-    localparam int unsigned MACRO_WIDTH = MACRO_WIDTHS[MACRO];
-    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
-
-    logic [       PAD_W-1:0] wr_data_padded;
-    logic [       ROW_W-1:0] row;
-    logic [       ROW_W-1:0] rd_row_q;
-    logic                    rd_valid_q;
-    logic [       PAD_W-1:0] row_data       [ROWS];
-    logic [       WIDTH-1:0] macro_data;
-    logic [       WIDTH-1:0] hold_data;
-
-    logic [MACRO_ADDR_W-1:0] macro_addr;
-
-    // Split the address into row and word
-    assign wr_data_padded = PAD_W'(wr_data);
-    assign macro_addr = MACRO_ADDR_W'(addr);
-    if (ROWS > 1) begin : g_rows
-      assign row = ROW_W'(addr >> MACRO_ADDR_W);
-    end else begin : g_one_row
-      assign row = '0;
-    end
-
-    // Tile the array
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      for (genvar col = 0; col < COLS; col++) begin : g_col
-        logic                   macro_ce;
-        logic [MACRO_WIDTH-1:0] macro_rdata;
-
-        assign macro_ce = en && (row == ROW_W'(r));
-        assign row_data[r][col*MACRO_WIDTH+:MACRO_WIDTH] = macro_rdata;
-
-        case (MACRO)
-          0: begin : g_64x256
-            fakeram7_64x256 u_macro (
-                .clk    (clk),
-                .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wr_data_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rd_out (macro_rdata)
-            );
-          end
-          1: begin : g_128x64
-            fakeram7_128x64 u_macro (
-                .clk    (clk),
-                .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wr_data_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rd_out (macro_rdata)
-            );
-          end
-          2: begin : g_256x32
-            fakeram7_256x32 u_macro (
-                .clk    (clk),
-                .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wr_data_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rd_out (macro_rdata)
-            );
-          end
-          default:
-          begin : g_256x256
-            fakeram7_256x256 u_macro (
-                .clk    (clk),
-                .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wr_data_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rd_out (macro_rdata)
-            );
-          end
-        endcase
-      end
-    end
-
-    // Track which row was read
-    always_ff @(posedge clk) begin
-      rd_valid_q <= en && !we;
-      if (en && !we) begin
-        rd_row_q <= row;
-      end
-    end
-
-    assign macro_data = row_data[rd_row_q][WIDTH-1:0];
-
-    // The macro output is undefined after a cycle without a read, so keep a copy to give the
-    // wrapper its hold-while-idle behavior.
-    always_ff @(posedge clk) begin
-      if (rd_valid_q) begin
-        hold_data <= macro_data;
-      end
-    end
-
-    assign rd_data = rd_valid_q ? macro_data : hold_data;
+    bn_ram_macros #(
+        .ONE_PORT(1'b1),
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH)
+    ) u_macros (
+        .clk    (clk),
+        .wr_en  (en && we),
+        .wr_addr(addr),
+        .wr_data(wr_data),
+        .rd_en  (en && !we),
+        .rd_addr(addr),
+        .rd_data(rd_data)
+    );
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];

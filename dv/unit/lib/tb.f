@@ -1,5 +1,6 @@
 +define+BN_ASAP7
 rtl/lib/bn_ram_1r1w.sv
+rtl/lib/bn_ram_macros.sv
 rtl/lib/bn_ram_1p.sv
 rtl/lib/bn_sync2.sv
 rtl/chk/bn_sync2_chk.sv

@@ -2,6 +2,7 @@ rtl/bn_pkg.sv
 rtl/if/bn_axi_if.sv
 rtl/if/bn_link_if.sv
 rtl/lib/bn_ram_1r1w.sv
+rtl/lib/bn_ram_macros.sv
 rtl/lib/bn_due_count.sv
 rtl/lib/bn_sticky_hold.sv
 rtl/router/bn_route.sv

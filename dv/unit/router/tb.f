@@ -1,6 +1,7 @@
 rtl/bn_pkg.sv
 rtl/if/bn_link_if.sv
 rtl/lib/bn_ram_1r1w.sv
+rtl/lib/bn_ram_macros.sv
 rtl/chk/bn_ram_1r1w_chk.sv
 rtl/lib/bn_clk_gate.sv
 rtl/lib/bn_due_count.sv

@@ -19,6 +19,15 @@ module bn_hold_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hold ##1 !hold |-> !$past(far_sleep))
   else $error("bn_hold_chk %m: hold lowered while the far end still asks to sleep");
 
+  // Sleep rises only on a hold that reads 0 and falls only on one that reads 1
+  a_sleep_rises_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) !far_sleep ##1 far_sleep |-> $past(!hold))
+  else $error("bn_hold_chk %m: sleep raised while the hold of the last request still reads 1");
+
+  a_sleep_falls_held :
+  assert property (@(posedge clk) disable iff (!rst_n) far_sleep ##1 !far_sleep |-> $past(hold))
+  else $error("bn_hold_chk %m: sleep lowered before the hold answered it");
+
   // Nothing is sent toward a held router, and no credit toward one that is down. A router that
   // asks to sleep still gets the credits of the flits it sent.
   a_nothing_while_hold :

@@ -1,4 +1,4 @@
-// Flow checker bind for the router
+// Flow checker binds for the router and the links between tiles
 
 bind bn_router bn_flow_chk #(
     .MESH_X(MESH_X),
@@ -149,4 +149,21 @@ bind bn_router bn_flow_chk #(
       out_east.hold,
       to_ni_tgt.hold
     })
+);
+
+// Sleep, hold and credits on every horizontal link, from the nets between the tiles
+bind bn_tier bn_tier_link_chk #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+) u_bn_tier_link_chk (
+    .clk      (clk),
+    .rst_n    (core_rst_n),
+    .east_fwd (east_fwd_out),
+    .east_bwd (east_bwd_out),
+    .west_fwd (west_fwd_out),
+    .west_bwd (west_bwd_out),
+    .north_fwd(north_fwd_out),
+    .north_bwd(north_bwd_out),
+    .south_fwd(south_fwd_out),
+    .south_bwd(south_bwd_out)
 );

@@ -8,7 +8,9 @@ module bn_flow_chk
     parameter int unsigned MESH_Z = MESH_Z_DEFAULT,
     // Cycles a response flit may wait while every response packet inside is whole and every
     // live output offers credit on both response VCs
-    parameter int unsigned RSP_BOUND = 16
+    parameter int unsigned RSP_BOUND = 16,
+    // Cycles by which the tier's link reset leads its core reset
+    parameter int unsigned RESET_LEAD = 8
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -64,6 +66,49 @@ module bn_flow_chk
     edge_port[PORT_UP] = node.z == COORD_W'(MESH_Z - 1);
     edge_port[PORT_DOWN] = node.z == '0;
   end
+
+  // Count rules reached in a table shared by every checker of the run
+  import "DPI-C" function void bn_chk_count(input string rule);
+
+  // Link-down events
+  logic             rst_q;
+  logic [LINKS-1:0] out_ready_q;
+  logic [LINKS-1:0] in_alive_q;
+  logic [LINKS-1:0] out_fell;
+  logic [LINKS-1:0] in_fell;
+
+  // Track the reset without a reset of its own, so that the cycle it begins can be seen
+  always_ff @(posedge clk) rst_q <= rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_ready_q <= '0;
+      in_alive_q  <= '0;
+    end else begin
+      out_ready_q <= out_ready;
+      in_alive_q  <= in_alive;
+    end
+  end
+
+  for (genvar l = 0; l < LINKS; l++) begin : g_fell
+    assign out_fell[l] = !vertical(l) && out_ready_q[l] && !out_ready[l];
+    assign in_fell[l]  = !vertical(l) && in_alive_q[l] && !in_alive[l];
+
+    c_no_flit_down :
+    cover property (@(posedge clk) disable iff (!rst_n) out_fell[l]);
+
+    c_no_credit_down :
+    cover property (@(posedge clk) disable iff (!rst_n) in_fell[l]);
+
+    always @(posedge clk) begin
+      if (rst_n && out_fell[l]) bn_chk_count("no_flit_down");
+      if (rst_n && in_fell[l]) bn_chk_count("no_credit_down");
+    end
+  end
+
+  // Credits home on each link, judged when a neighbor goes down
+  logic [LINKS-1:0][NUM_VCS-1:0] out_home;
+  logic [LINKS-1:0][NUM_VCS-1:0] in_home;
 
   // Credit ledgers and open packets on both sides
   logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] in_ledger_q;
@@ -123,50 +168,8 @@ module bn_flow_chk
       assert property (@(posedge clk) disable iff (!rst_n) out_restart |-> !out_sent)
       else $error("bn_flow_chk %m: output link %0d VC %0d sent while down", l, v);
 
-      // A neighbor powers off only with every credit home in both directions
-      if (l >= int'(PORT_EAST) && l <= int'(PORT_SOUTH)) begin : g_off
-        logic ready_q;
-        logic alive_q;
-        logic out_off;
-        logic in_off;
-        logic out_home;
-        logic in_home;
-
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            ready_q <= 1'b0;
-            alive_q <= 1'b0;
-          end else begin
-            ready_q <= out_ready[l];
-            alive_q <= in_alive[l];
-          end
-        end
-
-        assign out_off  = ready_q && !out_ready[l] && in_sleep[l];
-        assign in_off   = alive_q && !in_alive[l] && in_sleep[l];
-        assign out_home = out_ledger_q[l][v] == LEDGER_W'(out_link_depth(l));
-        assign in_home  = in_ledger_q[l][v] == LEDGER_W'(in_link_depth(l));
-
-        off_out_home :
-        assert property (@(posedge clk) disable iff (!rst_n) out_off |-> out_home)
-        else
-          $error(
-              "bn_flow_chk %m: output link %0d VC %0d held %0d credits when the neighbor went off",
-              l,
-              v,
-              out_ledger_q[l][v]
-          );
-
-        off_in_home :
-        assert property (@(posedge clk) disable iff (!rst_n) in_off |-> in_home)
-        else
-          $error(
-              "bn_flow_chk %m: input link %0d VC %0d had %0d credits out when the neighbor went off",
-              l,
-              v,
-              in_ledger_q[l][v]
-          );
-      end
+      assign out_home[l][v] = out_ledger_q[l][v] == LEDGER_W'(out_link_depth(l));
+      assign in_home[l][v]  = in_ledger_q[l][v] == LEDGER_W'(in_link_depth(l));
 
       // The router never returns more credits than its depth
       credit_bound :
@@ -205,6 +208,98 @@ module bn_flow_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           out_sent && out_open_q[l][v] |-> !out_head[l])
       else $error("bn_flow_chk %m: output link %0d VC %0d head inside an open packet", l, v);
+    end
+  end
+
+  // A horizontal link that falls while the router runs belongs either to a neighbor that powers
+  // off, with every credit home, or to the tier's own reset, whose link reset leads the core
+  // reset by RESET_LEAD cycles and may catch a neighbor while it drains. The two look alike
+  // when the link falls, so the credits are recorded then and judged once the lead has passed
+  // with the router still out of reset.
+  localparam int unsigned JUDGE_AFTER = RESET_LEAD + 2;
+  localparam int unsigned AGE_W = $clog2(JUDGE_AFTER + 1);
+
+  for (genvar l = int'(PORT_EAST); l <= int'(PORT_SOUTH); l++) begin : g_off
+    logic               pending_q;
+    logic [AGE_W-1:0]   age_q;
+    logic               sleep_q;
+    logic               out_q;
+    logic               in_q;
+    logic [NUM_VCS-1:0] out_home_q;
+    logic [NUM_VCS-1:0] in_home_q;
+    logic               judged;
+    logic               went_off;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_q <= 1'b0;
+        age_q     <= '0;
+        sleep_q   <= 1'b0;
+        out_q     <= 1'b0;
+        in_q      <= 1'b0;
+      end else begin
+        if (out_fell[l]) begin
+          out_q      <= 1'b1;
+          out_home_q <= out_home[l];
+        end
+        if (in_fell[l]) begin
+          in_q      <= 1'b1;
+          in_home_q <= in_home[l];
+        end
+        if (out_fell[l] || in_fell[l]) begin
+          pending_q <= 1'b1;
+          age_q     <= '0;
+          sleep_q   <= in_sleep[l];
+        end else if (judged) begin
+          pending_q <= 1'b0;
+          out_q     <= 1'b0;
+          in_q      <= 1'b0;
+        end else if (pending_q) begin
+          age_q <= age_q + 1'b1;
+        end
+      end
+    end
+
+    assign judged   = pending_q && age_q == AGE_W'(JUDGE_AFTER);
+    assign went_off = judged && sleep_q;
+
+    // Only a neighbor that powers off takes a horizontal link down in a running tier
+    down_by_off :
+    assert property (@(posedge clk) disable iff (!rst_n) judged |-> sleep_q)
+    else $error("bn_flow_chk %m: link %0d went down with no sleep and no reset following", l);
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      off_out_home :
+      assert property (@(posedge clk) disable iff (!rst_n) went_off && out_q |-> out_home_q[v])
+      else
+        $error(
+            "bn_flow_chk %m: output link %0d VC %0d had credits out when the neighbor went off",
+            l,
+            v
+        );
+
+      off_in_home :
+      assert property (@(posedge clk) disable iff (!rst_n) went_off && in_q |-> in_home_q[v])
+      else
+        $error(
+            "bn_flow_chk %m: input link %0d VC %0d had credits out when the neighbor went off",
+            l,
+            v
+        );
+    end
+
+    c_off_out_home :
+    cover property (@(posedge clk) disable iff (!rst_n) went_off && out_q);
+
+    c_off_in_home :
+    cover property (@(posedge clk) disable iff (!rst_n) went_off && in_q);
+
+    // Count power-offs when judged, and drains cut short when the reset arrives
+    always @(posedge clk) begin
+      if (rst_n && went_off && out_q) bn_chk_count("off_out_home");
+      if (rst_n && went_off && in_q) bn_chk_count("off_in_home");
+      if (rst_q && !rst_n && (pending_q ? sleep_q : (out_ready_q[l] || in_alive_q[l]) && in_sleep[l]))
+        bn_chk_count("reset_while_draining");
     end
   end
 

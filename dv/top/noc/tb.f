@@ -9,3 +9,4 @@ dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
 dv/common/bn_node_harness.sv
 dv/top/noc/tb_noc.sv
+dv/common/bn_chk_count.cpp

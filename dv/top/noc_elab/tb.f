@@ -3,3 +3,4 @@
 -f rtl/bn_chk.f
 dv/top/noc_elab/noc_elab_harness.sv
 dv/top/noc_elab/tb_noc_elab.sv
+dv/common/bn_chk_count.cpp

@@ -24,3 +24,4 @@ dv/common/bn_dv_pkg.sv
 dv/model/bn_route_model_pkg.sv
 dv/model/bn_cost_model_pkg.sv
 dv/unit/router/tb_router.sv
+dv/common/bn_chk_count.cpp

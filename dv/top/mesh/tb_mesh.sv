@@ -971,6 +971,7 @@ module tb_mesh
     sb.final_check();
     sb.summary();
     check_slot_peaks(plusarg_uint("require_fill", 0) != 0);
+    flow_report();
     finished = 1'b1;
     if (sb.errors != 0)
       fail($sformatf("%0d scoreboard errors, first: %s", sb.errors, sb.first_error));
@@ -987,6 +988,7 @@ module tb_mesh
 `include "tb_mesh_scn_sat.svh"
 `include "tb_mesh_scn_acc.svh"
 `include "tb_mesh_scn_review.svh"
+`include "tb_mesh_flow.svh"
 
   // Hold assertions until power-on reset
   // From random initial state the reset synchronizers start random too, so every assertion stays
@@ -1063,6 +1065,7 @@ module tb_mesh
         if (!found) run_sat_scenario(scenario, found);
         if (!found) run_acc_scenario(scenario, found);
         if (!found) run_review_scenario(scenario, found);
+        if (!found) run_flow_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

@@ -988,6 +988,7 @@ module tb_mesh
 `include "tb_mesh_scn_sat.svh"
 `include "tb_mesh_scn_acc.svh"
 `include "tb_mesh_scn_review.svh"
+`include "tb_mesh_scn_dr17.svh"
 `include "tb_mesh_flow.svh"
 
   // Hold assertions until power-on reset
@@ -1065,6 +1066,7 @@ module tb_mesh
         if (!found) run_sat_scenario(scenario, found);
         if (!found) run_acc_scenario(scenario, found);
         if (!found) run_review_scenario(scenario, found);
+        if (!found) run_dr17_scenario(scenario, found);
         if (!found) run_flow_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end

@@ -8,9 +8,7 @@ module bn_flow_chk
     parameter int unsigned MESH_Z = MESH_Z_DEFAULT,
     // Cycles a response flit may wait while every response packet inside is whole and every
     // live output offers credit on both response VCs
-    parameter int unsigned RSP_BOUND = 16,
-    // Cycles by which the tier's link reset leads its core reset
-    parameter int unsigned RESET_LEAD = 8
+    parameter int unsigned RSP_BOUND = 16
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -211,95 +209,58 @@ module bn_flow_chk
     end
   end
 
-  // A horizontal link that falls while the router runs belongs either to a neighbor that powers
-  // off, with every credit home, or to the tier's own reset, whose link reset leads the core
-  // reset by RESET_LEAD cycles and may catch a neighbor while it drains. The two look alike
-  // when the link falls, so the credits are recorded then and judged once the lead has passed
-  // with the router still out of reset.
-  localparam int unsigned JUDGE_AFTER = RESET_LEAD + 2;
-  localparam int unsigned AGE_W = $clog2(JUDGE_AFTER + 1);
-
+  // Within a tier every link resets with the router, so a horizontal link that falls while the
+  // router runs belongs to a neighbor that powers off, and every credit must be home. A tier
+  // reset that catches a neighbor while it drains is seen only as the router's own reset, and
+  // the ledgers then restart with no claim on the credits. The router's reset after its own
+  // power-off is told apart by the neighbors' hold, which answers its sleep until it is up.
   for (genvar l = int'(PORT_EAST); l <= int'(PORT_SOUTH); l++) begin : g_off
-    logic               pending_q;
-    logic [AGE_W-1:0]   age_q;
-    logic               sleep_q;
-    logic               out_q;
-    logic               in_q;
-    logic [NUM_VCS-1:0] out_home_q;
-    logic [NUM_VCS-1:0] in_home_q;
-    logic               judged;
-    logic               went_off;
+    logic out_off;
+    logic in_off;
+    logic reset_drain;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        pending_q <= 1'b0;
-        age_q     <= '0;
-        sleep_q   <= 1'b0;
-        out_q     <= 1'b0;
-        in_q      <= 1'b0;
-      end else begin
-        if (out_fell[l]) begin
-          out_q      <= 1'b1;
-          out_home_q <= out_home[l];
-        end
-        if (in_fell[l]) begin
-          in_q      <= 1'b1;
-          in_home_q <= in_home[l];
-        end
-        if (out_fell[l] || in_fell[l]) begin
-          pending_q <= 1'b1;
-          age_q     <= '0;
-          sleep_q   <= in_sleep[l];
-        end else if (judged) begin
-          pending_q <= 1'b0;
-          out_q     <= 1'b0;
-          in_q      <= 1'b0;
-        end else if (pending_q) begin
-          age_q <= age_q + 1'b1;
-        end
-      end
-    end
+    assign out_off = out_fell[l] && in_sleep[l];
+    assign in_off = in_fell[l] && in_sleep[l];
+    assign reset_drain = rst_q && !rst_n && (out_ready[l] || in_alive[l]) && in_sleep[l]
+        && !out_hold[l];
 
-    assign judged   = pending_q && age_q == AGE_W'(JUDGE_AFTER);
-    assign went_off = judged && sleep_q;
-
-    // Only a neighbor that powers off takes a horizontal link down in a running tier
     down_by_off :
-    assert property (@(posedge clk) disable iff (!rst_n) judged |-> sleep_q)
-    else $error("bn_flow_chk %m: link %0d went down with no sleep and no reset following", l);
+    assert property (@(posedge clk) disable iff (!rst_n) out_fell[l] || in_fell[l] |-> in_sleep[l])
+    else $error("bn_flow_chk %m: link %0d went down in a running tier without a sleep", l);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       off_out_home :
-      assert property (@(posedge clk) disable iff (!rst_n) went_off && out_q |-> out_home_q[v])
+      assert property (@(posedge clk) disable iff (!rst_n) out_off |-> out_home[l][v])
       else
         $error(
-            "bn_flow_chk %m: output link %0d VC %0d had credits out when the neighbor went off",
+            "bn_flow_chk %m: output link %0d VC %0d held %0d credits when the neighbor went off",
             l,
-            v
+            v,
+            out_ledger_q[l][v]
         );
 
       off_in_home :
-      assert property (@(posedge clk) disable iff (!rst_n) went_off && in_q |-> in_home_q[v])
+      assert property (@(posedge clk) disable iff (!rst_n) in_off |-> in_home[l][v])
       else
         $error(
-            "bn_flow_chk %m: input link %0d VC %0d had credits out when the neighbor went off",
+            "bn_flow_chk %m: input link %0d VC %0d had %0d credits out when the neighbor went off",
             l,
-            v
+            v,
+            in_ledger_q[l][v]
         );
     end
 
     c_off_out_home :
-    cover property (@(posedge clk) disable iff (!rst_n) went_off && out_q);
+    cover property (@(posedge clk) disable iff (!rst_n) out_off);
 
     c_off_in_home :
-    cover property (@(posedge clk) disable iff (!rst_n) went_off && in_q);
+    cover property (@(posedge clk) disable iff (!rst_n) in_off);
 
-    // Count power-offs when judged, and drains cut short when the reset arrives
+    // Count power-offs, and resets that cut a neighbor's drain short
     always @(posedge clk) begin
-      if (rst_n && went_off && out_q) bn_chk_count("off_out_home");
-      if (rst_n && went_off && in_q) bn_chk_count("off_in_home");
-      if (rst_q && !rst_n && (pending_q ? sleep_q : (out_ready_q[l] || in_alive_q[l]) && in_sleep[l]))
-        bn_chk_count("reset_while_draining");
+      if (rst_n && out_off) bn_chk_count("off_out_home");
+      if (rst_n && in_off) bn_chk_count("off_in_home");
+      if (reset_drain) bn_chk_count("reset_while_draining");
     end
   end
 

@@ -65,6 +65,49 @@ module bn_flow_chk
     edge_port[PORT_DOWN] = node.z == '0;
   end
 
+  // Count rules reached in a table shared by every checker of the run
+  import "DPI-C" function void bn_chk_count(input string rule);
+
+  // Link-down events
+  logic             rst_q;
+  logic [LINKS-1:0] out_ready_q;
+  logic [LINKS-1:0] in_alive_q;
+  logic [LINKS-1:0] out_fell;
+  logic [LINKS-1:0] in_fell;
+
+  // Track the reset without a reset of its own, so that the cycle it begins can be seen
+  always_ff @(posedge clk) rst_q <= rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_ready_q <= '0;
+      in_alive_q  <= '0;
+    end else begin
+      out_ready_q <= out_ready;
+      in_alive_q  <= in_alive;
+    end
+  end
+
+  for (genvar l = 0; l < LINKS; l++) begin : g_fell
+    assign out_fell[l] = !vertical(l) && out_ready_q[l] && !out_ready[l];
+    assign in_fell[l]  = !vertical(l) && in_alive_q[l] && !in_alive[l];
+
+    c_no_flit_down :
+    cover property (@(posedge clk) disable iff (!rst_n) out_fell[l]);
+
+    c_no_credit_down :
+    cover property (@(posedge clk) disable iff (!rst_n) in_fell[l]);
+
+    always @(posedge clk) begin
+      if (rst_n && out_fell[l]) bn_chk_count("no_flit_down");
+      if (rst_n && in_fell[l]) bn_chk_count("no_credit_down");
+    end
+  end
+
+  // Credits home on each link, judged when a neighbor goes down
+  logic [LINKS-1:0][NUM_VCS-1:0] out_home;
+  logic [LINKS-1:0][NUM_VCS-1:0] in_home;
+
   // Credit ledgers and open packets on both sides
   logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] in_ledger_q;
   logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] out_ledger_q;
@@ -123,50 +166,8 @@ module bn_flow_chk
       assert property (@(posedge clk) disable iff (!rst_n) out_restart |-> !out_sent)
       else $error("bn_flow_chk %m: output link %0d VC %0d sent while down", l, v);
 
-      // A neighbor powers off only with every credit home in both directions
-      if (l >= int'(PORT_EAST) && l <= int'(PORT_SOUTH)) begin : g_off
-        logic ready_q;
-        logic alive_q;
-        logic out_off;
-        logic in_off;
-        logic out_home;
-        logic in_home;
-
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            ready_q <= 1'b0;
-            alive_q <= 1'b0;
-          end else begin
-            ready_q <= out_ready[l];
-            alive_q <= in_alive[l];
-          end
-        end
-
-        assign out_off  = ready_q && !out_ready[l] && in_sleep[l];
-        assign in_off   = alive_q && !in_alive[l] && in_sleep[l];
-        assign out_home = out_ledger_q[l][v] == LEDGER_W'(out_link_depth(l));
-        assign in_home  = in_ledger_q[l][v] == LEDGER_W'(in_link_depth(l));
-
-        off_out_home :
-        assert property (@(posedge clk) disable iff (!rst_n) out_off |-> out_home)
-        else
-          $error(
-              "bn_flow_chk %m: output link %0d VC %0d held %0d credits when the neighbor went off",
-              l,
-              v,
-              out_ledger_q[l][v]
-          );
-
-        off_in_home :
-        assert property (@(posedge clk) disable iff (!rst_n) in_off |-> in_home)
-        else
-          $error(
-              "bn_flow_chk %m: input link %0d VC %0d had %0d credits out when the neighbor went off",
-              l,
-              v,
-              in_ledger_q[l][v]
-          );
-      end
+      assign out_home[l][v] = out_ledger_q[l][v] == LEDGER_W'(out_link_depth(l));
+      assign in_home[l][v]  = in_ledger_q[l][v] == LEDGER_W'(in_link_depth(l));
 
       // The router never returns more credits than its depth
       credit_bound :
@@ -205,6 +206,61 @@ module bn_flow_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           out_sent && out_open_q[l][v] |-> !out_head[l])
       else $error("bn_flow_chk %m: output link %0d VC %0d head inside an open packet", l, v);
+    end
+  end
+
+  // Within a tier every link resets with the router, so a horizontal link that falls while the
+  // router runs belongs to a neighbor that powers off, and every credit must be home. A tier
+  // reset that catches a neighbor while it drains is seen only as the router's own reset, and
+  // the ledgers then restart with no claim on the credits. The router's reset after its own
+  // power-off is told apart by the neighbors' hold, which answers its sleep until it is up.
+  for (genvar l = int'(PORT_EAST); l <= int'(PORT_SOUTH); l++) begin : g_off
+    logic out_off;
+    logic in_off;
+    logic reset_drain;
+
+    assign out_off = out_fell[l] && in_sleep[l];
+    assign in_off = in_fell[l] && in_sleep[l];
+    assign reset_drain = rst_q && !rst_n && (out_ready[l] || in_alive[l]) && in_sleep[l]
+        && !out_hold[l];
+
+    down_by_off :
+    assert property (@(posedge clk) disable iff (!rst_n) out_fell[l] || in_fell[l] |-> in_sleep[l])
+    else $error("bn_flow_chk %m: link %0d went down in a running tier without a sleep", l);
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      off_out_home :
+      assert property (@(posedge clk) disable iff (!rst_n) out_off |-> out_home[l][v])
+      else
+        $error(
+            "bn_flow_chk %m: output link %0d VC %0d held %0d credits when the neighbor went off",
+            l,
+            v,
+            out_ledger_q[l][v]
+        );
+
+      off_in_home :
+      assert property (@(posedge clk) disable iff (!rst_n) in_off |-> in_home[l][v])
+      else
+        $error(
+            "bn_flow_chk %m: input link %0d VC %0d had %0d credits out when the neighbor went off",
+            l,
+            v,
+            in_ledger_q[l][v]
+        );
+    end
+
+    c_off_out_home :
+    cover property (@(posedge clk) disable iff (!rst_n) out_off);
+
+    c_off_in_home :
+    cover property (@(posedge clk) disable iff (!rst_n) in_off);
+
+    // Count power-offs, and resets that cut a neighbor's drain short
+    always @(posedge clk) begin
+      if (rst_n && out_off) bn_chk_count("off_out_home");
+      if (rst_n && in_off) bn_chk_count("off_in_home");
+      if (reset_drain) bn_chk_count("reset_while_draining");
     end
   end
 

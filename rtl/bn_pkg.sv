@@ -102,9 +102,18 @@ package bn_pkg;
   localparam int unsigned TAG_W = 5;
   localparam int unsigned EPOCH_W = 4;
 
-  // Flit
+  // Flit. The formal file lists narrow the data and side fields to the header and a tag,
+  // because a router and a vertical link never read the rest of a flit.
+`ifdef BN_FLIT_DATA_W
+  localparam int unsigned FLIT_DATA_W = `BN_FLIT_DATA_W;
+`else
   localparam int unsigned FLIT_DATA_W = 256;
+`endif
+`ifdef BN_FLIT_SIDE_W
+  localparam int unsigned FLIT_SIDE_W = `BN_FLIT_SIDE_W;
+`else
   localparam int unsigned FLIT_SIDE_W = 32;
+`endif
 
   typedef struct packed {
     logic                   head;

@@ -1,3 +1,5 @@
++define+BN_FLIT_DATA_W=98
++define+BN_FLIT_SIDE_W=2
 rtl/bn_pkg.sv
 rtl/router/bn_router_pkg.sv
 rtl/if/bn_link_if.sv

@@ -27,6 +27,9 @@ module bn_fv_link_mon
   logic [   VC_W-1:0]               chosen_vc_q;
   logic [  SEQ_W-1:0]               chosen_next_q;
 
+  hdr_t hdr;
+
+  assign hdr = hdr_t'(flit_i.payload);
   assign mark = flit_i.payload[MARK_BIT];
   assign seq = flit_i.head ? '0 : flit_i.payload[SEQ_LSB+:SEQ_W];
   assign chosen_o = valid_i && mark;
@@ -76,6 +79,11 @@ module bn_fv_link_mon
       packet_head : assert (open_q[vc_i] || flit_i.head);
       packet_body : assert (!open_q[vc_i] || !flit_i.head);
       chosen_contiguous : assert (!(chosen_open_q && vc_i == chosen_vc_q) || mark);
+    end
+    if (rst_n && valid_i && flit_i.head) begin
+      class_isolation : assert (vc_i[1] == hdr.ptype[1]);
+      write_on_req0 : assert (hdr.ptype != PKT_WR_REQ || vc_i == VC_REQ0);
+      read_on_req1 : assert (hdr.ptype != PKT_RD_REQ || vc_i == VC_REQ1);
     end
     if (rst_n && chosen_o && flit_i.head) begin
       chosen_once : assert (!chosen_seen_q);

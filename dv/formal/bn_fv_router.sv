@@ -5,6 +5,7 @@ module bn_fv_router
   import bn_fv_pkg::*;
   import bn_router_pkg::*;
 #(
+    // Node number, or FREE_NODE to let the solver place the router at any of the eight nodes
     parameter int unsigned NODE = 0,
     parameter int unsigned ROUTE_MODE = 0,
     parameter bit EAGER_ALL = 1'b0,
@@ -12,7 +13,24 @@ module bn_fv_router
 );
 
   localparam int unsigned MESH = 2;
-  localparam node_t SELF = node_t'(NODE);
+  localparam int unsigned FREE_NODE = 64;
+
+  // Place the router
+  node_t self;
+  logic [63:0] place_free;
+
+  bn_fv_anyconst u_place (.value(place_free));
+
+  always_comb begin
+    if (NODE == FREE_NODE) begin
+      self   = '0;
+      self.x = coord_t'(place_free[0]);
+      self.y = coord_t'(place_free[1]);
+      self.z = coord_t'(place_free[2]);
+    end else begin
+      self = node_t'(NODE);
+    end
+  end
 
   // Generate the clock and a reset of two cycles
   logic clk;
@@ -81,10 +99,10 @@ module bn_fv_router
   logic [SOURCES-1:0][SEQ_W-1:0] leave_seq;
   logic chosen_rsp_q;
 
-  function automatic bit port_exists(input int unsigned port);
+  function automatic bit port_exists(input node_t node, input int unsigned port);
     node_t next;
     if (port == PORT_LOCAL) return 1'b1;
-    next = node_step(SELF, port_e'(port));
+    next = node_step(node, port_e'(port));
     return next.x < MESH && next.y < MESH && next.z < MESH;
   endfunction
 
@@ -95,22 +113,44 @@ module bn_fv_router
     localparam int unsigned IN_DEPTH = in_depth(port_e'(p));
     localparam int unsigned OUT_DEPTH = out_depth(port_e'(p));
 
-    if (port_exists(p)) begin : g_link
+    logic live;
+    logic src_valid;
+    logic [VC_W-1:0] src_vc;
+    flit_t src_flit;
+    logic [NUM_VCS-1:0] sink_credit;
+    logic [NUM_VCS-1:0] out_credit;
+    logic enter_raw;
+    logic leave_raw;
+
+    assign live = port_exists(self, p);
+
+    // A port at the mesh edge is tied off as in the tier
+    assign link_in[p].valid = live && src_valid;
+    assign link_in[p].vc = live ? src_vc : '0;
+    assign link_in[p].flit = live ? src_flit : '0;
+    assign link_in[p].alive = live && rst_n;
+    assign link_out[p].credit = live ? sink_credit : '0;
+    assign link_out[p].ready = live && rst_n;
+    assign enter[p] = live && enter_raw;
+    assign leave[p] = live && leave_raw;
+
+    begin : g_link
       bn_fv_src #(
-          .NODE   (SELF),
           .PORT   (port_e'(p)),
           .VC_MASK(IN_VCS)
       ) u_src (
           .clk          (clk),
           .rst_n        (rst_n),
+          .node_i       (self),
+          .live_i       (live),
           .mode_i       (mode),
           .eager_rsp_i  (1'b1),
           .eager_all_i  (EAGER_ALL),
           .mark_enable_i(chosen_source == p && !chosen_done_q),
           .mark_start_o (mark_start[p]),
-          .valid_o      (link_in[p].valid),
-          .vc_o         (link_in[p].vc),
-          .flit_o       (link_in[p].flit),
+          .valid_o      (src_valid),
+          .vc_o         (src_vc),
+          .flit_o       (src_flit),
           .credit_i     (link_in[p].credit)
       );
 
@@ -125,7 +165,7 @@ module bn_fv_router
           .alive_i    (1'b1),
           .valid_i    (link_out[p].valid),
           .vc_i       (link_out[p].vc),
-          .credit_o   (link_out[p].credit)
+          .credit_o   (sink_credit)
       );
 
       bn_fv_link_mon #(
@@ -137,7 +177,7 @@ module bn_fv_router
           .vc_i        (link_in[p].vc),
           .flit_i      (link_in[p].flit),
           .credit_i    (link_in[p].credit),
-          .chosen_o    (enter[p]),
+          .chosen_o    (enter_raw),
           .chosen_seq_o(enter_seq[p])
       );
 
@@ -150,24 +190,9 @@ module bn_fv_router
           .vc_i        (link_out[p].vc),
           .flit_i      (link_out[p].flit),
           .credit_i    (link_out[p].credit),
-          .chosen_o    (leave[p]),
+          .chosen_o    (leave_raw),
           .chosen_seq_o(leave_seq[p])
       );
-
-      assign link_in[p].alive  = rst_n;
-      assign link_out[p].ready = rst_n;
-    end else begin : g_edge
-      assign link_in[p].valid = 1'b0;
-      assign link_in[p].vc = '0;
-      assign link_in[p].flit = '0;
-      assign link_in[p].alive = 1'b0;
-      assign link_out[p].credit = '0;
-      assign link_out[p].ready = 1'b0;
-      assign mark_start[p] = 1'b0;
-      assign enter[p] = 1'b0;
-      assign enter_seq[p] = '0;
-      assign leave[p] = 1'b0;
-      assign leave_seq[p] = '0;
     end
 
     assign start_vc_rsp[p]  = link_in[p].vc[1];
@@ -177,14 +202,66 @@ module bn_fv_router
     assign link_out[p].hold = 1'b0;
   end
 
+  // Conserve credits on every live link, per VC: the sender's credits, the credits on their way
+  // back and the receiver's occupied and owed slots add up to the depth.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_conserve
+    localparam int unsigned IN_DEPTH = in_depth(port_e'(p));
+    localparam int unsigned OUT_DEPTH = out_depth(port_e'(p));
+    localparam bit REGISTERED = !(p == PORT_UP || p == PORT_DOWN);
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      localparam bit RSP_HALF = (p == PORT_LOCAL) && v[1];
+
+      int unsigned sender_in;
+      int unsigned slots_in;
+      int unsigned sender_out;
+      int unsigned slots_out;
+
+      // Input side: formal source, router input VC
+      if (p == PORT_LOCAL) begin : g_local
+        assign slots_in = u_router.g_in[p].g_local.u_inport.count_q[v]
+            + u_router.g_in[p].g_local.u_inport.owed_q[v]
+            + u_router.g_in[p].g_local.u_inport.credit_q[v];
+      end else begin : g_link
+        assign slots_in = u_router.g_in[p].g_link.u_inport.count_q[v]
+            + u_router.g_in[p].g_link.u_inport.owed_q[v]
+            + u_router.g_in[p].g_link.u_inport.credit_q[v];
+      end
+
+      // Output side: router output VC, formal receiver
+      if (RSP_HALF) begin : g_rsp
+        assign sender_in = u_src_rsp.credit_q[v];
+        assign slots_out = u_sink_rsp.held_q[v] + u_sink_rsp.unadvertised_q[v]
+            + u_sink_rsp.credit_o[v];
+      end else begin : g_req
+        assign sender_in = g_port[p].g_link.u_src.credit_q[v];
+        assign slots_out = g_port[p].g_link.u_sink.held_q[v]
+            + g_port[p].g_link.u_sink.unadvertised_q[v] + g_port[p].g_link.u_sink.credit_o[v];
+      end
+
+      assign sender_out = u_router.u_xbar_out.count_q[p][v]
+          + (u_router.u_xbar_out.s2_valid_q[p] && u_router.u_xbar_out.s2_vc_q[p] == v)
+          + (REGISTERED && u_router.u_xbar_out.out_valid_q[p]
+             && u_router.u_xbar_out.out_vc_q[p] == v);
+
+      always_comb begin
+        if (rst_n && g_port[p].live && (p != PORT_LOCAL || v < 2 || RSP_HALF)) begin
+          credit_conserved_in : assert (sender_in + slots_in == IN_DEPTH);
+          credit_conserved_out : assert (sender_out + slots_out == OUT_DEPTH);
+        end
+      end
+    end
+  end
+
   // Local response half: bn_ni_tgt injects and bn_ni_init ejects
   bn_fv_src #(
-      .NODE   (SELF),
       .PORT   (PORT_LOCAL),
       .VC_MASK(4'b1100)
   ) u_src_rsp (
       .clk          (clk),
       .rst_n        (rst_n),
+      .node_i       (self),
+      .live_i       (1'b1),
       .mode_i       (mode),
       .eager_rsp_i  (1'b1),
       .eager_all_i  (EAGER_ALL),
@@ -251,7 +328,7 @@ module bn_fv_router
   ) u_router (
       .clk         (clk),
       .rst_n       (rst_n),
-      .node_i      (SELF),
+      .node_i      (self),
       .cfg_i       (cfg),
       .from_ni_init(link_in[PORT_LOCAL]),
       .from_ni_tgt (local_rsp_in),

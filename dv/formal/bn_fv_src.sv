@@ -4,12 +4,14 @@ module bn_fv_src
   import bn_pkg::*;
   import bn_fv_pkg::*;
 #(
-    parameter node_t NODE = '0,
     parameter port_e PORT = PORT_LOCAL,
     parameter logic [NUM_VCS-1:0] VC_MASK = '1
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    // Node of the 2x2x2 mesh, and whether this input faces a neighbor there
+    input  node_t                     node_i,
+    input  logic                      live_i,
     input  route_mode_e               mode_i,
     input  logic                      eager_rsp_i,
     input  logic                      eager_all_i,
@@ -23,14 +25,25 @@ module bn_fv_src
 
   localparam int unsigned COUNT_W = 4;
 
-  // Admissible sets for this input, by mode and destination
-  typedef port_mask_t adm_table_t[3][NUM_NODES];
+  // Admissible sets for this input, by position in the 2x2x2 mesh, mode and destination in it
+  typedef port_mask_t adm_table_t[8][3][8];
+
+  function automatic node_t position(input int unsigned index);
+    node_t node;
+    node   = '0;
+    node.x = coord_t'(index % 2);
+    node.y = coord_t'((index / 2) % 2);
+    node.z = coord_t'(index / 4);
+    return node;
+  endfunction
 
   function automatic adm_table_t adm_table();
     adm_table_t table_out;
-    for (int m = 0; m < 3; m++) begin
-      for (int d = 0; d < NUM_NODES; d++) begin
-        table_out[m][d] = admissible(NODE, PORT, node_t'(d), route_mode_e'(m));
+    for (int n = 0; n < 8; n++) begin
+      for (int m = 0; m < 3; m++) begin
+        for (int d = 0; d < 8; d++) begin
+          table_out[n][m][d] = admissible(position(n), PORT, position(d), route_mode_e'(m));
+        end
       end
     end
     return table_out;
@@ -86,14 +99,16 @@ module bn_fv_src
   end
 
   assign flits = (ptype == PKT_RD_REQ || ptype == PKT_WR_RSP) ? COUNT_W'(1) : COUNT_W'(choice.len) + 2;
-  assign adm = ADM[mode_i][choice.dst];
+  assign adm = ADM[{node_i.z[0], node_i.y[0], node_i.x[0]}][mode_i][{
+    choice.dst.z[0], choice.dst.y[0], choice.dst.x[0]
+  }];
   assign mark_start = choice.send && head && choice.mark && mark_enable_i;
 
   always_comb begin
     hdr = '0;
     hdr.ptype = ptype;
     hdr.dst = choice.dst;
-    hdr.src = NODE;
+    hdr.src = node_i;
     hdr.adm = adm;
     hdr.pick = lowest_port(adm);
     hdr.ordered = (ptype == PKT_WR_REQ);
@@ -125,7 +140,7 @@ module bn_fv_src
 
   assign dst_in_mesh = !choice.dst.x[1] && !choice.dst.y[1] && !choice.dst.z[1];
   assign arrived_minimal = (PORT == PORT_LOCAL) || minimal_mask(
-      node_step(NODE, PORT), choice.dst
+      node_step(node_i, PORT), choice.dst
   ) [port_opposite(
       PORT
   )];
@@ -136,6 +151,7 @@ module bn_fv_src
 
   always_comb begin
     if (choice.send) begin
+      assume (live_i);
       assume (VC_MASK[choice.vc]);
       assume (credit_q[choice.vc] != 0);
       assume (rst_n);

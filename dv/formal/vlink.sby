@@ -1,24 +1,51 @@
 [tasks]
-rsp bmc
-cover cover
+rsp_phase0 bmc p0
+rsp_half bmc phalf
+rsp_skew bmc pskew
+rsp_drift bmc pdrift
+cover_phase0 cover p0
+cover_half cover phalf
+fill_phase0 fill f0
+fill_half fill fhalf
+fill_skew_phase0 fill fskew0
+fill_skew_half fill fskewhalf
+fill_drift fill fdrift
+fill_reached_skew fcover fskewhalf
 
 [options]
 bmc: mode bmc
-bmc: depth 80
+bmc: depth 56
 cover: mode cover
-cover: depth 80
+cover: depth 50
+fill: mode bmc
+fill: depth 80
+fcover: mode cover
+fcover: depth 80
 multiclock on
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
+fill: abc bmc3
+fcover: smtbmc yices
 
 [script]
-read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
-read_slang -f dv/formal/vlink.f --top bn_fv_vlink
+read_verilog -formal dv/formal/bn_fv_clocks.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v dv/formal/bn_fv_delay.v
+p0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0
+phalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1
+pskew: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G SKEW=1
+pdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1
+f0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G FILL_MAX=5
+fhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G FILL_MAX=5
+fskew0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G SKEW=1
+fskewhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G SKEW=1
+fdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1 -G FILL_ONLY=1
 prep -top bn_fv_vlink
 memory_map
 opt -fast
 opt_clean
+fill: chformal -assert -remove c:* c:*fifo_fill %d
+fcover: chformal -cover -remove c:* c:*fifo_fill_reached %d
 stat
 
 [files]

@@ -92,6 +92,29 @@ synchronizer and isolation clamp is a wrapper under ``rtl/lib`` that
 synthesis maps to a PDK cell or macro. Bound checker modules under
 ``rtl/chk`` carry the concurrent assertions.
 
+Logic that several units share is written once and instanced where it is
+used:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Used for
+   * - ``bn_due_count``
+     - The per-VC count of credits owed to a sleeping sender, with a width
+       parameter, in ``bn_inport``, ``bn_vlink_rx``, ``bn_ni_init_eject``
+       and ``bn_ni_tgt_eject``
+   * - ``bn_sticky_hold``
+     - The ``hold`` answer to a neighbor's ``sleep``, in ``bn_tile`` (one
+       per horizontal port), ``bn_vlink``, ``bn_ni_init`` and ``bn_ni_tgt``
+   * - ``bn_ni_init_slot_pick``
+     - The lowest free slot and its tag, in ``bn_ni_init_rd`` and
+       ``bn_ni_init_wr``
+   * - ``bn_ram_macros``
+     - The choice and tiling of ASAP7 macros behind ``bn_ram_1p`` and
+       ``bn_ram_1r1w``, compiled only when ``BN_ASAP7`` is defined
+
 Router
 ------
 
@@ -679,8 +702,10 @@ of each flit the sender put into it. A per-VC ``due`` count (flits taken
 whose credit has not gone back, cleared with the owed count) allows this,
 so a router that aborts a drain and keeps ``sleep`` high can finish its
 packets. The vertical link receiver and both NIs keep the same count for
-their credits. Every ``hold`` stays 1 from the cycle it rises until the
-neighbor's ``sleep`` falls, because these credits may still pass after it. An output clears its credit counter while its receiver is not
+their credits, each in a ``bn_due_count``. Every ``hold`` stays 1 from the
+cycle it rises until the neighbor's ``sleep`` falls, because these credits
+may still pass after it. An output clears its credit counter while its
+receiver is not
 ready. The vertical ports are the exception, because the vertical link
 keeps its own account across bond sessions: a router power-off ends the
 session as a link reset of that end would, the link's count of the

@@ -26,52 +26,25 @@
     end
   endfunction
 
-  // A tier reset that lands while one router drains, seen from an awake neighbor. The router reads
-  // its own slice and idles into the drain, and a calibration run finds the cycle in which its
-  // sleep rises on the bond. Each trial then places the reset on one cycle around that edge.
+  // A tier reset that lands while a router drains, seen from its neighbors in the tier. The router
+  // reads its own slice and idles into the drain, and a calibration run finds the cycle in which
+  // its sleep rises on the bond. Each trial then places the reset on one cycle around that edge.
   task automatic run_reset_while_draining();
     int unsigned tier;
     int unsigned node;
-    int unsigned neighbor;
     int unsigned span;
     int mark_offset;
     longint unsigned counted;
-    bit keep_busy;
-    bit busy_pause;
-    bit busy_open;
     bn_axi_txn warm;
     time done_at;
     tier = plusarg_uint("reset_tier", 1);
     node = tier * T;
-    neighbor = node + 1;
     span = plusarg_uint("span", 16);
     handshake_check = 1'b1;
     wait_cycles(plusarg_uint("start_delay", 200));
     apb_write_ok(tier, bn_csr_map_pkg::REG_OFF_THRESHOLD, 32'(pwr_off_threshold()));
     $display("%0t cycle %0d: OFF_THRESHOLD %0d in tier %0d only", $time, cycle,
              pwr_off_threshold(), tier);
-
-    // Keep the east neighbor awake with reads of its own slice, paused around each reset
-    keep_busy  = 1'b1;
-    busy_pause = 1'b0;
-    fork
-      begin
-        int unsigned round;
-        round = 0;
-        while (keep_busy) begin
-          if (!busy_pause) begin
-            bn_axi_txn busy;
-            busy = make_read(node_addr(node_id(neighbor), 32'h0000_c000 + 32'(round % 8) * 64), 6,
-                             0);
-            busy_open = 1'b1;
-            run_txn(node_id(neighbor), busy);
-            busy_open = 1'b0;
-            round++;
-          end
-          wait_cycles(100);
-        end
-      end
-    join_none
 
     // Calibrate the drain from the end of a read of the router's own slice
     review_wait_node_off(node, "before the calibration");
@@ -93,19 +66,14 @@
       review_wait_node_off(node, $sformatf("before delay %0d", delay));
       warm = make_read(node_addr(node_id(node), 32'h0000_c400), 1, 0);
       run_txn(node_id(node), warm);
-      if (delay > 60) wait_cycles(delay - 60);
-      busy_pause = 1'b1;
-      wait_cycles(delay > 60 ? 60 : (delay > 0 ? delay : 0));
-      check(!busy_open, $sformatf("no read open at node %0d when the reset lands", neighbor));
+      if (delay > 0) wait_cycles(delay);
       $display("%0t cycle %0d: reset of tier %0d %0d cycles after the read, node %0d state %0d",
                $time, cycle, tier, delay, node, tile_pwr[node]);
       pulse_reset(MESH_Z'(1) << tier, 1'b0, 10);
       wait_cycles(300);
-      busy_pause = 1'b0;
     end
     $display("drain reset: %0d resets counted while a neighbor drained",
              bn_chk_total("reset_while_draining") - counted);
-    keep_busy = 1'b0;
 
     // Traffic everywhere once the sweep is over
     start_traffic(plusarg_uint("quota", 6), '1);

@@ -1,9 +1,12 @@
 // Mesh scenarios: selection beside a neighbor that is being woken
 
-  // What each tile sees of its east and north neighbors on the tier's nets, and its routed flits
+  // What each tile sees of its east and north neighbors on the tier's nets and of the router
+  // above on the bond, and the flits each router routes
   logic [N-1:0] dr17_east_wake;
+  logic [N-1:0] dr17_north_wake;
   logic [N-1:0] dr17_east_asleep;
   logic [N-1:0] dr17_north_asleep;
+  logic [N-1:0] dr17_up_asleep;
   longint unsigned dr17_routed[N];
 
   for (genvar n = 0; n < N; n++) begin : g_dr17_watch
@@ -22,11 +25,21 @@
     end
 
     if (TILE / MESH_X + 1 < MESH_Y) begin : g_north
+      assign dr17_north_wake[n] = g_tier[Z].u_tier.north_fwd_out[TILE].wake;
       assign dr17_north_asleep[n] = g_tier[Z].u_tier.south_fwd_out[TILE+MESH_X].sleep
           || !g_tier[Z].u_tier.south_fwd_out[TILE+MESH_X].alive
           || !g_tier[Z].u_tier.south_bwd_out[TILE+MESH_X].ready;
     end else begin : g_north_edge
+      assign dr17_north_wake[n]   = 1'b0;
       assign dr17_north_asleep[n] = 1'b1;
+    end
+
+    if (Z + 1 < MESH_Z) begin : g_up
+      bond_fwd_t down_fwd;
+      assign down_fwd = bond_fwd_t'(down_fwd_o[Z+1][TILE]);
+      assign dr17_up_asleep[n] = down_fwd.sleep || !down_fwd.alive;
+    end else begin : g_up_edge
+      assign dr17_up_asleep[n] = 1'b1;
     end
 
     always @(posedge clk[Z]) begin
@@ -34,35 +47,40 @@
     end
   end
 
-  // Nodes of the case: the source, its east and north neighbors and the node diagonal to it
+  // Nodes of the case: the source, its fixed pick and the router above it, and the destination
   int unsigned dr17_src;
-  int unsigned dr17_east;
-  int unsigned dr17_north;
+  int unsigned dr17_pick;
+  int unsigned dr17_up;
   int unsigned dr17_dst;
-  bit dr17_keep_awake;
-  bit dr17_keep_stopped;
+  port_e dr17_pick_port;
 
-  // Find a source whose admissible set from Local toward the diagonal node holds East and North,
-  // with East as the fixed pick
+  // Find a source whose admissible set from Local toward the node one step east or north and one
+  // tier up holds that port and Up, with that port as the fixed pick
   function automatic bit dr17_find_nodes();
-    for (int z = 0; z < int'(MESH_Z); z++) begin
-      for (int y = 0; y + 1 < int'(MESH_Y); y++) begin
-        for (int x = 0; x + 1 < int'(MESH_X); x++) begin
-          int unsigned src;
-          int unsigned dst;
-          port_mask_t adm;
-          src = z * T + y * MESH_X + x;
-          dst = src + MESH_X + 1;
-          adm = bn_route_model_pkg::model_adm(node_t'(NODE_W'(node_id(src))),
-                                              node_t'(NODE_W'(node_id(dst))), PORT_LOCAL,
-                                              MODE_BALANCED);
-          if (adm[PORT_EAST] && adm[PORT_NORTH] && bn_route_model_pkg::model_pick(adm) == PORT_EAST)
-          begin
-            dr17_src   = src;
-            dr17_east  = src + 1;
-            dr17_north = src + MESH_X;
-            dr17_dst   = dst;
-            return 1'b1;
+    for (int z = 0; z + 1 < int'(MESH_Z); z++) begin
+      for (int y = 0; y < int'(MESH_Y); y++) begin
+        for (int x = 0; x < int'(MESH_X); x++) begin
+          for (int d = 0; d < 2; d++) begin
+            int unsigned src;
+            int unsigned step;
+            port_e port;
+            port_mask_t adm;
+            port = d == 0 ? PORT_EAST : PORT_NORTH;
+            if (d == 0 && x + 1 >= int'(MESH_X)) continue;
+            if (d == 1 && y + 1 >= int'(MESH_Y)) continue;
+            src  = z * T + y * MESH_X + x;
+            step = d == 0 ? 1 : MESH_X;
+            adm  = bn_route_model_pkg::model_adm(node_t'(NODE_W'(node_id(src))),
+                                                 node_t'(NODE_W'(node_id(src + step + T))),
+                                                 PORT_LOCAL, MODE_BALANCED);
+            if (adm[port] && adm[PORT_UP] && bn_route_model_pkg::model_pick(adm) == port) begin
+              dr17_src       = src;
+              dr17_pick      = src + step;
+              dr17_up        = src + T;
+              dr17_dst       = src + step + T;
+              dr17_pick_port = port;
+              return 1'b1;
+            end
           end
         end
       end
@@ -70,70 +88,39 @@
     return 1'b0;
   endfunction
 
-  // Keep the source and its north neighbor awake with reads of their own slices
-  task automatic dr17_keep_awake_loop();
-    int unsigned round;
-    round = 0;
-    while (dr17_keep_awake) begin
-      bn_axi_txn src_read;
-      bn_axi_txn north_read;
-      src_read   = make_read(node_addr(node_id(dr17_src), 32'h0000_a000 + 32'(round % 8) * 64), 6, 0);
-      north_read = make_read(node_addr(node_id(dr17_north), 32'h0000_a000 + 32'(round % 8) * 64), 6,
-                             0);
-      directed_q[node_id(dr17_src)].push_back(src_read);
-      directed_q[node_id(dr17_north)].push_back(north_read);
-      while (src_read.t_end == 0 || north_read.t_end == 0) @(posedge clk[0]);
-      wait_cycles(plusarg_uint("keep_awake_every", 150));
-      round++;
-    end
-    dr17_keep_stopped = 1'b1;
-  endtask
+  function automatic logic dr17_pick_wake();
+    return dr17_pick_port == PORT_EAST ? dr17_east_wake[dr17_src] : dr17_north_wake[dr17_src];
+  endfunction
 
-  // Wait until the east neighbor and the destination are off while the other two stay awake
-  task automatic dr17_wait_for_case(string when);
-    dr17_keep_awake   = 1'b1;
-    dr17_keep_stopped = 1'b0;
-    fork
-      dr17_keep_awake_loop();
-    join_none
-    review_wait_node_off(dr17_east, when);
-    review_wait_node_off(dr17_dst, when);
-    dr17_keep_awake = 1'b0;
-    while (!dr17_keep_stopped) @(posedge clk[0]);
-    wait_cycles(20);
-    $display("%0t cycle %0d: %s, power states source %0d east %0d north %0d destination %0d", $time,
-             cycle, when, tile_pwr[dr17_src], tile_pwr[dr17_east], tile_pwr[dr17_north],
-             tile_pwr[dr17_dst]);
-    check(tile_pwr[dr17_east] == PWR_OFF && tile_pwr[dr17_dst] == PWR_OFF, $sformatf(
-          "east neighbor %0d and destination %0d off %s", dr17_east, dr17_dst, when));
-    check(tile_pwr[dr17_src] != PWR_OFF && tile_pwr[dr17_north] != PWR_OFF, $sformatf(
-          "source %0d and north neighbor %0d not off %s", dr17_src, dr17_north, when));
-  endtask
+  function automatic logic dr17_pick_asleep();
+    return dr17_pick_port == PORT_EAST ? dr17_east_asleep[dr17_src] : dr17_north_asleep[dr17_src];
+  endfunction
 
-  // Follow a read from its AR handshake at the source to the destination slice. Record whether
-  // the east neighbor was asleep and woken, and the north neighbor awake, in every cycle in which
-  // the source router can make its selection, and count the flits the north neighbor routed.
-  task automatic dr17_follow_read(time pushed, output bit east_asleep,
-                                  output int unsigned woken_cycles, output bit north_awake,
-                                  output longint unsigned north_flits);
-    longint unsigned north_before;
+  // Follow a read from its AR handshake at the source, with the source awake, to the destination
+  // slice. Record in every cycle in which the source router can make its selection whether the
+  // fixed pick was asleep and woken and the router above awake, and count the flits that the
+  // router above routed.
+  task automatic dr17_follow_read(time pushed, output bit pick_asleep,
+                                  output int unsigned woken_cycles, output bit up_awake,
+                                  output longint unsigned up_flits);
+    longint unsigned up_before;
     int unsigned waited;
-    east_asleep  = 1'b1;
+    pick_asleep  = 1'b1;
     woken_cycles = 0;
-    north_awake  = 1'b1;
+    up_awake     = 1'b1;
     waited = 0;
     while (s_ar_hs[dr17_src] <= pushed && waited < 200) begin
       @(posedge clk[0]);
       waited++;
     end
     if (s_ar_hs[dr17_src] <= pushed) fail("read not accepted at the source within 200 cycles");
-    north_before = dr17_routed[dr17_north];
+    up_before = dr17_routed[dr17_up];
 
     // The head is written into the router within the NI's bound of 4 cycles
     for (int c = 0; c <= 4; c++) begin
-      east_asleep &= dr17_east_asleep[dr17_src];
-      woken_cycles += int'(dr17_east_wake[dr17_src]);
-      north_awake &= !dr17_north_asleep[dr17_src];
+      pick_asleep &= dr17_pick_asleep();
+      woken_cycles += int'(dr17_pick_wake());
+      up_awake &= !dr17_up_asleep[dr17_src];
       @(posedge clk[0]);
     end
 
@@ -143,63 +130,70 @@
       waited++;
     end
     if (m_ar_first[dr17_dst] <= pushed) fail("read did not reach the destination slice");
-    north_flits = dr17_routed[dr17_north] - north_before;
+    up_flits = dr17_routed[dr17_up] - up_before;
   endtask
 
-  // A write on the fixed pick waits at the source for the east neighbor, which the source is
-  // waking. A read pushed behind it must be judged with that neighbor at its own cost, and so
-  // leaves on the fixed pick. With no write ahead the east neighbor is asleep and not being
-  // woken, and the read must take the awake north neighbor instead.
+  // The source's tier powers off while the tier above stays awake. A write on the fixed pick wakes
+  // the source and waits for the fixed pick's router, which the source is waking. A read pushed
+  // behind it must be judged with that router at its own cost, and so leaves on the fixed pick.
+  // With no write ahead the fixed pick is asleep and not being woken, and the read must go up.
   task automatic run_dr17_woken_pick();
+    int unsigned tier;
     bn_axi_txn write;
+    bn_axi_txn warm;
     bn_axi_txn read;
     time pushed;
-    bit east_asleep;
+    bit pick_asleep;
     int unsigned woken_cycles;
-    bit north_awake;
-    longint unsigned north_flits;
-    if (!dr17_find_nodes()) fail("no source has East and North admissible with East as the pick");
-    $display("dr17 method: source %0d, east %0d, north %0d, destination %0d (balanced, cost)",
-             dr17_src, dr17_east, dr17_north, dr17_dst);
+    bit up_awake;
+    longint unsigned up_flits;
+    if (!dr17_find_nodes()) fail("no source has a fixed pick in its tier with Up also admissible");
+    tier = dr17_src / T;
+    $display("dr17 method: source %0d, fixed pick %s to %0d, up %0d, destination %0d", dr17_src,
+             bn_route_model_pkg::port_name(dr17_pick_port), dr17_pick, dr17_up, dr17_dst);
     handshake_check = 1'b1;
     wait_cycles(plusarg_uint("start_delay", 200));
-    pwr_set_thresholds();
+    apb_write_ok(tier, bn_csr_map_pkg::REG_OFF_THRESHOLD, 32'(pwr_off_threshold()));
+    $display("%0t cycle %0d: OFF_THRESHOLD %0d in tier %0d only", $time, cycle,
+             pwr_off_threshold(), tier);
 
     // Fixed pick being woken
-    dr17_wait_for_case("before the woken case");
+    review_wait_tier_off(tier, "before the woken case");
     write = make_write(node_addr(node_id(dr17_dst), 32'h0000_b000), 3, 0);
     directed_q[node_id(dr17_src)].push_back(write);
-    for (int c = 0; c < 200 && !dr17_east_wake[dr17_src]; c++) @(posedge clk[0]);
-    check(dr17_east_wake[dr17_src], "source drives wake toward its east neighbor for the write");
+    for (int c = 0; c < 400 && !dr17_pick_wake(); c++) @(posedge clk[0]);
+    check(dr17_pick_wake(), "source drives wake toward its fixed pick for the write");
     read = make_read(node_addr(node_id(dr17_dst), 32'h0000_b100), 4, 0);
     pushed = $time;
     directed_q[node_id(dr17_src)].push_back(read);
-    dr17_follow_read(pushed, east_asleep, woken_cycles, north_awake, north_flits);
-    $display("dr17 woken: east asleep %0d, woken in %0d of 5 cycles, north awake %0d at the selection",
-             east_asleep, woken_cycles, north_awake);
-    $display("dr17 woken: north neighbor routed %0d flits before the read reached the slice",
-             north_flits);
-    check(east_asleep && woken_cycles == 5 && north_awake,
-          "woken case: east neighbor asleep and woken, north awake, while the read is selected");
-    check(north_flits == 0, "read beside a woken fixed pick leaves on the fixed pick (East)");
+    dr17_follow_read(pushed, pick_asleep, woken_cycles, up_awake, up_flits);
+    $display("dr17 woken: pick asleep %0d, woken in %0d of 5 cycles, up awake %0d at the selection",
+             pick_asleep, woken_cycles, up_awake);
+    $display("dr17 woken: router above routed %0d flits before the read reached the slice",
+             up_flits);
+    check(pick_asleep && woken_cycles == 5 && up_awake,
+          "woken case: fixed pick asleep and woken, router above awake, while the read is selected");
+    check(up_flits == 0, "read beside a fixed pick that is being woken leaves on the fixed pick");
     while (write.t_end == 0 || read.t_end == 0) @(posedge clk[0]);
     check(write.resp[0] == RESP_OKAY && read.resp[0] == RESP_OKAY, "woken case answered OKAY");
 
-    // Fixed pick asleep and not being woken
-    dr17_wait_for_case("before the sleeping case");
-    read = make_read(node_addr(node_id(dr17_dst), 32'h0000_b200), 4, 0);
+    // Fixed pick asleep and not being woken, with the source woken first by a read of its slice
+    review_wait_tier_off(tier, "before the sleeping case");
+    warm = make_read(node_addr(node_id(dr17_src), 32'h0000_b200), 5, 0);
+    run_txn(node_id(dr17_src), warm);
+    read = make_read(node_addr(node_id(dr17_dst), 32'h0000_b300), 4, 0);
     pushed = $time;
     directed_q[node_id(dr17_src)].push_back(read);
-    dr17_follow_read(pushed, east_asleep, woken_cycles, north_awake, north_flits);
-    $display("dr17 sleeping: east asleep %0d, woken in %0d of 5 cycles, north awake %0d at the selection",
-             east_asleep, woken_cycles, north_awake);
-    $display("dr17 sleeping: north neighbor routed %0d flits before the read reached the slice",
-             north_flits);
-    check(east_asleep && woken_cycles == 0 && north_awake,
-          "sleeping case: east neighbor asleep and not woken, north awake, while the read is selected");
-    check(north_flits != 0, "read beside a sleeping fixed pick leaves toward the awake north");
-    check(pwr_left_off[dr17_east] < pushed, $sformatf(
-          "east neighbor %0d stayed off until the read reached the slice", dr17_east));
+    dr17_follow_read(pushed, pick_asleep, woken_cycles, up_awake, up_flits);
+    $display("dr17 sleeping: pick asleep %0d, woken in %0d of 5 cycles, up awake %0d at the selection",
+             pick_asleep, woken_cycles, up_awake);
+    $display("dr17 sleeping: router above routed %0d flits before the read reached the slice",
+             up_flits);
+    check(pick_asleep && woken_cycles == 0 && up_awake,
+          "sleeping case: fixed pick asleep and not woken, router above awake, while the read is selected");
+    check(up_flits != 0, "read beside a sleeping fixed pick goes up to the awake router");
+    check(tile_pwr[dr17_pick] == PWR_OFF, $sformatf(
+          "fixed pick %0d still off when the read reached the slice", dr17_pick));
     while (read.t_end == 0) @(posedge clk[0]);
     check(read.resp[0] == RESP_OKAY, "sleeping case answered OKAY");
     pwr_handshake_summary();

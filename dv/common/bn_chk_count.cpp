@@ -19,3 +19,6 @@ extern "C" uint64_t bn_chk_total(const char* rule) {
     const auto found = rule_counts().find(rule);
     return found == rule_counts().end() ? 0 : found->second;
 }
+
+// Forget every count, for runs whose checkers first saw random state
+extern "C" void bn_chk_clear() { rule_counts().clear(); }

@@ -1012,6 +1012,7 @@ module tb_mesh
       end
       wait fork;
       $asserton;
+      bn_chk_clear();
       $display("%0t: assertions on", $time);
     end
   end

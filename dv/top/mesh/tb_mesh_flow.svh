@@ -2,6 +2,7 @@
 
   // Read the table that every bound flow checker counts into
   import "DPI-C" function longint unsigned bn_chk_total(input string rule);
+  import "DPI-C" function void bn_chk_clear();
 
   // Print every count, and check the rules this run names in +flow_rules (comma separated)
   function automatic void flow_report();

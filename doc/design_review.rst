@@ -14,6 +14,15 @@ marked "known failing" are listed in ``dv/known_failing.txt``. Murphi runs
 are made by ``make model``. Where no test covers a finding, the row says so
 and the gap is listed in ``doc/known_issues.rst``.
 
+Every test named below is a line of a ``tests.txt`` or ``tests_full.txt``
+list. On this tree the unit testbenches and the ``mesh_small`` list were
+run with ``make test`` (``TESTS`` set to the testbench names) and pass,
+apart from vlink ``loop_drift``, which is known failing. The 4x4x4 list
+(``dv/top/mesh/tests.txt``), the tests marked full, ``noc_elab_full``, the
+Murphi runs (``make model``), ``make synth``, ``make pnr`` and ``make formal``
+were not run on this tree, so the rows that name them rest on the results
+recorded in the Verification Plan and the README.
+
 First review
 ------------
 
@@ -114,8 +123,9 @@ First review
      - Selection moves to LT, the next hop's route to the cycle after LT,
        S1 is allocation only and S2 is read, crossbar and header mux.
      - router ``router_latency`` and mesh ``latency_modes`` (3 cycles a
-       hop). Timing is measured by ``make synth``. No placed timing exists,
-       because ``make pnr`` has not been run (known issue).
+       hop). Timing is measured by ``make synth``. ``make pnr`` lays out
+       units alone, so no placed timing of the whole tile exists (known
+       issue).
    * - DR-09
      - Store-and-forward writes at ni_tgt and cut-through read responses that
        wait on slice gaps break the 4-cycle NI budget or hold VCs at every hop.
@@ -140,10 +150,9 @@ First review
        its own threshold and a measured wake figure.
      - Wake from Clock-gated: tile_pwr ``tile_gate`` (limit 10 cycles);
        mesh_small ``pwr_idle_gate``, ``pwr_wake_gated``; mesh
-       ``pwr_idle_gate``, ``pwr_wake_gated`` (full). Wake from Off,
+       ``pwr_idle_gate``, and ``pwr_wake_gated`` (full). Wake from Off,
        reported: tile_pwr ``tile_off``, ``tile_off_fast``; mesh
-       ``pwr_wake_off`` (full, known failing on its bond check, with the
-       wake figure printed).
+       ``pwr_wake_off`` (full, with the wake figure printed).
    * - DR-12
      - The tile is about 55,000 to 60,000 cells with 40 to 60 macros, past
        the 40,000-cell guide.
@@ -152,7 +161,8 @@ First review
        ``make pnr`` runs unit by unit from one config and SDC, and the miss
        is listed.
      - ``make synth`` measures the tile, and its size is listed as a
-       missed target. ``make pnr`` has not been run (known issue).
+       missed target. ``make pnr`` lays the tile out unit by unit and
+       fails (known issue).
    * - DR-13
      - The vertical credit loop was 9 cycles with the FIFO in the receiver
        on a forwarded clock, which could not be reset while stopped.
@@ -195,10 +205,11 @@ First review
      - Minor
      - Only a neighbor that is asleep and not being woken counts as the
        worst choice.
-     - No test covers it (known issue). ``bn_cost`` takes ``asleep_i`` from
-       the neighbor's ``sleep`` and link state, cleared while this router
-       drives ``wake`` toward it, but no run checks a selection beside a
-       neighbor that is being woken.
+     - mesh_small and mesh ``dr17_woken_pick``: a read selected while the
+       fixed pick's neighbor is Off and being woken by a write waiting for
+       it must leave on the fixed pick, and with the same neighbor Off and
+       not woken it must leave toward the awake neighbor. cost
+       ``cost_rank`` checks the rank beside sleeping neighbors.
    * - DR-18
      - A request head that keeps failing VC allocation starves the response
        half of the Local port when the pointer moves only on grants.
@@ -214,8 +225,7 @@ First review
        tile_pwr ``tile_reset_off`` (a reset with the off request waiting,
        while Off and while power returns); mesh_small ``pwr_reset_gated``.
        mesh_small ``pwr_reset_off`` and mesh ``pwr_reset_off`` (full) reset
-       a tier while every router is Off. Both are known failing, on their
-       check that every bond is still before the reset.
+       a tier while every router is Off.
    * - DR-20
      - The NI read-data array is written and read in one cycle, and the
        write staging buffer is over 4,096 bits.

@@ -121,15 +121,24 @@ Weaknesses found and not yet fixed
        did not finish in 10 minutes, and ``abc pdr`` finished neither on
        the router harness in 8 minutes nor on the link pair in 7.
    * - Flow checker at the top level
-     - ``bn_flow_chk`` is bound to every router in every build, but no run
-       reports how often its link-down and power-off assertions
-       (``no_flit_down``, ``no_credit_down``, ``off_out_home``,
-       ``off_in_home``) were triggered, so a pass does not show that they
-       were reached. They cannot tell a neighbor that powers off from one
-       that is reset while it drains, and could fail on the second. The
-       4x4x4 mesh, ``noc``, ``noc_elab`` and ``noc_elab_full`` have not
-       been run with the checker bound. ``mesh_small``, ``tile_pair``,
-       ``tile_pwr``, ``tile_stack`` and the router testbench have.
+     - ``bn_flow_chk`` is bound to every router in every build, and each of
+       its link-down and power-off rules has a cover property and a count
+       that every mesh run prints at its end. The ``mesh_small`` runs that
+       power routers off fail if a rule they name was never reached. A
+       horizontal link that falls while its router runs is judged as a
+       neighbor's power-off, and a tier reset that catches a neighbor while
+       it drains is counted apart with no claim on the credits. Up and Down
+       have no such rule, because a far router's power-off and a far tier
+       reset while it drains look the same at the router, whose counts the
+       vertical link keeps. The checker runs on the router's gated clock,
+       so it sees a neighbor's link fall only because the change ungates
+       the router. Every ``mesh_small`` run and every unit testbench with
+       routers ran with the checker in its current form. The 4x4x4 mesh was
+       not run with it, because its build waited for the machine's 4x4x4
+       build lock until the work stopped. ``noc``, ``noc_elab`` and
+       ``noc_elab_full`` were elaborated with slang with the checkers bound
+       and were not run. ``make coverage`` was not run with the new cover
+       properties.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path
@@ -172,11 +181,40 @@ Weaknesses found and not yet fixed
      - M03 (bn_inport) and M14 (bn_vlink) are waived with reasons in
        ``dv/mutants/mutants.tsv``. No eqy proof was made for M03.
    * - Sleeping neighbor in cost selection (review finding DR-17)
-     - ``bn_cost`` takes a neighbor as asleep from its ``sleep`` flag or a
-       link that is not up, unless this router drives ``wake`` toward it.
-       ``cost_rank`` checks the rank beside sleeping neighbors in the unit
-       testbench, but no run checks a selection beside a neighbor that is
-       being woken.
+     - ``dr17_woken_pick`` checks one selection beside a fixed pick that is
+       Off and being woken, and one beside the same neighbor Off and not
+       woken, for one source of each mesh (the first whose admissible set
+       toward a node one step away and one tier up holds that step and
+       Up, with the step as the pick). The other choice is always the
+       awake router above, and a fixed pick across the bond is not tried.
+       The run tells where the read went from the flits that the router
+       above routes before the read reaches the slice, not from the
+       router's choice itself. It passes on the 2x2x4 mesh (source 0,
+       fixed pick East to node 1, 0 flits above in the woken case and 1
+       in the sleeping case). The 4x4x4 line of the per-landing list was
+       not run.
+   * - Tier reset during a power-off request
+     - ``mesh_small/reset_while_draining`` fails and is listed in
+       ``dv/known_failing.txt``. It resets tier 1 (``rst_n`` for 10 cycles)
+       on each cycle from 12 before to 11 after node 4 raises ``sleep`` on
+       the bond, 822 cycles after a read of its own slice. In the trial 828
+       cycles after that read, node 4 had already raised ``pctl_off_req``,
+       and it fell in cycle 36,738, before ``pctl_off_ack`` rose, one cycle
+       after the tier's reset pins were released (the tier's core reset
+       follows its pins). The power controller model flags this as a
+       break of the four-phase rule (P4, ``pctl_off_req`` falls only while
+       ``pctl_off_ack`` is 1). The specification also says that a tile reset
+       in the middle of the handshake leaves reset with ``pctl_off_req`` =
+       0, so the two rules disagree for a reset that lands before the
+       acknowledge, and the power controller's behavior in that case is
+       not specified. The run stops at that trial, so it prints no counts.
+       A probe of the same run over the 12 cycles up to the trial that
+       fails counted no ``reset_while_draining``, because node 4's
+       neighbors are already Off when it drains. The run therefore does not
+       reach the rule it names either, and no run reaches it. A neighbor
+       that stays awake through the drain without sending node 4 a cost
+       entry is needed, which the tier's common ``OFF_THRESHOLD`` does not
+       allow with traffic alone.
    * - Power-off across the bond
      - The two-router cases run across the bond in ``dv/unit/tile_stack``
        with both tiers on one clock only. On the mesh, the ``pwr_phase``
@@ -223,9 +261,15 @@ Weaknesses found and not yet fixed
        window. The mesh sweep sees the commit only through ``pwr_state_o``
        and ``pctl_off_req``. Both pass at 2x2x4.
    * - Horizontal handshake at the top level
-     - The mesh testbench checks ``sleep`` and ``hold`` only on the bond,
-       because the horizontal links are inside the tier, so rules P2 and
-       P3 on horizontal links are not checked there.
+     - ``bn_tier_link_chk`` judges rules P2 and P3 and the credit rules on
+       every horizontal link from the nets between the two tiles, in every
+       build that contains a tier. P3 is checked link by link, as the order
+       of ``sleep`` and the far ``hold``, which implies the rule for every
+       ``hold`` only because one ``sleep`` drives every link of a router.
+       P4 is judged at the tier ports against the bond ``hold`` only.
+       Every ``mesh_small`` run passes with these checks, and the tile
+       testbenches pass with the same two P3 assertions in the tile's own
+       bind. The 4x4x4 mesh was not run with them.
    * - Tile power
      - ``make power`` gives 65.7 mW for one tile at 5 % load, but only the
        tile's ports and a few nets (5,354 of 851,139 pins) take their

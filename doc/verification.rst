@@ -1305,6 +1305,128 @@ Other top-level testbenches
        reset pass, a ready held high in reset is flagged
      - R
 
+Bound checkers at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every build that contains routers binds the same checkers: ``bn_flow_chk``
+to every ``bn_router`` (section Formal proofs), the tile's own link and
+handshake checkers to every ``bn_tile``, and ``bn_tier_link_chk`` to every
+``bn_tier``. The last is bound by ``rtl/chk/bn_flow_binds.sv`` and judges
+each horizontal link from the nets between the two tiles, with one
+``bn_tier_link_pair_chk`` per pair of neighbors. Each direction gets a
+``bn_link_chk`` (credits and packets, restarted while the sender's ``alive``
+or the receiver's ``ready`` is low) and a ``bn_hold_chk`` for the sleep and
+hold rules:
+
+* ``hold`` rises only after the far ``sleep`` has risen and falls only
+  after it has fallen, and nothing is sent while ``hold`` is 1 (P2).
+* ``sleep`` rises only while the far ``hold`` reads 0 and falls only while
+  it reads 1 (P3).
+* No credit is returned to a router whose ``alive`` has been low for two
+  cycles.
+
+In the ``mesh`` and ``mesh_small`` builds the tier is built around the tile
+library, so these checkers are compiled into the testbench, and the tile's
+own checkers into the library.
+
+Each flow checker counts the link-down and power-off events that reach its
+rules in one table for the whole run, through the DPI-C functions in
+``dv/common/bn_chk_count.cpp``. A table inside the checker would not do,
+because the tile library and the testbench around it are separate models.
+At the end of every mesh run the testbench prints one line per rule
+(``flow checker: <rule> reached N times``), and a run that names rules in
+``+flow_rules`` fails a check for each of them that was never reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Count
+     - Event
+   * - ``no_flit_down``
+     - A receiver's ``ready`` falls on a horizontal or Local output while the
+       router runs
+   * - ``no_credit_down``
+     - A sender's ``alive`` falls on a horizontal or Local input while the
+       router runs
+   * - ``off_out_home``, ``off_in_home``
+     - A horizontal neighbor's ``ready`` or ``alive`` falls while it reads
+       ``sleep`` = 1 and the router runs (a power-off)
+   * - ``reset_while_draining``
+     - The router's reset begins while a horizontal link is up, its
+       neighbor reads ``sleep`` = 1 and the router's own ``sleep`` is not
+       answered
+
+The ``mesh_small`` power-off runs and the review runs that power routers off
+name all four rules of ``bn_flow_chk``, except ``drain_abort_writes``. The
+reset runs name none. In them no horizontal link fell while its router ran
+(every count was 0), because a tier reset takes the horizontal links down
+with the routers of the tier. ``reset_while_draining`` names
+``reset_while_draining``. It sets ``OFF_THRESHOLD`` to 800 in tier 1 only
+and finds from a calibration read the cycle in which node 4 raises
+``sleep`` on the bond. It then resets tier 1 on each of 24 cycles around
+that edge, each time after node 4 has been Off and read its own slice
+again, and finally runs traffic on every initiator.
+
+The counts below are from one ``make test`` run of the ``mesh_small`` list
+(``TESTS=mesh_small``). In every run each power-off was seen on the output
+and on the input of the same link in one cycle, so the four counts of
+``bn_flow_chk`` were equal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Run (``mesh_small``)
+     - Each rule of ``bn_flow_chk``
+     - ``reset_while_draining``
+   * - ``pwr_wake_off``
+     - 3
+     - 0
+   * - ``pwr_off_path``
+     - 13
+     - 0
+   * - ``pwr_random_off``
+     - 15
+     - 0
+   * - ``pwr_reset_off``
+     - 19
+     - 0
+   * - ``pwr_commit_off``
+     - 12
+     - 0
+   * - ``pwr_stale_hold``
+     - 10
+     - 0
+   * - ``pwr_phase_half``, ``pwr_phase_sweep_a`` to ``_c``,
+       ``pwr_phase_drift_fwd``, ``pwr_phase_drift_back``
+     - 20, 30, 26, 25, 23, 26
+     - 0
+   * - ``pwr_reset_first_off_rst``, ``_off_por``, ``_off_all``
+     - 22, 17, 17
+     - 0
+   * - ``pwr_reset_first_waking_rst``, ``_waking_por``, ``_waking_all``
+     - 23, 12, 22
+     - 0
+   * - ``mode_write_off``
+     - 21
+     - 0
+   * - ``reset_beside_off``
+     - 3
+     - 0
+   * - ``reset_while_draining``
+     - fails before its counts are printed (known failing)
+     - 0 in a probe over 12 of its cycles
+   * - Every other run, the reset runs among them
+     - 0
+     - 0
+
+A router beside a neighbor that powers off sees the link fall only if its
+own clock runs at that time or the change ungates it, so a run in which
+neighbors power off in the same cycle counts fewer events than power-offs.
+``drain_abort_writes`` powers off only tier 1, whose routers go off
+together, and counts none.
+
 Power management
 ----------------
 
@@ -1635,6 +1757,52 @@ The runs for the design review of the power-off handshake are in
        tier 1 is Off, every tier must leave recovery with tier 1 still Off,
        and traffic from every initiator then completes.
      - R
+
+The run for review finding DR-17 is in
+``dv/top/mesh/tb_mesh_scn_dr17.svh`` and runs on both meshes in every
+landing (``dr17_woken_pick``). It takes the first source whose admissible set
+from Local toward the node one step east or north and one tier up holds
+that step and Up, with the step as the fixed pick (the routing model
+decides). ``OFF_THRESHOLD`` is lowered in the source's tier only, so that
+tier powers off while the tier above stays awake. The testbench reads the
+tier's nets between the tiles and the bond outputs, so it sees the source's
+``wake`` toward its fixed pick, whether the fixed pick and the router above
+read asleep (``sleep`` = 1 or the link not up), and each router's routed
+flits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Case
+     - Checks
+     - Items
+   * - Fixed pick being woken
+     - A one-beat write to the destination wakes the source, takes the
+       fixed pick and waits for it, so the source drives ``wake`` toward
+       it. A read to the destination is then accepted at the source. In
+       each of the 5 cycles from its AR handshake, within which the NI must
+       write its head into the router, the fixed pick must read asleep with
+       ``wake`` high and the router above awake. The fixed pick is then
+       asleep but being woken, so it is not the worst choice, and its copy
+       holds the hop count, which the router above cannot beat. The router
+       above must route no flit before the read reaches the destination
+       slice.
+     - DR-17
+   * - Fixed pick asleep and not woken
+     - Once the tier is Off again, a read of the source's own slice wakes
+       the source, and a read to the destination follows. The fixed pick
+       must read asleep with ``wake`` low in those 5 cycles, the router
+       above must route the read, and the fixed pick must still be Off when
+       the read reaches the slice.
+     - DR-17
+
+The slices answer writes after 200 cycles, so that the write's response
+cannot pass the router above before the read reaches its slice, and the
+power controller models take 60 cycles, so that the fixed pick is still
+waking when the read is selected. On the 2x2x4 mesh the source is node 0
+and the fixed pick East (node 1). The router above routed 0 flits in the
+woken case and 1 in the sleeping case. The 4x4x4 run has not been made.
 
 Offered load counts every flit that the NIs inject, requests and
 responses, per node and cycle. Reads and writes of AxLEN 0 to 7 both carry
@@ -1975,9 +2143,17 @@ the router's own counters:
   only at the router's own reset. Note that the link reset drops the
   vertical link's ``ready`` ``RST_LEAD`` cycles before the router's reset,
   and the router may still send on Up and Down in that window.
-* When a horizontal neighbor goes off (``ready`` or ``alive`` falls while
-  it reads ``sleep`` = 1), every credit must be home in both directions
-  (``off_out_home``, ``off_in_home``).
+* Every link of a tier resets with the router, so a horizontal link that
+  goes down while the router runs belongs to a neighbor that powers off.
+  That neighbor drops ``ready`` and ``alive`` while it reads ``sleep`` = 1
+  (``down_by_off``), and every credit must then be home in both directions
+  (``off_out_home``, ``off_in_home``). A tier reset that catches a neighbor
+  while it drains is seen only as the router's own reset. The specification
+  makes no claim about that neighbor's credits, and the ledgers restart
+  with the router. The checker counts such a reset when it begins while a
+  horizontal link is up and the neighbor reads ``sleep`` = 1. It leaves out
+  the reset that ends the router's own power-off, during which every
+  neighbor's ``hold`` toward the router still reads 1.
 
 ``rsp_progress`` requires a response flit to leave within 16 cycles while
 response flits are inside, every response packet inside has fully entered,

@@ -206,8 +206,7 @@ Weaknesses found and not yet fixed
        ``pctl_off_ack`` is 1). The specification also says that a tile reset
        in the middle of the handshake leaves reset with ``pctl_off_req`` =
        0, so the two rules disagree for a reset that lands before the
-       acknowledge, and the power controller's behavior in that case is
-       not specified. The run stops at that trial, so it prints no counts.
+       acknowledge. The run stops at that trial, so it prints no counts.
        A probe of the same run over the 12 cycles up to the trial that
        fails counted no ``reset_while_draining``, because node 4's
        neighbors are already Off when it drains. The run therefore does not

@@ -1369,7 +1369,9 @@ that edge, each time after node 4 has been Off and read its own slice
 again, and finally runs traffic on every initiator.
 
 The counts below are from one ``make test`` run of the ``mesh_small`` list
-(``TESTS=mesh_small``). In every run each power-off was seen on the output
+(``TESTS=mesh_small``). ``dr17_woken_pick``, ``reset_while_draining``,
+``drain_abort_writes`` and the three ``rinit_`` runs were run again on a
+second build after their scenarios changed. In every run each power-off was seen on the output
 and on the input of the same link in one cycle, so the four counts of
 ``bn_flow_chk`` were equal.
 
@@ -1412,6 +1414,9 @@ and on the input of the same link in one cycle, so the four counts of
      - 21
      - 0
    * - ``reset_beside_off``
+     - 3
+     - 0
+   * - ``dr17_woken_pick`` (names none)
      - 3
      - 0
    * - ``reset_while_draining``

@@ -17,7 +17,8 @@ and the gap is listed in ``doc/known_issues.rst``.
 Every test named below is a line of a ``tests.txt`` or ``tests_full.txt``
 list. On this tree the unit testbenches and the ``mesh_small`` list were
 run with ``make test`` (``TESTS`` set to the testbench names) and pass,
-apart from vlink ``loop_drift``, which is known failing. The 4x4x4 list
+apart from vlink ``loop_drift`` and mesh_small ``reset_while_draining``,
+which are known failing. The 4x4x4 list
 (``dv/top/mesh/tests.txt``), the tests marked full, ``noc_elab_full``, the
 Murphi runs (``make model``), ``make synth``, ``make pnr`` and ``make formal``
 were not run on this tree, so the rows that name them rest on the results

@@ -135,9 +135,9 @@ Weaknesses found and not yet fixed
        the router. Every ``mesh_small`` run and every unit testbench with
        routers ran with the checker in its current form. The 4x4x4 mesh was
        not run with it, because its build waited for the machine's 4x4x4
-       build lock until the work stopped. ``noc``, ``noc_elab`` and
-       ``noc_elab_full`` were elaborated with slang with the checkers bound
-       and were not run. ``make coverage`` was not run with the new cover
+       build lock until the work stopped. The seven ``noc_elab`` runs pass
+       with the checkers bound. ``noc`` and ``noc_elab_full`` were
+       elaborated with slang with the checkers bound and were not run. ``make coverage`` was not run with the new cover
        properties.
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set

@@ -16,5 +16,9 @@ rtl/chk/bn_cost_chk.sv
 rtl/chk/bn_pwr_chk.sv
 rtl/chk/bn_hold_chk.sv
 rtl/chk/bn_flow_chk.sv
+rtl/chk/bn_class_chk.sv
+rtl/chk/bn_credit_chk.sv
+rtl/chk/bn_credit_out_chk.sv
+rtl/chk/bn_vlink_fill_chk.sv
 rtl/chk/bn_binds.sv
 rtl/chk/bn_flow_binds.sv

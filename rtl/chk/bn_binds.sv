@@ -218,3 +218,48 @@ bind bn_tile bn_hold_chk u_tgt_hold_chk (
     .sent     (tgt_to_router.valid),
     .credit   (router_to_tgt.credit != '0)
 );
+
+bind bn_router bn_class_chk u_bn_class_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(tx_valid),
+    .vc   (tx_vc),
+    .flit (tx_flit)
+);
+
+bind bn_vlink_tx bn_vlink_fill_chk u_bn_vlink_fill_chk (
+    .clk      (aon_clk),
+    .rst_n    (rst_n),
+    .up       (up_i),
+    .wptr     (wptr),
+    .rptr_sync(rptr_sync)
+);
+
+bind bn_inport bn_credit_chk #(
+    .DEPTH(DEPTH)
+) u_bn_credit_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .credit    (credit_o),
+    .write     (vc_write),
+    .restart   (restart_i),
+    .count     (count_q),
+    .owed      (owed_q),
+    .credit_reg(credit_q)
+);
+
+bind bn_xbar_out bn_credit_out_chk #(
+    .VERT_OUT_UNREG(VERT_OUT_UNREG)
+) u_bn_credit_out_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ready    (ready_i),
+    .credit   (credit_i),
+    .out_valid(out_valid_o),
+    .out_vc   (out_vc_o),
+    .count    (count_q),
+    .s2_valid (s2_valid_q),
+    .s2_vc    (s2_vc_q),
+    .reg_valid(out_valid_q),
+    .reg_vc   (out_vc_q)
+);

@@ -20,6 +20,10 @@ rtl/chk/bn_xbar_out_chk.sv
 rtl/chk/bn_cost_chk.sv
 rtl/chk/bn_flow_chk.sv
 rtl/chk/bn_flow_binds.sv
+rtl/chk/bn_class_chk.sv
+rtl/chk/bn_credit_chk.sv
+rtl/chk/bn_credit_out_chk.sv
+rtl/chk/bn_binds.sv
 dv/common/bn_dv_pkg.sv
 dv/model/bn_route_model_pkg.sv
 dv/model/bn_cost_model_pkg.sv

@@ -8,5 +8,7 @@ rtl/vlink/bn_vlink_rx.sv
 rtl/vlink/bn_vlink.sv
 rtl/chk/bn_sync2_chk.sv
 rtl/chk/bn_vlink_chk.sv
+rtl/chk/bn_vlink_fill_chk.sv
+rtl/chk/bn_binds.sv
 dv/common/bn_dv_pkg.sv
 dv/unit/vlink/tb_vlink.sv

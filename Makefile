@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 JOBS ?= 4
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab coverage formal synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
+.PHONY: ci lint test test-full elab coverage formal formal-full synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
 
 # Run the CI targets side by side, so that the short ones overlap the long top-level builds
 ci:
@@ -27,6 +27,9 @@ coverage:
 
 formal:
 	scripts/formal.sh
+
+formal-full:
+	FORMAL_LIST=dv/formal/proofs_full.txt scripts/formal.sh
 
 synth:
 	syn/synth.sh

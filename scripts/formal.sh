@@ -5,14 +5,14 @@ set -u -o pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
 build_dir=${BUILD_DIR:-build}/formal
-list=dv/formal/proofs.txt
+list=${FORMAL_LIST:-dv/formal/proofs.txt}
 known_file=dv/known_failing.txt
 jobs=${FORMAL_JOBS:-3}
 export TMPDIR=/tmp
 
 # Require SymbiYosys, Yosys and every solver the proofs use
 missing=0
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2; do
   if ! command -v "$tool" >/dev/null; then
     echo "ERROR: $tool is not on PATH; the proofs cannot run without it"
     missing=1
@@ -78,6 +78,9 @@ for proof in "${proofs[@]}"; do
   key=formal/$name
   read -r verdict seconds <"$build_dir/$name.result" 2>/dev/null || verdict="ERROR"
   depth=$(grep -m1 -oE "depth [0-9]+" "$build_dir/$name/config.sby" 2>/dev/null || true)
+  if grep -qx "mode prove" "$build_dir/$name/config.sby" 2>/dev/null; then
+    depth="unbounded"
+  fi
   if [ "$verdict" = PASS ]; then
     pass=$((pass + 1))
     echo "PASS   $key (${depth:-no depth}, ${seconds}s)"

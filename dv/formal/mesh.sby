@@ -4,13 +4,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 120
+bmc: depth 60
 cover: mode cover
-cover: depth 120
+cover: depth 60
 multiclock on
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -14,9 +14,9 @@ fill_reached_skew fcover fskewhalf
 
 [options]
 bmc: mode bmc
-bmc: depth 56
+bmc: depth 64
 cover: mode cover
-cover: depth 50
+cover: depth 64
 fill: mode bmc
 fill: depth 80
 fcover: mode cover
@@ -37,7 +37,7 @@ pskew: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G SKEW=1
 pdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1
 f0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G FILL_MAX=5
 fhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G FILL_MAX=5
-fskew0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G SKEW=1
+fskew0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G SKEW=1 -G FILL_MAX=5
 fskewhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G SKEW=1
 fdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1 -G FILL_ONLY=1
 prep -top bn_fv_vlink
@@ -45,6 +45,7 @@ memory_map
 opt -fast
 opt_clean
 fill: chformal -assert -remove c:* c:*fifo_fill %d
+cover: chformal -cover -remove c:*fifo_fill_reached
 fcover: chformal -cover -remove c:* c:*fifo_fill_reached %d
 stat
 

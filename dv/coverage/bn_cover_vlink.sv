@@ -1,7 +1,9 @@
 // Vertical FIFO cover point
 
 module bn_cover_vlink #(
-    parameter int unsigned FILL_W = 4
+    parameter int unsigned FILL_W = 4,
+    // Largest occupancy the sender can see, from the link pair proof (vlink.sby fill_skew_half)
+    parameter int unsigned FILL_MAX = 6
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -10,7 +12,6 @@ module bn_cover_vlink #(
 );
 
   cp_lk_05 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      link_up && (fill == FILL_W'(bn_pkg::VLINK_FIFO_DEPTH)));
+  cover property (@(posedge clk) disable iff (!rst_n) link_up && (fill == FILL_W'(FILL_MAX)));
 
 endmodule

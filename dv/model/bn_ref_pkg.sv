@@ -66,6 +66,8 @@ package bn_ref_pkg;
     int unsigned       pre_reset_gen;
     bit                landed_late;
     time               t_done;
+    time               t_performed;
+    bn_ref_rec         overtaken_by;
     bn_axi_txn         slice_match;
     data_t             r_data        [$];
     logic        [1:0] r_resp        [$];
@@ -86,6 +88,20 @@ package bn_ref_pkg;
     string           first_error;
     int unsigned     max_error_prints;
 
+    // Reset events, recovery exits and the writes a reset event found unperformed
+    time             period;
+    bit              own_recovery      [NUM_NODES / TILES_PER_TIER];
+    time             event_time        [int unsigned];
+    time             event_release     [int unsigned];
+    time             exit_times        [$];
+    bn_ref_rec       exposed_writes    [$];
+    int unsigned     late_allowed;
+    int unsigned     late_faults;
+
+    // Requests kept for a scenario that judges them itself
+    bit              keep_accepted;
+    bn_ref_rec       accepted          [$];
+
     // Counters for the summary
     int unsigned     reads_done;
     int unsigned     writes_done;
@@ -103,6 +119,12 @@ package bn_ref_pkg;
     function new(bn_ref_axi m);
       model = m;
       max_error_prints = 20;
+      period = 2500;
+      event_time[0] = 0;
+    endfunction
+
+    function longint unsigned cycle_of(time t);
+      return longint'(t / period);
     endfunction
 
     function void error(string msg);
@@ -130,11 +152,18 @@ package bn_ref_pkg;
       r.txn = t;
       r.kind = model.classify(t, r.either);
       r.target = model.target(t.addr);
-      r.exposed = resets_active != 0;
+      r.exposed = resets_active != 0 && !own_recovery[t.node/TILES_PER_TIER];
       r.issue_gen = reset_events;
+      if (keep_accepted) accepted.push_back(r);
       if (t.write) begin
         wr_open[t.node][t.id].push_back(r);
         if (r.kind == EXPECT_NETWORK) wr_candidates[r.target].push_back(r);
+
+        // A write accepted while a reset is active may be injected before its NI sees the event
+        if (r.exposed && r.kind == EXPECT_NETWORK) begin
+          r.pre_reset_gen = reset_events;
+          exposed_writes.push_back(r);
+        end
       end else begin
         rd_open[t.node][t.id].push_back(r);
       end
@@ -389,6 +418,7 @@ package bn_ref_pkg;
       r = wr_candidates[s.node][found];
       wr_candidates[s.node].delete(found);
       r.slice_match = s;
+      r.t_performed = $time;
       r.partial = partial;
       if (partial) partial_seen++;
       if (r.completed)
@@ -425,6 +455,11 @@ package bn_ref_pkg;
                 ));
           break;
         end
+
+        // An older write that a reset event found unperformed is judged once its answer is known
+        if (e.txn.node == r.txn.node && e.txn.id == r.txn.id && e.txn.t_start < r.txn.t_start &&
+            e.exposed && !e.dropped && !r.dropped && e.overtaken_by == null)
+          e.overtaken_by = r;
       end
     endfunction
 
@@ -432,6 +467,8 @@ package bn_ref_pkg;
     function void reset_begin(int unsigned first_node, int unsigned count);
       resets_active++;
       reset_events++;
+      event_time[reset_events] = $time;
+      own_recovery = '{default: 1'b0};
       for (int n = 0; n < NUM_NODES; n++) begin
         for (int i = 0; i < NUM_IDS; i++) begin
           foreach (wr_open[n][i][k]) wr_open[n][i][k].exposed = 1'b1;
@@ -439,8 +476,10 @@ package bn_ref_pkg;
         end
         foreach (wr_candidates[n][k]) begin
           wr_candidates[n][k].exposed = 1'b1;
-          if (wr_candidates[n][k].pre_reset_gen == 0)
+          if (wr_candidates[n][k].pre_reset_gen == 0) begin
             wr_candidates[n][k].pre_reset_gen = reset_events;
+            exposed_writes.push_back(wr_candidates[n][k]);
+          end
         end
       end
       for (int n = int'(first_node); n < int'(first_node + count); n++) begin
@@ -459,8 +498,104 @@ package bn_ref_pkg;
       end
     endfunction
 
+    // A tier's reset pins are both high again. Its own requests from now on cannot have been
+    // injected before it entered recovery, so they are not exposed.
+    function void tier_released(int unsigned first_node);
+      own_recovery[first_node/TILES_PER_TIER] = 1'b1;
+    endfunction
+
     function void reset_end();
       if (resets_active != 0) resets_active--;
+      if (resets_active == 0)
+        foreach (event_time[g]) if (!event_release.exists(g)) event_release[g] = $time;
+    endfunction
+
+    // Some tier reported on the bond that it has left recovery
+    function void recovery_exit(time t);
+      if (exit_times.size() == 0 || exit_times[$] < event_time[reset_events])
+        $display("%0t cycle %0d: first exit from recovery reported on the bond", t, cycle_of(t));
+      exit_times.push_back(t);
+    endfunction
+
+    function time exit_after(time t);
+      foreach (exit_times[i]) if (exit_times[i] > t) return exit_times[i];
+      return 0;
+    endfunction
+
+    function void late_note(string msg);
+      late_allowed++;
+      if (late_allowed <= max_error_prints) $display("%0t scoreboard: %s", $time, msg);
+    endfunction
+
+    function void late_fault(string msg);
+      late_faults++;
+      error(msg);
+    endfunction
+
+    // Judge every write that a reset event found unperformed, by how it was answered and when it
+    // was performed. Every tier is in recovery from the time the reset tier leaves reset until the
+    // first exit that the bond reports. The reset tier leaves reset no earlier than three cycles
+    // after its pins rise, and after a short pulse the sequencer's hold keeps it in reset for about
+    // 20 cycles from the fall, so the window starts at the later of 3 cycles after the rise and 24
+    // after the fall.
+    function void judge_reset_writes();
+      foreach (exposed_writes[i]) begin
+        bn_ref_rec r;
+        time t_event;
+        time t_release;
+        time t_exit;
+        bit performed;
+        bit passed;
+        bit aborted;
+        bit after_exit;
+        bit in_recovery;
+        string what;
+        r = exposed_writes[i];
+        t_event = event_time[r.pre_reset_gen];
+        t_release = event_release.exists(r.pre_reset_gen) ? event_release[r.pre_reset_gen] : 0;
+        t_exit = exit_after(t_release != 0 ? t_release : t_event);
+        performed = r.slice_match != null;
+        passed = r.completed && performed && !r.partial && r.txn.resp[0] == r.slice_match.resp[0];
+        aborted = r.completed && !passed && r.txn.resp[0] == RESP_SLVERR;
+        after_exit = performed && t_exit != 0 && r.t_performed > t_exit;
+        in_recovery = performed && t_release != 0 && r.t_performed > t_release + 3 * period &&
+            r.t_performed > t_event + 24 * period &&
+            (t_exit == 0 || r.t_performed <= t_exit);
+        what = $sformatf(
+            "%s (reset event %0d at cycle %0d, pins released at cycle %0d, first exit from recovery at cycle %0d, performed at cycle %0d, answered at cycle %0d)",
+            r.txn.describe(), r.pre_reset_gen, cycle_of(t_event), cycle_of(t_release),
+            cycle_of(t_exit), performed ? cycle_of(r.t_performed) : 0,
+            r.completed ? cycle_of(r.t_done) : 0);
+        if (r.dropped) begin
+          if (after_exit)
+            late_fault({what, ": dropped by its own tier's reset but performed after recovery ",
+                        "ended, when the network must have been quiet (Recovery, step 4)"});
+        end else if (aborted) begin
+          if (after_exit)
+            late_fault({what, ": answered SLVERR as aborted but performed after recovery ended, ",
+                        "when the network must have been quiet (Recovery, step 4)"});
+        end else if (passed && r.txn.resp[0] != RESP_OKAY) begin
+          if (after_exit || r.landed_late)
+            late_note({what, ": performed after recovery with the slice's own error, allowed ",
+                       "as a write held in its NI through recovery whose slice error is passed ",
+                       "through (Recovery, steps 2 and 5; Errors, slice SLVERR or DECERR)"});
+        end else if (passed) begin
+          if (in_recovery)
+            late_fault({what, ": answered OKAY but performed while every tier was in recovery. ",
+                        "A write injected before recovery is aborted (Recovery, step 3), and a ",
+                        "held one is injected only after recovery (Recovery, step 2)"});
+          else if (after_exit && r.landed_late)
+            late_note({what, ": performed after a write issued once the reset ended, allowed as ",
+                       "a write held in its NI through recovery, whose order against other ",
+                       "writes is free (Recovery, steps 2 and 5; Ordering)"});
+        end
+        if (r.overtaken_by != null && passed && r.overtaken_by.completed &&
+            r.overtaken_by.slice_match != null && !r.overtaken_by.partial &&
+            r.overtaken_by.txn.resp[0] == r.overtaken_by.slice_match.resp[0])
+          late_fault({what, $sformatf(
+                      ": performed after a newer write of the same ID (%s), and both were answered by the slice (Ordering, writes of one ID from one initiator to one target)",
+                      r.overtaken_by.txn.describe())});
+      end
     endfunction
 
     function int unsigned open_count();
@@ -504,6 +639,12 @@ package bn_ref_pkg;
     // End of test: everything answered, every slice read explained
     function void final_check();
       int unsigned unclaimed;
+      if (check_late_writes) begin
+        judge_reset_writes();
+        $display(
+            "scoreboard: %0d writes unperformed at a reset event, %0d exits from recovery seen; %0d late writes allowed by a rule, %0d faults",
+            exposed_writes.size(), exit_times.size(), late_allowed, late_faults);
+      end
       for (int n = 0; n < NUM_NODES; n++) begin
         for (int i = 0; i < NUM_IDS; i++) begin
           if (wr_open[n][i].size() != 0)

@@ -987,6 +987,7 @@ module tb_mesh
 `include "tb_mesh_scn_sat.svh"
 `include "tb_mesh_scn_acc.svh"
 `include "tb_mesh_scn_review.svh"
+`include "tb_mesh_scn_reset.svh"
 
   // Hold assertions until power-on reset
   // From random initial state the reset synchronizers start random too, so every assertion stays
@@ -1021,7 +1022,8 @@ module tb_mesh
     test_rng = new(longint'(plusarg_uint("seed", 1)) + 64'd77);
     model = new(MAP_BASE, MESH_X, MESH_Y, MESH_Z);
     sb = new(model);
-    sb.check_late_writes = plusarg_uint("check_late_writes", 0) != 0;
+    sb.check_late_writes = plusarg_uint("check_late_writes", 1) != 0;
+    sb.period = PERIOD;
     observer = sb;
     finished = 1'b0;
     checks_failed = 0;
@@ -1038,9 +1040,13 @@ module tb_mesh
 
     // Power-on reset of the whole stack
     wait_cycles(10);
-    #(PERIOD / 3);
-    por_n = '1;
-    rst_n = '1;
+    if (scenario == "reset_skew") begin
+      reset_skew_poweron();
+    end else begin
+      #(PERIOD / 3);
+      por_n = '1;
+      rst_n = '1;
+    end
 
     case (scenario)
       "random": run_random();
@@ -1063,6 +1069,7 @@ module tb_mesh
         if (!found) run_sat_scenario(scenario, found);
         if (!found) run_acc_scenario(scenario, found);
         if (!found) run_review_scenario(scenario, found);
+        if (!found) run_reset_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

@@ -164,6 +164,22 @@ Weaknesses found and not yet fixed
        ``recover_poweron`` and ``recover_poweron_seq`` runs power the stack up
        in 63 release orders and spacings and find no second entry into
        recovery.
+       The ``reset_skew`` runs release ``por_n`` and ``rst_n`` at the tier
+       ports one cycle at a time around the alignment, with every initiator
+       of the reset tiers presenting requests from its first cycle after
+       reset, and require OKAY for every request taken in each port's first
+       open cycle (see the Verification Plan, section Mesh). On this tree
+       every such request was answered OKAY with its data, at all 114 points
+       of the twelve ``mesh_small`` runs (2,516 requests taken in a first
+       open cycle). The three ``mesh`` runs were not run, because the
+       4x4x4 build did not get the build lock in time. The ports open 21
+       rising edges after ``por_n`` rises, and 5 after an ``rst_n`` that
+       rises 16 cycles or more after ``por_n``, so the two holds end in the
+       same cycle at an offset of 16, which ``reset_skew_poweron_por_late``
+       passes through. No run
+       shows the fault, so no cause is claimed. A recovery edge inside the
+       initiator NI in the first open cycle is seen at the ports only if it
+       aborts or loses a request, and no run shows either.
    * - Selection mode after a lone ``por_n``
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
@@ -184,11 +200,21 @@ Weaknesses found and not yet fixed
        and ``pwr_stale_hold`` meets a new drain while the old ``hold`` is
        still crossing (PWR-03, PWR-10), but not at a chosen cycle.
    * - Late-write check after a reset
-     - ``+check_late_writes`` is set only in the local-recovery runs and the
-       4x4x4 reset runs. An earlier form that also judged writes still waiting in
-       their NI flagged such writes in the ``mesh_small`` tier reset runs,
-       and the narrowed form has not been run at 2x2x4. A write whose slice
-       answered SLVERR is not judged.
+     - The check is on in every mesh run. It also judges the writes still
+       waiting in their NI at the reset and the writes whose slice answered
+       with an error, by the rules in the Verification Plan (section Mesh),
+       and names the rule of each write that it allows. In the 29 runs of
+       the ``mesh_small`` list that apply a reset it judged 2,409 writes,
+       allowed 274 as held in their NI through recovery and found no fault.
+       None of those runs has slice errors, so the rule for a write whose
+       slice answered with an error was not reached there. The ``mesh``
+       list, whose reset runs have slice errors, was not run with the
+       extended check, because the 4x4x4 build did not get the build lock
+       in time. The testbench cannot see inside the NI, so it takes the
+       first rising ``held_busy`` on the bond as the end of recovery and a
+       write answered by its slice after that as held. An aborted write whose slice answered SLVERR and that lands
+       after recovery therefore cannot be told apart from a held one, and
+       is allowed.
    * - Register counter checks
      - Counter wrap at 2^32 is not reached in simulation, because software
        can only clear a counter. ``POISON_COUNT`` is checked only to be 0 in

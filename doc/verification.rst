@@ -770,14 +770,52 @@ have been aborted, so it is matched only on its beats up to the last one
 that is not SLVERR, and a read with only SLVERR beats claims no slice read.
 An SLVERR beat carries RDATA 0 whether the slice or the abort produced it,
 so it never identifies a slice read.
-With ``+check_late_writes=1`` it also checks that a write dropped or aborted
-by a reset event is never performed at its slice after a write that was
-issued once that reset had ended, which is the property of the
-``LOCAL_RECOVERY`` model fault. A write that was still waiting in its NI at
-the event is injected after recovery, and its order is free. The mesh reset
-and local-recovery runs set this option. The harness counts the
-reads and writes open at each initiator port, and every mesh run fails if
-any initiator has more than 32 of either kind open at once.
+A request is exposed to a reset event when it is open as a reset pin falls,
+or is taken by another tier before the event has reached every tier. Only an
+exposed request may be answered SLVERR for an abort. The Interface
+Specification bounds that time only by the reset tier leaving reset, so the
+``reset_skew`` runs end the exposure when the reset tier's ports open again.
+The other runs end it when the pins rise, which their pulses of 20 cycles or
+more make equivalent. A tier that leaves its own reset while another tier is
+still in reset is in recovery from its first cycle, so the requests it takes
+from then on are not exposed.
+
+The scoreboard also judges every write that a reset event found unperformed
+at its slice, including those still waiting in their NI. The testbench takes
+the first rising ``held_busy`` on any tier's bond status output after the
+reset pins rise as the end of recovery. Every tier is in recovery from three
+cycles after the last pin rises until then, because every reset pulse in the
+mesh runs outlasts the reset sequencer's hold. Each such write is judged by
+its answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Answer
+     - Fault when the write is performed at its slice
+   * - None, because its own tier was reset (dropped)
+     - After recovery ended, or after a write issued once the reset ended
+       (Recovery, step 4)
+   * - SLVERR that the slice did not give (aborted)
+     - After recovery ended, after a write issued once the reset ended, or
+       after its response (Recovery, step 4 and the rule below the steps)
+   * - The slice's OKAY
+     - While every tier was in recovery (Recovery, steps 2 and 3), or after
+       a newer write of the same ID from the same initiator that the slice
+       also answered (Ordering)
+   * - The slice's own error
+     - After a newer write of the same ID, as above
+
+A write answered by its slice and performed after recovery was held in its
+NI through recovery. It may land after writes issued once the reset ended,
+and the scoreboard prints each such write with the rules that allow it
+(Recovery, steps 2 and 5, with Ordering or Errors). The check is on in every
+mesh run, and ``+check_late_writes=0`` turns it off. The first part, a
+dropped or aborted write performed after a write issued once the reset
+ended, is the property of the ``LOCAL_RECOVERY`` model fault. The harness
+counts the reads and writes open at each initiator port, and every mesh run
+fails if any initiator has more than 32 of either kind open at once.
 
 .. list-table::
    :header-rows: 1
@@ -874,6 +912,21 @@ any initiator has more than 32 of either kind open at once.
      - R
    * - mesh_small ``reset_heavy_reads``
      - Reads between tiers 0 and 2 while tier 1 resets
+     - R
+   * - mesh_small ``reset_skew_*``, mesh ``reset_skew_*``
+     - Reset pins released at offsets swept one cycle at a time (one run
+       per sweep, one point per offset), with every initiator of the reset
+       tiers presenting requests from its first cycle after reset, no gaps,
+       and no slice errors, unmapped or over-long requests. The sweeps are
+       ``rst_n`` against ``por_n`` at power-on (-4 to 4 and 12 to 24
+       cycles), tier against tier (-3 to 3 cycles per tier), one tier
+       against the rest, the release 1 ps after and 1 ps before a clock
+       edge and at offset tier phases, pulses of 1 to 22 cycles, and
+       ``por_n`` and ``rst_n`` of one tier and of every tier in mid-traffic.
+       The testbench finds each port's first open cycle from its ready
+       outputs. Every request taken in that cycle must be answered OKAY,
+       since the Interface Specification (Resets, Reset inputs) holds it in
+       its slot until recovery ends, and the rest go through the scoreboard.
      - R
    * - mesh_small ``phase_half``, ``phase_sweep``, ``phase_drift``
      - Traffic at half a cycle, at swept phases and drifting

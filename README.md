@@ -83,6 +83,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle (36 to 51 with ramps of 3 to 20 cycles, 18 to an active tile); 668 cycles added to a read from node 0 to node 63 after a whole-mesh power-off | `make test`, tile_pwr/tile_off_fast and tile_off; `make test-full`, mesh/pwr_wake_off |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
+| Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | 2,516 requests at 114 release points on the 2x2x4 mesh, all OKAY with their data; the three 4x4x4 runs were not run on this tree | `make test`, mesh_small/reset_skew_* |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (958 of 968) and 99.3% of branches (663 of 668) over the unit testbenches and the 2x2x4 mesh | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |

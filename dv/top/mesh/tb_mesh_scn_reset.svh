@@ -28,10 +28,8 @@
   bit skew_use_por;
   int unsigned skew_frac;
   bit skew_watch;
-  time skew_released[MESH_Z];
   time skew_open[N];
   int unsigned skew_open_edge[N];
-  int unsigned skew_open_taken[N];
   int unsigned skew_failed_points;
   string skew_failed_list;
 
@@ -48,7 +46,6 @@
         if (s_arready[n] || s_awready[n]) begin
           skew_open[n] = $time;
           skew_open_edge[n] = edges;
-          skew_open_taken[n] = int'(s_arvalid[n] && s_arready[n]) + int'(s_awvalid[n] && s_awready[n]);
         end
       end
     end
@@ -103,8 +100,8 @@
     end
   endfunction
 
-  // Release each tier's pins at its offsets when asked, and tell the scoreboard once both are
-  // high. The event controls stay in static processes, because Verilator cannot evaluate an edge
+  // Release each tier's pins at its offsets when asked, and tell the scoreboard as they rise
+  // and as the ports open. The event controls stay in static processes, because Verilator cannot evaluate an edge
   // of a clock picked by a variable in a forked process.
   bit skew_go[MESH_Z];
   bit skew_tell;
@@ -126,7 +123,6 @@
             rst_n[z] = 1'b1;
           end
         join
-        skew_released[z] = $time;
         $display("%0t cycle %0d: tier %0d pins released", $time, cycle, z);
 
         // End the event for the scoreboard once the tier's ports open. After a short pulse the
@@ -154,11 +150,9 @@
   task automatic skew_release(bit tell_scoreboard);
     bit waiting;
     for (int z = 0; z < MESH_Z; z++) begin
-      skew_released[z] = 0;
       for (int n = z * T; n < (z + 1) * T; n++) begin
         skew_open[n] = 0;
         skew_open_edge[n] = 0;
-        skew_open_taken[n] = 0;
       end
     end
     skew_watch = 1'b1;

@@ -2,8 +2,6 @@
 
 # The flow reads the synthesis target from a line of exactly this form
 set clk_period 2500
-set io_max [expr {0.30 * $clk_period}]
-set io_min 20
 
 # Give a unit without a clock port (bn_route) a virtual clock, so its ports keep the same budgets
 set clock_ports [get_ports -quiet clk]
@@ -25,15 +23,89 @@ if {[llength $clock_ports] > 0 && [llength $register_clocks] > 0} {
   set reference [list -reference_pin [lindex $register_clocks 0]]
 }
 
-# Every port except the clock, with separate minimum and maximum delays
+# Find this block's rows in the budget table
+# The flow copies this file into its results folder, so the table is found beside the flow
+# configuration when there is one.
+if {[info exists ::env(DESIGN_CONFIG)]} {
+  set budget_file [file join [file dirname $::env(DESIGN_CONFIG)] budgets.tsv]
+} else {
+  set budget_file [file join [file dirname [info script]] budgets.tsv]
+}
+set block [expr {[info exists ::env(DESIGN_NICKNAME)] ? $::env(DESIGN_NICKNAME) : "bn_tile"}]
+set budget_rows [list]
+set table [open $budget_file r]
+foreach line [split [read $table] "\n"] {
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  set fields [split $line "\t"]
+  if {[lindex $fields 0] eq $block} {
+    lappend budget_rows $fields
+  }
+}
+close $table
+if {[llength $budget_rows] == 0} {
+  error "no port budgets for $block in $budget_file"
+}
+
+# Give every port except the clock its maximum and minimum delay
+# Named groups (a port, or a bit range such as credit_i[27:20]) come first, then a row named *
+# takes the remaining ports of its direction.
+proc bn_port_in_group {name group} {
+  if {$group eq "*" || $name eq $group} {
+    return 1
+  }
+  if {![regexp {^(.*)\[([0-9]+)\]$} $name -> base index]} {
+    return 0
+  }
+  if {$base eq $group} {
+    return 1
+  }
+  return [expr {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $group -> group_base high low]
+    && $base eq $group_base && $index >= $low && $index <= $high}]
+}
 set data_inputs [all_inputs]
 if {[llength $clock_ports] > 0} {
   set data_inputs [delete_from_list $data_inputs $clock_ports]
 }
-set_input_delay -max $io_max -clock clk {*}$reference $data_inputs
-set_input_delay -min $io_min -clock clk {*}$reference $data_inputs
-set_output_delay -max $io_max -clock clk {*}$reference [all_outputs]
-set_output_delay -min $io_min -clock clk {*}$reference [all_outputs]
+set pending(input) $data_inputs
+set pending(output) [all_outputs]
+foreach pass {named rest} {
+  foreach row $budget_rows {
+    lassign $row unit group direction delay_max delay_min
+    if {($group eq "*") != ($pass eq "rest")} {
+      continue
+    }
+    set ports [list]
+    set others [list]
+    foreach port $pending($direction) {
+      if {[bn_port_in_group [get_full_name $port] $group]} {
+        lappend ports $port
+      } else {
+        lappend others $port
+      }
+    }
+    if {[llength $ports] == 0} {
+      if {$group ne "*"} {
+        error "budget group $group ($direction) matches no port of $block"
+      }
+      continue
+    }
+    if {$direction eq "input"} {
+      set_input_delay -max $delay_max -clock clk {*}$reference $ports
+      set_input_delay -min $delay_min -clock clk {*}$reference $ports
+    } else {
+      set_output_delay -max $delay_max -clock clk {*}$reference $ports
+      set_output_delay -min $delay_min -clock clk {*}$reference $ports
+    }
+    set pending($direction) $others
+  }
+}
+foreach direction {input output} {
+  if {[llength $pending($direction)] > 0} {
+    error "no budget for $block $direction [get_full_name [lindex $pending($direction) 0]]"
+  }
+}
 
 # The bond ports keep these budgets without an exception. The far tier's read pointer
 # (up_bwd_i, down_bwd_i) selects the crossing FIFO entry that the far tier captures one of its

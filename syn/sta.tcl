@@ -1,4 +1,4 @@
-# Slow-corner timing of the synthesized tile, data pins only
+# Slow-corner timing of the synthesized tile or tier, data pins only
 
 set nldm $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach lib [lsort [glob $nldm/asap7sc7p5t_*_RVT_SS_nldm_*]] {
@@ -8,12 +8,16 @@ foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
   read_liberty $nldm/$macro.lib
 }
 
+foreach model [expr {[info exists ::env(MODELS)] ? $::env(MODELS) : ""}] {
+  read_liberty $model
+}
+
 read_verilog $::env(NETLIST)
-link_design bn_tile
+link_design $::env(TOP)
 read_sdc $::env(SDC)
 
 # Leave out the reset nets, which are not buffered until placement
-set_false_path -from [get_ports {por_n rst_link_n rst_n}]
+set_false_path -from [get_ports -quiet {por_n rst_link_n rst_n}]
 
 # List the ten worst paths, then the ten worst between registers and each worst in full
 puts "ten worst setup paths"
@@ -39,4 +43,9 @@ check_setup -verbose -unconstrained_endpoints -no_clock -loops
 report_worst_slack -max -digits 1
 report_wns -digits 1
 report_tns -digits 1
+
+# Write a timing model of the block for the level above
+if {[info exists ::env(MODEL)]} {
+  write_timing_model -library_name $::env(TOP)_model -cell_name $::env(TOP) $::env(MODEL)
+}
 puts BN_STA_DONE

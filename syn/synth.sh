@@ -13,53 +13,146 @@ if [ ! -f "$flow/Makefile" ]; then
   exit 1
 fi
 
-# Run the flow's synthesis step on one top, up to the given goal
+# Run the flow's synthesis step on one top in its own folder, up to the given goal
 run_flow() {
-  local top=$1 goal=$2 dir=$work/$1
-  shift 2
+  local name=$1 top=$2 goal=$3 dir=$work/$1
+  shift 3
   mkdir -p "$dir"
-  echo "synth  $top with the OpenROAD flow (log $dir/flow.log)"
+  echo "synth  $name ($top) with the OpenROAD flow, goal $(basename "$goal") (log $dir/flow.log)"
   if ! make -C "$dir" -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$dir" \
-      BN_TOP="$top" "$@" "$goal" >"$dir/flow.log" 2>&1; then
+      BN_TOP="$top" "$@" "$goal" >>"$dir/flow.log" 2>&1; then
     tail -30 "$dir/flow.log"
-    echo "synth  FAILED $top"
+    echo "synth  FAILED $name"
     exit 1
   fi
-  if [ ! -f "$dir/results/asap7/$top/base/1_2_yosys.v" ] \
-      || [ ! -f "$dir/reports/asap7/$top/base/synth_stat.txt" ]; then
-    echo "synth  FAILED $top: no netlist or statistics"
+  if [ "$goal" = synth ] && { [ ! -f "$dir/results/asap7/$top/base/1_2_yosys.v" ] \
+      || [ ! -f "$dir/reports/asap7/$top/base/synth_stat.txt" ]; }; then
+    echo "synth  FAILED $name: no netlist or statistics"
+    exit 1
+  elif [ "$goal" != synth ] && [ ! -f "$goal" ]; then
+    echo "synth  FAILED $name: no $goal"
     exit 1
   fi
 }
 
-# Count cells, flops and macros in a statistics report, from its last module section on
+# List the modules that the front end made for the instances of the given units
+# The slang front end names each instance's module after its path, as bn_alloc$bn_tile.u_router.u_alloc.
+unit_modules() {
+  grep -oE "^module \\\\($2)\\\$[^ ]*" "$1" | sed 's/^module \\//' | tr '\n' ' '
+}
+
+# Time one netlist at a corner with budgets.tcl, writing pin arrival and required times (max)
+# or the clock-to-output of each hold path start (min)
+pin_timing() {
+  local top=$1 netlist=$2 kind=$3 corner=$4 out=$5
+  shift 5
+  echo "sta    $top unit pins, $kind at $corner (log $out.log)"
+  env "$@" FLOW_HOME="$flow" TOP="$top" DESIGN_NICKNAME="$top" NETLIST="$netlist" KIND="$kind" \
+    CORNER="$corner" SDC="$root/syn/bn_tile.sdc" OUT="$out" \
+    sta -no_init -exit "$root/syn/budgets.tcl" >"$out.log" 2>&1
+  if ! grep -q "^BN_BUDGETS_DONE" "$out.log"; then
+    tail -20 "$out.log"
+    echo "sta    FAILED $top unit pins ($kind)"
+    exit 1
+  fi
+}
+
+# Count cells, flops, clock gates and macros in a statistics report, from its last module section on
 count_cells() {
   awk -v kind="$2" '
     /^=== / { n = 0 }
     $NF ~ /_ASAP7_|^fake/ && $1 ~ /^[0-9]+$/ {
       if (kind == "all" || (kind == "flop" && $NF ~ /^(DFF|SDF|ASYNC_DFF)/) \
-          || (kind == "macro" && $NF ~ /^fake/)) n += $1
+          || (kind == "gate" && $NF ~ /^ICG/) || (kind == "macro" && $NF ~ /^fake/)) n += $1
     }
     END { print n + 0 }' "$1"
 }
 
-# Synthesize and time the tile
-run_flow bn_tile synth
+# Read the tile once, then synthesize it flat and again with its units kept as modules
 tile_dir=$work/bn_tile
+units_dir=$work/bn_tile_units
+tile_rtlil=$tile_dir/results/asap7/bn_tile/base/1_1_yosys_canonicalize.rtlil
+run_flow bn_tile bn_tile "$tile_rtlil"
+tile_units=$(unit_modules "$tile_rtlil" "bn_pwr|bn_route|bn_alloc|bn_vlink|bn_cost|bn_xbar_out|bn_inport|bn_ni_tgt|bn_ni_init")
+echo "synth  keeping $(echo "$tile_units" | wc -w) unit instances in bn_tile_units"
+run_flow bn_tile bn_tile synth &
+flat_job=$!
+SYNTH_KEEP_MODULES=$tile_units run_flow bn_tile_units bn_tile synth &
+units_job=$!
+wait $flat_job || exit 1
+wait $units_job || exit 1
+
+# Time the flat tile and write its timing model for the tier
 echo "sta    bn_tile at the slow corner (log $tile_dir/sta.log)"
-FLOW_HOME=$flow NETLIST=$tile_dir/results/asap7/bn_tile/base/1_2_yosys.v \
-  SDC=$root/syn/bn_tile.sdc PATHS=$tile_dir/paths.txt \
+FLOW_HOME=$flow TOP=bn_tile NETLIST=$tile_dir/results/asap7/bn_tile/base/1_2_yosys.v \
+  SDC=$root/syn/bn_tile.sdc PATHS=$tile_dir/paths.txt MODEL=$tile_dir/bn_tile_model.lib \
   sta -no_init -exit "$root/syn/sta.tcl" >"$tile_dir/sta.log" 2>&1
-if ! grep -q "^BN_STA_DONE" "$tile_dir/sta.log"; then
+if ! grep -q "^BN_STA_DONE" "$tile_dir/sta.log" || [ ! -s "$tile_dir/bn_tile_model.lib" ]; then
   tail -20 "$tile_dir/sta.log"
   echo "sta    FAILED"
   exit 1
 fi
 
+# Take arrival and required times at every unit pin of the tile
+units_netlist=$units_dir/results/asap7/bn_tile/base/1_2_yosys.v
+pin_timing bn_tile "$units_netlist" max SS "$units_dir/pins_setup.txt" &
+setup_job=$!
+pin_timing bn_tile "$units_netlist" min FF "$units_dir/pins_hold.txt" &
+hold_job=$!
+wait $setup_job || exit 1
+wait $hold_job || exit 1
+
+# Synthesize the tier's own logic around boxed tiles, with the register block kept as a module
+tier_dir=$work/bn_tier
+tier_rtlil=$tier_dir/results/asap7/bn_tier/base/1_1_yosys_canonicalize.rtlil
+tier_yosys=$tier_dir/results/asap7/bn_tier/base/1_2_yosys.v
+run_flow bn_tier bn_tier "$tier_rtlil" SYNTH_BLACKBOXES=bn_tile
+SYNTH_KEEP_MODULES=$(unit_modules "$tier_rtlil" bn_csr) \
+  run_flow bn_tier bn_tier "$tier_yosys" SYNTH_BLACKBOXES=bn_tile
+
+# Drop the parameters of the boxed tiles, which OpenSTA cannot read
+tier_netlist=$tier_dir/bn_tier_boxed.v
+awk '/^ *bn_tile #\($/ { skip = 1; next }
+  skip && /^ *\) / { sub(/^ *\) /, "  bn_tile "); skip = 0; print; next }
+  !skip { print }' "$tier_yosys" >"$tier_netlist"
+if [ "$(grep -cE "^ *bn_tile " "$tier_netlist")" -ne 16 ]; then
+  echo "synth  FAILED bn_tier: 16 boxed tiles expected in $tier_netlist"
+  exit 1
+fi
+
+# Time the tier with every tile replaced by the tile's timing model
+echo "sta    bn_tier at the slow corner with tile models (log $tier_dir/sta.log)"
+FLOW_HOME=$flow TOP=bn_tier DESIGN_NICKNAME=bn_tier NETLIST=$tier_netlist MODELS=$tile_dir/bn_tile_model.lib \
+  SDC=$root/syn/bn_tile.sdc sta -no_init -exit "$root/syn/sta.tcl" >"$tier_dir/sta.log" 2>&1
+if ! grep -q "^BN_STA_DONE" "$tier_dir/sta.log"; then
+  tail -20 "$tier_dir/sta.log"
+  echo "sta    FAILED bn_tier"
+  exit 1
+fi
+pin_timing bn_tier "$tier_netlist" max SS "$tier_dir/pins_setup.txt" MODELS="$tile_dir/bn_tile_model.lib" &
+setup_job=$!
+pin_timing bn_tier "$tier_netlist" min FF "$tier_dir/pins_hold.txt" MODELS="$tile_dir/bn_tile_model.lib" &
+hold_job=$!
+wait $setup_job || exit 1
+wait $hold_job || exit 1
+
+# Split the paths between units into port budgets
+# The table is committed as syn/budgets.tsv, so a change shows here first.
+if ! "$root/syn/budgets.py" "$work/budgets.tsv" "$units_dir/pins_setup.txt" "$units_dir/pins_hold.txt" \
+    "$tier_dir/pins_setup.txt" "$tier_dir/pins_hold.txt" --report "$work/budgets.txt" | tee "$work/budgets.log"; then
+  echo "budgets FAILED"
+  exit 1
+fi
+if cmp -s "$work/budgets.tsv" "$root/syn/budgets.tsv"; then
+  budget_state="the same as syn/budgets.tsv"
+else
+  budget_state="different from syn/budgets.tsv (compare $work/budgets.tsv)"
+fi
+
 # Synthesize the tier and stack logic around a boxed tile
 # Stop at the Yosys netlist, because OpenSTA cannot read the parameters on the boxed instances.
 mesh_dir=$work/bn_noc
-run_flow bn_noc "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" SYNTH_BLACKBOXES=bn_tile
+run_flow bn_noc bn_noc "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" SYNTH_BLACKBOXES=bn_tile
 
 # Check that every tile instance has the same parameters as the synthesized tile
 # The slang front end also writes the tile's module-level genvars (d) on the boxed instances.
@@ -102,6 +195,7 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
 {
   printf '%-28s %s\n' "tile cells" "$(count_cells "$tile_stat" all)"
   printf '%-28s %s\n' "tile flops" "$(count_cells "$tile_stat" flop)"
+  printf '%-28s %s\n' "tile clock gates" "$(count_cells "$tile_stat" gate)"
   printf '%-28s %s\n' "tile macros" "$(count_cells "$tile_stat" macro)"
   printf '%-28s %s\n' "tile area (um2)" "$(awk '/Chip area/ { print $NF; exit }' "$tile_stat")"
   printf '%-28s %s\n' "mesh tile instances" "$tile_instances"
@@ -115,5 +209,15 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   echo "${unchecked:-every endpoint constrained, no combinational loop}"
   sed -n '/^ten worst setup paths/,/^$/p' "$tile_dir/sta.log"
   sed -n '/^ten worst register to register paths/,/^$/p' "$tile_dir/sta.log"
+  echo "tier logic with tile timing models"
+  printf '%-28s %s\n' "tier cells outside tiles" "$(count_cells "$tier_dir/reports/asap7/bn_tier/base/synth_stat.txt" all)"
+  grep -E "^(worst slack|wns|tns)" "$tier_dir/sta.log"
+  unchecked=$(awk '/unconstrained endpoint|no clock|combinational loop/ { n = 1; print; next }
+    n && /^  / { print; next } { n = 0 }' "$tier_dir/sta.log")
+  echo "${unchecked:-every endpoint constrained, no combinational loop}"
+  sed -n '/^ten worst setup paths/,/^$/p' "$tier_dir/sta.log"
+  sed -n '/^ten worst register to register paths/,/^$/p' "$tier_dir/sta.log"
+  cat "$work/budgets.log"
+  echo "budget table $budget_state"
 } | tee "$work/summary.txt"
 echo "synth  done, summary in $work/summary.txt"

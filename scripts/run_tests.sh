@@ -9,28 +9,42 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
-build_dir=${BUILD_DIR:-build}/test
-jobs=${JOBS:-4}
+build_root=${BUILD_DIR:-build}
+run_list=$build_root/test/runs.txt
+cores=$(nproc)
+jobs=${JOBS:-$cores}
 test_timeout=${TEST_TIMEOUT:-600}
 known_file=dv/known_failing.txt
 mesh_lock=${MESH_LOCK:-/tmp/bn_mesh444.lock}
 verilator_flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
-# Build coverage models in a folder of their own, with line and cover-property counts
+# Build coverage models in a folder of their own, with line and cover-property counts.
+# COVERAGE=1 counts in every selected testbench, and a list of names only in those.
+[ "${COVERAGE:-}" = 1 ] && run_list=$build_root/coverage/runs.txt
+counted() {
+  [ "${COVERAGE:-}" = 1 ] || [[ " ${COVERAGE:-} " == *" $1 "* ]]
+}
+tb_dir() {
+  if counted "$1"; then echo "$build_root/coverage/$1"; else echo "$build_root/test/$1"; fi
+}
 coverage_flags=()
 coverage_checks=()
-if [ -n "${COVERAGE:-}" ]; then
-  build_dir=${BUILD_DIR:-build}/coverage
-  coverage_flags=(--coverage-line --coverage-user)
-  coverage_checks=(-f dv/coverage/cover.f)
-  verilator_flags+=("${coverage_flags[@]}")
-fi
+use_counters() {
+  if counted "$1"; then
+    coverage_flags=(--coverage-line --coverage-user)
+    coverage_checks=(-f dv/coverage/cover.f)
+    verilator_flags+=("${coverage_flags[@]}")
+  fi
+}
 
-# Full-size testbenches take several GB each, so only one builds at a time per lock (MESH_LOCK)
+# Full-size testbenches take several GB each, and so does noc_elab, which builds the whole
+# network at two sizes. Only one of them builds at a time per lock (MESH_LOCK).
 full_size=" mesh noc_elab_full "
+locked=" mesh noc_elab noc_elab_full "
 
-# Largest builds first, so that they overlap the many small ones
-build_order=" mesh noc_elab_full mesh_small noc_elab noc "
+# Largest builds first, so that they overlap the many small ones. The builds that take the lock
+# are spread out, because each waits for the one before.
+build_order=" mesh mesh_small noc_elab noc_elab_full noc "
 
 # List a file list's sources with its -f includes expanded
 expand_list() {
@@ -43,23 +57,44 @@ expand_list() {
   done <"$1"
 }
 
+# Print the CPU seconds of the finished children of this script's process. It reads the
+# process's own counts, because a command substitution starts with none.
+child_cpu() {
+  local stat
+  read -r -a stat </proc/$$/stat
+  echo $(((stat[15] + stat[16]) / $(getconf CLK_TCK)))
+}
+
 # Build bn_tile once as a library with its bound checkers, and write a file list that
 # uses the library's wrapper in its place. The wrapper gets the tile's parameters, which
 # Verilator leaves out, and stops the run if the tier passes other values.
 build_tile_lib() {
-  local dir=$1 work=$2 params
+  local dir=$1 work=$2 params lib
   params=$(grep -o '^-GMESH_[XYZ]=[0-9]*' "$dir/tile.f" | tr '\n' ' ')
-  verilator --cc --lib-create bn_tile --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt "${coverage_flags[@]}" \
-    -f "$dir/tile.f" "${coverage_checks[@]}" --top-module bn_tile -Mdir "$work/tile" || return 1
-  echo "verilated the tile library after $((SECONDS - start)) s"
 
-  # Keep the library's models after their final blocks in coverage builds. The coverage file is
-  # written after final, and reads the counters that the delete would have freed.
-  if [ -n "${COVERAGE:-}" ]; then
-    sed -i 's/^\( *\)delete handlep__V;$/\1(void)handlep__V;/' "$work/tile/bn_tile.cpp"
+  # Share the library among the testbenches of one run that list the same tile sources. The
+  # full-size builds already hold the mesh lock, and the library's own lock covers the others.
+  lib=$(dirname "$work")/tile_$(expand_list "$dir/tile.f" | md5sum | cut -c1-12)
+  exec 8>"$lib.lock"
+  flock 8
+  if [ -n "${BN_RUN_ID:-}" ] && [ "$(cat "$lib/run_id" 2>/dev/null)" = "$BN_RUN_ID" ]; then
+    echo "reused the tile library in $lib"
+  else
+    rm -rf "$lib"
+    verilator --cc --lib-create bn_tile --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt "${coverage_flags[@]}" \
+      -f "$dir/tile.f" "${coverage_checks[@]}" --top-module bn_tile -Mdir "$lib" || return 1
+    echo "verilated the tile library after $((SECONDS - start)) s"
+
+    # Keep the library's models after their final blocks in coverage builds. The coverage file is
+    # written after final, and reads the counters that the delete would have freed.
+    if [ "${#coverage_flags[@]}" -gt 0 ]; then
+      sed -i 's/^\( *\)delete handlep__V;$/\1(void)handlep__V;/' "$lib/bn_tile.cpp"
+    fi
+    make -C "$lib" -f Vbn_tile.mk -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 || return 1
+    echo "${BN_RUN_ID:-}" >"$lib/run_id"
+    echo "built the tile library after $((SECONDS - start)) s"
   fi
-  make -C "$work/tile" -f Vbn_tile.mk -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 || return 1
-  echo "built the tile library after $((SECONDS - start)) s"
+  flock -u 8
 
   # Add the parameters and their check to the wrapper
   local x y z
@@ -81,7 +116,7 @@ build_tile_lib() {
       print "            $fatal(1, \"bn_tile library built for " x "x" y "x" z "\");"
       print "    end"
     }
-    { print }' "$work/tile/bn_tile.sv" >"$work/bn_tile_lib.sv"
+    { print }' "$lib/bn_tile.sv" >"$work/bn_tile_lib.sv"
 
   # Drop the binds into bn_tile, which live inside the library
   awk '/^bind bn_tile / { skip = 1 } !skip { print } skip && /^\);/ { skip = 0 }' \
@@ -90,7 +125,7 @@ build_tile_lib() {
   # Swap the tile and its binds for the wrapper, the filtered binds and the library
   expand_list "$dir/tb.f" | sed -e "s#^rtl/top/bn_tile.sv\$#$work/bn_tile_lib.sv#" \
     -e "s#^rtl/chk/bn_binds.sv\$#$work/bn_binds_top.sv#" >"$work/tb_lib.f"
-  echo "$(cd "$work/tile" && pwd)/libbn_tile.a" >>"$work/tb_lib.f"
+  echo "$(cd "$lib" && pwd)/libbn_tile.a" >>"$work/tb_lib.f"
 
   # Stop if tb.f no longer reaches either file, because the tile would then be built twice
   local swapped
@@ -105,13 +140,15 @@ build_tile_lib() {
 
 # Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules
+  local dir=$1 name work top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules
   name=$(basename "$dir")
+  work=$(tb_dir "$name")
   top=tb_$name
-  obj=$build_dir/$name/obj
-  log=$build_dir/$name/build.log
-  mkdir -p "$build_dir/$name"
-  rm -f "$build_dir/$name/sim"
+  obj=$work/obj
+  log=$work/build.log
+  use_counters "$name"
+  mkdir -p "$work"
+  rm -f "$work/sim"
 
   # Split the generated C++ of the top-level builds into more compile units than jobs.
   # Each unit reads the whole model header once, so one file per unit costs more.
@@ -122,17 +159,20 @@ build_one() {
     compile_jobs=${FULL_JOBS:-4}
     groups=16
   fi
+  [ "$compile_jobs" -gt "$cores" ] && compile_jobs=$cores
   echo "build  $name"
   start=$SECONDS
   (
-    if [[ "$full_size" == *" $name "* ]]; then
+    # Build below the priority of the runs and proofs, whose time limits are in wall time
+    renice -n 10 -p "$BASHPID" >/dev/null
+    if [[ "$locked" == *" $name "* ]]; then
       echo "wait for $mesh_lock"
       flock 9
     fi
     list=$dir/tb.f
     if [ -f "$dir/tile.f" ]; then
-      build_tile_lib "$dir" "$build_dir/$name" || exit 1
-      list=$build_dir/$name/tb_lib.f
+      build_tile_lib "$dir" "$work" || exit 1
+      list=$work/tb_lib.f
     fi
     # Add the plan's cover points where the build has the package they use
     checks=()
@@ -161,10 +201,10 @@ build_one() {
     make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?
-  if [ "$status" -eq 0 ] && [ -x "$build_dir/$name/sim" ]; then
-    echo "built  $name in $((SECONDS - start)) s"
+  if [ "$status" -eq 0 ] && [ -x "$work/sim" ]; then
+    echo "built  $name in $((SECONDS - start)) s, $(child_cpu) s of CPU"
   else
-    rm -f "$build_dir/$name/sim"
+    rm -f "$work/sim"
     echo "build FAILED $name after $((SECONDS - start)) s, exit $status (see $log)"
   fi
 }
@@ -173,17 +213,19 @@ build_one() {
 run_one() {
   local name=$1 test=$2
   shift 2
-  local out=$build_dir/$name/$test
-  local sim=$build_dir/$name/sim verdict status
+  local work
+  work=$(tb_dir "$name")
+  local out=$work/$test
+  local sim=$work/sim verdict status start=$SECONDS
   rm -f "$out.log" "$out.result"
-  if [ -n "${COVERAGE:-}" ]; then
+  if counted "$name"; then
     rm -f "$out.dat"
     set -- "$@" "+verilator+coverage+file+$test.dat"
   fi
   if [ ! -x "$sim" ]; then
     echo "FAIL testbench did not build" >"$out.result"
   else
-    (cd "$build_dir/$name" && BN_ROOT="$root" timeout "$test_timeout" ./sim "$@") >"$out.log" 2>&1
+    (cd "$work" && BN_ROOT="$root" timeout "$test_timeout" ./sim "$@") >"$out.log" 2>&1
     status=$?
     local passed failed
     passed=$(grep -c "^TEST PASSED $test\$" "$out.log")
@@ -201,21 +243,18 @@ run_one() {
     fi
     echo "$verdict" >"$out.result"
   fi
-  echo "$(cut -c1-4 "$out.result") $name/$test"
+  echo "$(cut -c1-4 "$out.result") $name/$test in $((SECONDS - start)) s, $(child_cpu) s of CPU"
 }
 
-# Build one testbench, then run its lines of the run list
-build_and_run() {
-  local name
-  name=$(basename "$1")
-  build_one "$1"
-  awk -v tb="$name" '$1 == tb' "$build_dir/runs.txt" \
-    | xargs -d '\n' -r -P "$jobs" -I{} "$0" --run {}
+# Build one testbench, reporting on stderr, then pass its lines of the run list on to the runs.
+# Each line is written alone, so that lines of testbenches built at once never interleave.
+build_and_list() {
+  build_one "$1" >&2
+  awk -v tb="$(basename "$1")" '$1 == tb { print; fflush() }' "$run_list"
 }
 
 case "${1:-}" in
-  --build) build_one "$2"; exit 0 ;;
-  --testbench) build_and_run "$2"; exit 0 ;;
+  --build) build_and_list "$2"; exit 0 ;;
   --run) set -f; set -- $2; run_one "$@"; exit 0 ;;
 esac
 
@@ -278,13 +317,14 @@ if [ -f "$known_file" ]; then
   done <"$known_file"
 fi
 
-# Build each testbench, largest first, and run its tests as soon as it is built.
+# Build JOBS testbenches at a time, largest first, and run JOBS tests at a time, each as soon as
+# its testbench is built.
 # Clear old verdicts first, so that a run cut short by a failed or killed build fails.
-mkdir -p "$build_dir"
-printf '%s\n' "${runs[@]}" >"$build_dir/runs.txt"
+mkdir -p "$(dirname "$run_list")"
+printf '%s\n' "${runs[@]}" >"$run_list"
 for run in "${runs[@]}"; do
   read -r name test _ <<<"$run"
-  rm -f "$build_dir/$name/$test.result"
+  rm -f "$(tb_dir "$name")/$test.result"
 done
 ordered=()
 for name in $build_order; do
@@ -294,8 +334,10 @@ done
 for dir in "${dirs[@]}"; do
   [[ " ${ordered[*]} " == *" $dir "* ]] || ordered+=("$dir")
 done
+export BN_RUN_ID="$$.$(date +%s)"
 echo "== building ${#ordered[@]} testbenches and running ${#runs[@]} tests, $jobs at a time"
-printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} "$0" --testbench {}
+printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} "$0" --build {} \
+  | xargs -d '\n' -r -P "$jobs" -I{} "$0" --run {}
 
 # Summarize
 pass=0
@@ -304,7 +346,7 @@ known_fail=0
 echo "== results"
 for run in "${runs[@]}"; do
   read -r name test _ <<<"$run"
-  result=$(cat "$build_dir/$name/$test.result" 2>/dev/null || echo "FAIL no result recorded")
+  result=$(cat "$(tb_dir "$name")/$test.result" 2>/dev/null || echo "FAIL no result recorded")
   key=$name/$test
   if [ "$result" = PASS ]; then
     pass=$((pass + 1))
@@ -314,7 +356,7 @@ for run in "${runs[@]}"; do
     echo "KNOWN  $key: ${result#FAIL } [known failing: ${known[$key]}]"
   else
     fail=$((fail + 1))
-    echo "FAILED $key: ${result#FAIL } (log $build_dir/$name/$test.log)"
+    echo "FAILED $key: ${result#FAIL } (log $(tb_dir "$name")/$test.log)"
   fi
 done
 echo "$known_fail known failing"

@@ -1,14 +1,31 @@
 # Bastnasite-NoC build and regression
 
 BUILD_DIR ?= build
-JOBS ?= 4
+CORES := $(shell nproc)
+JOBS ?= $(CORES)
 export BUILD_DIR JOBS
 
-.PHONY: ci lint test test-full elab coverage formal synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
+# Give the mutants and the proofs a third of the cores each in CI
+CI_SHARE := $(shell echo $$(( ($(CORES) + 2) / 3 )))
 
-# Run the CI targets side by side, so that the short ones overlap the long top-level builds
+.PHONY: ci test-coverage lint test test-full elab coverage formal synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
+
+# Run the CI steps side by side, longest first. The test and coverage steps share one build of
+# the unit testbenches and the 2x2x4 mesh, with counters.
 ci:
-	$(MAKE) -j6 --no-print-directory lint elab test mutants-ci coverage formal
+	$(MAKE) -j5 --no-print-directory FORMAL_JOBS=$(CI_SHARE) MUTANT_JOBS=$(CI_SHARE) \
+	  ci-step.test-coverage ci-step.mutants-ci ci-step.formal ci-step.lint ci-step.elab
+
+# Print when each CI step starts and ends. Lint and elab have no time limit, so they run below
+# the priority of the test runs and proofs.
+ci-step.lint ci-step.elab: NICE = nice -n 10
+ci-step.%:
+	@echo "== $* started at $$(date -u +%T)"
+	@$(NICE) $(MAKE) --no-print-directory $*; status=$$?; \
+	  echo "== $* ended at $$(date -u +%T), exit $$status"; exit $$status
+
+test-coverage:
+	scripts/coverage.sh --with-tests
 
 lint:
 	scripts/lint.sh
@@ -44,7 +61,7 @@ mutants:
 	scripts/mutants_run.sh
 
 mutants-ci:
-	JOBS=3 scripts/mutants_run.sh --ci
+	JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants_run.sh --ci
 
 mutants-draw:
 	scripts/mutants_draw.sh

@@ -23,10 +23,19 @@ testbenches="mesh_small $testbenches"
 start=$SECONDS
 echo "== coverage builds of $testbenches"
 
-# Build and run them with coverage on
-if ! COVERAGE=1 TESTS="$testbenches" scripts/run_tests.sh; then
-  echo "coverage FAILED: a coverage run failed (see above)"
-  status=1
+# Build and run them with coverage on. With --with-tests the same run is also make test, and
+# the other testbenches are built without counters.
+test_status=0
+if [ "${1:-}" = --with-tests ]; then
+  COVERAGE="$testbenches" scripts/run_tests.sh
+  test_status=$?
+  run_list=${BUILD_DIR:-build}/test/runs.txt
+else
+  if ! COVERAGE=1 TESTS="$testbenches" scripts/run_tests.sh; then
+    echo "coverage FAILED: a coverage run failed (see above)"
+    status=1
+  fi
+  run_list=$build_dir/runs.txt
 fi
 
 # Require a coverage file from every run, except from runs known to fail
@@ -37,6 +46,7 @@ while read -r key reason; do
 done <"$known_file"
 data_files=()
 while read -r name test _; do
+  [[ " $testbenches " == *" $name "* ]] || continue
   dat=$build_dir/$name/$test.dat
   if [ -s "$dat" ]; then
     data_files+=("$dat")
@@ -46,7 +56,7 @@ while read -r name test _; do
     echo "coverage FAILED: no coverage file from $name/$test ($dat)"
     status=1
   fi
-done <"$build_dir/runs.txt"
+done <"$run_list"
 if [ "${#data_files[@]}" -eq 0 ]; then
   echo "coverage FAILED: no coverage file was written"
   exit 1
@@ -78,4 +88,6 @@ if [ "$status" -eq 0 ]; then
 else
   echo "coverage FAILED after $((SECONDS - start)) s"
 fi
-exit "$status"
+[ "$test_status" -eq 0 ] && exit "$status"
+echo "test FAILED (see the results above)"
+exit 1

@@ -11,9 +11,10 @@ CI_SHARE := $(shell echo $$(( ($(CORES) + 2) / 3 )))
 .PHONY: ci test-coverage lint test test-full elab coverage formal synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
 
 # Run the CI steps side by side, longest first. The test and coverage steps share one build of
-# the unit testbenches and the 2x2x4 mesh, with counters.
+# the unit testbenches and the 2x2x4 mesh, with counters. The mutants take their baseline from
+# the test step, which runs the same tests.
 ci:
-	$(MAKE) -j5 --no-print-directory FORMAL_JOBS=$(CI_SHARE) MUTANT_JOBS=$(CI_SHARE) \
+	$(MAKE) -j5 --no-print-directory FORMAL_JOBS=$(CI_SHARE) MUTANT_JOBS=$(CI_SHARE) MUTANT_FLAGS=--no-baseline \
 	  ci-step.test-coverage ci-step.mutants-ci ci-step.formal ci-step.lint ci-step.elab
 
 # Print when each CI step starts and ends. Lint and elab have no time limit, so they run below
@@ -61,7 +62,7 @@ mutants:
 	scripts/mutants_run.sh
 
 mutants-ci:
-	JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants_run.sh --ci
+	JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants_run.sh --ci $(MUTANT_FLAGS)
 
 mutants-draw:
 	scripts/mutants_draw.sh

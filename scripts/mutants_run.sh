@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Mutant runner
 #
-# Usage: [MUTANTS="M01 M02"] [JOBS=3] scripts/mutants_run.sh [--ci]
+# Usage: [MUTANTS="M01 M02"] [JOBS=3] scripts/mutants_run.sh [--ci] [--no-baseline]
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -10,7 +10,13 @@ table=dv/mutants/mutants.tsv
 work=${BUILD_DIR:-build}/mutants
 jobs=${JOBS:-3}
 ci=0
-[ "${1:-}" = "--ci" ] && ci=1
+no_baseline=""
+for arg in "$@"; do
+  case "$arg" in
+    --ci) ci=1 ;;
+    --no-baseline) no_baseline=1 ;;
+  esac
+done
 
 if [ ! -f "$table" ]; then
   echo "ERROR: $table is missing; run make mutants-draw first"
@@ -37,12 +43,25 @@ result_of() {
   cat "$1/build/test/${2%%/*}/${2#*/}.result" 2>/dev/null || echo "FAIL no result"
 }
 
+# Read the verdict of one test without the fault. make ci passes --no-baseline, because its test
+# step runs the same tests on the same tree and fails if one fails, so there only a test listed
+# as known failing is taken to fail.
+baseline_of() {
+  if [ -z "$no_baseline" ]; then
+    result_of "$work/base" "$1"
+  elif grep -q "^$1 " dv/known_failing.txt; then
+    echo "FAIL listed in dv/known_failing.txt"
+  else
+    echo PASS
+  fi
+}
+
 # Apply one fault to its own copy of the snapshot, build and run; print the verdict
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
   local copy=$work/$id target result test kill="" other=""
   for test in $tests; do
-    result=$(result_of "$work/base" "$test")
+    result=$(baseline_of "$test")
     if [ "$result" != PASS ]; then
       printf '%s\tno baseline\t%s fails without the fault: %s\n' "$id" "$test" "${result#FAIL }"
       return
@@ -86,8 +105,11 @@ run_one() {
     printf '%s\tsurvived\t%s pass with the fault at line %s\n' "$id" "$tests" "$target"
   fi
 }
-export -f run_one locate result_of
-export work
+export -f run_one locate result_of baseline_of
+export work no_baseline
+
+# Let the baseline and every fault build share one set of Verilator runtime objects
+export RUNTIME_CACHE=$work/runtime
 
 # Select rows
 selected=$(awk -F'\t' -v want="${MUTANTS:-}" -v ci="$ci" '
@@ -108,10 +130,12 @@ cp -r rtl dv scripts "$work/base/"
 
 # Run each test once without a fault; a fault cannot be judged against a failing test
 echo "== baseline: $tests"
-(cd "$work/base" && BUILD_DIR=build JOBS="$jobs" TESTS="$tests" \
-  TEST_TIMEOUT=${TEST_TIMEOUT:-600} scripts/run_tests.sh) >"$work/base/run.log" 2>&1
+if [ -z "$no_baseline" ]; then
+  (cd "$work/base" && BUILD_DIR=build JOBS="$jobs" TESTS="$tests" \
+    TEST_TIMEOUT=${TEST_TIMEOUT:-600} scripts/run_tests.sh) >"$work/base/run.log" 2>&1
+fi
 for test in $tests; do
-  echo "base   $test: $(result_of "$work/base" "$test")"
+  echo "base   $test: $(baseline_of "$test")"
 done
 
 # Run the faults in parallel

@@ -43,8 +43,8 @@ full_size=" mesh noc_elab_full "
 locked=" mesh noc_elab noc_elab_full "
 
 # Largest builds first, so that they overlap the many small ones. The builds that take the lock
-# are spread out, because each waits for the one before.
-build_order=" mesh mesh_small noc_elab noc_elab_full noc "
+# run one after another in a lane of their own, so that none holds a build slot while it waits.
+build_order=" mesh noc_elab noc_elab_full mesh_small noc "
 
 # List a file list's sources with its -f includes expanded
 expand_list() {
@@ -138,9 +138,43 @@ build_tile_lib() {
   echo "wrote $work/tb_lib.f from $dir/tb.f"
 }
 
+# List the objects of the generated makefile's classes in one or more lists
+classes() {
+  awk -v lists="^$2 \\+=" '$0 ~ lists { list = 1; next } list && /^  / { print $1 ".o"; next }
+    { list = 0 }' "$1"/*_classes.mk | sort | tr '\n' ' '
+}
+
+# Compile the Verilator runtime objects once per set of compile commands, and copy them into
+# every build that compiles them with the same commands. RUNTIME_CACHE names the folder.
+share_runtime() {
+  local obj=$1 makefile=$2 objects key cache object
+  objects=$(classes "$obj" 'VM_GLOBAL_(FAST|SLOW)')
+  key=$({
+    verilator --version
+    c++ --version
+    make -C "$obj" -f "$makefile" -n -B OPT_FAST=-O1 OPT_SLOW=-O0 $objects | grep -v '^make'
+  } | md5sum | cut -c1-12)
+  cache=${RUNTIME_CACHE:-$build_root/runtime}/$key
+  mkdir -p "$cache"
+  exec 6>"$cache.lock"
+  flock 6
+  if [ ! -f "$cache/done" ]; then
+    make -C "$obj" -f "$makefile" OPT_FAST=-O1 OPT_SLOW=-O0 $objects || return 1
+    for object in $objects; do
+      cp "$obj/$object" "$cache/" || return 1
+    done
+    touch "$cache/done"
+  fi
+  for object in $objects; do
+    cp "$cache/$object" "$obj/" || return 1
+  done
+  echo "took the runtime objects from $cache"
+  flock -u 6
+}
+
 # Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name work top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules
+  local dir=$1 name work top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules headers
   name=$(basename "$dir")
   work=$(tb_dir "$name")
   top=tb_$name
@@ -163,8 +197,13 @@ build_one() {
   echo "build  $name"
   start=$SECONDS
   (
-    # Build below the priority of the runs and proofs, whose time limits are in wall time
-    renice -n 10 -p "$BASHPID" >/dev/null
+    # Build below the priority of the runs and proofs, whose time limits are in wall time. The
+    # locked builds are the longest chain, so they run above the other builds.
+    if [[ "$locked" == *" $name "* ]]; then
+      renice -n 5 -p "$BASHPID" >/dev/null
+    else
+      renice -n 10 -p "$BASHPID" >/dev/null
+    fi
     if [[ "$locked" == *" $name "* ]]; then
       echo "wait for $mesh_lock"
       flock 9
@@ -195,9 +234,17 @@ build_one() {
         --eval="$tb_objs: override VK_PCH_I_FAST := -include V${top}__pch.h")
     fi
     # Build the precompiled headers first, because a target-specific -O0 would otherwise also
-    # reach a header that make builds as a prerequisite of a testbench unit.
-    make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 "V${top}__pch.h.fast.gch" \
-      "V${top}__pch.h.slow.gch" || exit 1
+    # reach a header that make builds as a prerequisite of a testbench unit. Where every fast
+    # unit is a testbench unit, which reads the plain header, no unit reads the fast one, and an
+    # empty file stands in for it only because make lists it as a prerequisite.
+    headers=("V${top}__pch.h.slow.gch")
+    if [ -z "$(comm -23 <(classes "$obj" VM_CLASSES_FAST | xargs -n1) <(xargs -n1 <<<"$tb_objs" | sort))" ]; then
+      : >"$obj/V${top}__pch.h.fast.gch"
+    else
+      headers+=("V${top}__pch.h.fast.gch")
+    fi
+    make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 "${headers[@]}" || exit 1
+    share_runtime "$obj" "V$top.mk" || exit 1
     make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?
@@ -317,9 +364,9 @@ if [ -f "$known_file" ]; then
   done <"$known_file"
 fi
 
-# Build JOBS testbenches at a time, largest first, and run JOBS tests at a time, each as soon as
-# its testbench is built.
-# Clear old verdicts first, so that a run cut short by a failed or killed build fails.
+# Build the locked testbenches one at a time and the others JOBS at a time, largest first, and
+# run JOBS tests at a time, each as soon as its testbench is built. Clear old verdicts first, so
+# that a run cut short by a failed or killed build fails.
 mkdir -p "$(dirname "$run_list")"
 printf '%s\n' "${runs[@]}" >"$run_list"
 for run in "${runs[@]}"; do
@@ -334,10 +381,18 @@ done
 for dir in "${dirs[@]}"; do
   [[ " ${ordered[*]} " == *" $dir "* ]] || ordered+=("$dir")
 done
+lane=()
+others=()
+for dir in "${ordered[@]}"; do
+  if [[ "$locked" == *" $(basename "$dir") "* ]]; then lane+=("$dir"); else others+=("$dir"); fi
+done
 export BN_RUN_ID="$$.$(date +%s)"
 echo "== building ${#ordered[@]} testbenches and running ${#runs[@]} tests, $jobs at a time"
-printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} "$0" --build {} \
-  | xargs -d '\n' -r -P "$jobs" -I{} "$0" --run {}
+{
+  printf '%s\n' "${lane[@]}" | xargs -r -I{} "$0" --build {} &
+  printf '%s\n' "${others[@]}" | xargs -r -P "$jobs" -I{} "$0" --build {}
+  wait
+} | xargs -d '\n' -r -P "$jobs" -I{} "$0" --run {}
 
 # Summarize
 pass=0

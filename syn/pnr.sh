@@ -5,43 +5,83 @@ set -u -o pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "${BUILD_DIR:-$root/build}")/pnr
 flow=${FLOW_HOME:-/opt/orfs/flow}
-max_cells=${PNR_MAX_CELLS:-35000}
+max_cells=${PNR_MAX_CELLS:-60000}
+retime=${PNR_RETIME:-0}
 export TMPDIR=/tmp
+
+# Keep the detailed router's threads, and so its memory, within a shared machine
+export NUM_CORES=${NUM_CORES:-3}
 mkdir -p "$work"
 
 if [ ! -f "$flow/Makefile" ]; then
   echo "ERROR: OpenROAD flow not found at $flow (set FLOW_HOME)"
   exit 1
 fi
+if [ ! -x /usr/bin/time ]; then
+  echo "ERROR: /usr/bin/time not found, which measures each unit's run time and memory"
+  exit 1
+fi
 
 # Take the units from units.txt, or the names in UNITS
-units=${UNITS:-$(awk '!/^#/ && NF { print $1 }' "$root/syn/units.txt")}
+known=$(awk '!/^#/ && NF { print $1 }' "$root/syn/units.txt")
+units=${UNITS:-$known}
 
-# Run one flow goal on one unit
+# Run one flow goal on one unit, under the command in timer if it is set
+timer=()
 run_flow() {
   local unit=$1 goal=$2 log=$3
   shift 3
-  make -C "$work/$unit" -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  "${timer[@]}" make -C "$work/$unit" -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     WORK_HOME="$work/$unit" BN_TOP="$unit" "$@" "$goal" >>"$log" 2>&1
 }
 
-# Synthesize every unit and count its cells, area and port bits
+# Record one unit's result line
+summary=$work/summary.txt
+printf '%-16s %7s %6s %5s %-6s %4s %8s %8s %10s %8s %8s %7s %6s  %s\n' unit cells macros util routed drc \
+  setup_wc setup_bc tns_wc hold_wc hold_bc minutes gb result >"$summary"
+status=0
+record() {
+  printf '%-16s %7s %6s %5s %-6s %4s %8s %8s %10s %8s %8s %7s %6s  %s\n' "$@" >>"$summary"
+  case "${14}" in
+    pass) ;;
+    *) status=1 ;;
+  esac
+}
+
+# Reject names that units.txt does not hold
 list=$work/units.txt
 : >"$list"
 for unit in $units; do
+  if ! grep -qx "$unit" <<<"$known"; then
+    echo "pnr    FAILED $unit: not a unit of syn/units.txt"
+    record "$unit" - - - - - - - - - - - - "fail: unknown unit"
+    units=$(tr ' ' '\n' <<<"$units" | grep -vx "$unit")
+  fi
+done
+
+# Synthesize every unit and count its cells, macros, area and port bits
+for unit in $units; do
   dir=$work/$unit
   mkdir -p "$dir"
-  echo "synth  $unit (log $dir/synth.log)"
-  : >"$dir/synth.log"
   stat=$dir/reports/asap7/$unit/base/synth_stat.txt
   netlist=$dir/results/asap7/$unit/base/1_2_yosys.v
-  if ! run_flow "$unit" synth "$dir/synth.log" || [ ! -f "$stat" ]; then
-    grep -m3 "ERROR" "$dir/synth.log"
+  if [ "$retime" = 1 ]; then
+    echo "synth  $unit kept from the last run (PNR_RETIME=1)"
+  else
+    echo "synth  $unit (log $dir/synth.log)"
+    : >"$dir/synth.log"
+    rm -f "$stat"
+    if ! run_flow "$unit" synth "$dir/synth.log"; then
+      grep -m3 "ERROR" "$dir/synth.log"
+    fi
+  fi
+  if [ ! -f "$stat" ] || [ ! -f "$netlist" ]; then
     echo "synth  FAILED $unit"
-    printf '%-16s %8s %10s %6s\n' "$unit" failed 0 0 >>"$list"
+    printf '%-16s %8s %6s %10s %6s\n' "$unit" failed 0 0 0 >>"$list"
     continue
   fi
   cells=$(awk '/^=== / { n = 0 } $NF ~ /_ASAP7_|^fake/ && $1 ~ /^[0-9]+$/ { n += $1 } END { print n + 0 }' "$stat")
+  macros=$(awk '/^=== / { n = 0 } $NF ~ /^fake/ && $1 ~ /^[0-9]+$/ { n += $1 } END { print n + 0 }' "$stat")
   area=$(awk '/Chip area/ { print $NF; exit }' "$stat")
   ports=$(awk '/^ *(input|output) / {
       if (match($0, /\[[0-9]+:[0-9]+\]/)) {
@@ -49,30 +89,24 @@ for unit in $units; do
         n += range[1] - range[2] + 1
       } else n += 1
     } /^ *\);/ { exit } END { print n + 0 }' "$netlist")
-  printf '%-16s %8s %10s %6s\n' "$unit" "$cells" "$area" "$ports" >>"$list"
+  printf '%-16s %8s %6s %10s %6s\n' "$unit" "$cells" "$macros" "$area" "$ports" >>"$list"
 done
 sort -k2,2n -o "$list" "$list"
-echo "units  by cell count (unit, cells, area in um2, port bits)"
+echo "units  by cell count (unit, cells, macros, area in um2, port bits)"
 cat "$list"
 
 # Lay out each unit from the smallest up
 # A unit with many ports gets a lower utilization, so that its pins fit on the die edge at
 # 0.12 um each (two tracks of M4 or M5 and some margin).
-summary=$work/summary.txt
-printf '%-16s %8s %-8s %6s %9s %9s %11s %9s %9s %9s\n' unit cells routed drc setup_wc wns_wc tns_wc setup_bc \
-  hold_wc hold_bc >"$summary"
-status=0
-while read -r unit cells area ports; do
+while read -r unit cells macros area ports; do
   dir=$work/$unit
   if [ "$cells" = failed ]; then
-    printf '%-16s %8s %-8s\n' "$unit" - "no netlist" >>"$summary"
-    status=1
+    record "$unit" - - - - - - - - - - - - "fail: no netlist"
     continue
   fi
   if [ "$cells" -gt "$max_cells" ]; then
     echo "pnr    SKIPPED $unit: $cells cells is over PNR_MAX_CELLS ($max_cells)"
-    printf '%-16s %8s %-8s\n' "$unit" "$cells" skipped >>"$summary"
-    status=1
+    record "$unit" "$cells" "$macros" - - - - - - - - - - "fail: not run, over PNR_MAX_CELLS"
     continue
   fi
   utilization=$(awk -v area="$area" -v ports="$ports" 'BEGIN {
@@ -82,14 +116,25 @@ while read -r unit cells area ports; do
       if (u < 5) u = 5
       printf "%d", u
     }')
-  echo "pnr    $unit at $utilization % utilization (log $dir/flow.log)"
-  : >"$dir/flow.log"
   report_log=$dir/logs/asap7/$unit/base/6_report.log
-  if ! run_flow "$unit" "$report_log" "$dir/flow.log" CORE_UTILIZATION="$utilization"; then
+  usage=$dir/usage.txt
+  if [ "$retime" = 1 ]; then
+    echo "pnr    $unit kept from the last run, timed again (PNR_RETIME=1)"
+  else
+    echo "pnr    $unit at $utilization % utilization with $NUM_CORES threads (log $dir/flow.log)"
+    : >"$dir/flow.log"
+    rm -f "$report_log" "$usage"
+    timer=(/usr/bin/time -f '%e %M' -o "$usage")
+    run_flow "$unit" "$report_log" "$dir/flow.log" CORE_UTILIZATION="$utilization"
+    timer=()
+  fi
+  minutes=$(awk 'NF == 2 { printf "%.0f", $1 / 60 }' "$usage" 2>/dev/null)
+  memory=$(awk 'NF == 2 { printf "%.1f", $2 / 1048576 }' "$usage" 2>/dev/null)
+  if [ ! -f "$report_log" ] || [ ! -f "$dir/results/asap7/$unit/base/6_final.odb" ]; then
     grep -m3 "ERROR" "$dir/flow.log"
-    echo "pnr    FAILED $unit"
-    printf '%-16s %8s %-8s\n' "$unit" "$cells" failed >>"$summary"
-    status=1
+    echo "pnr    FAILED $unit: the flow stopped"
+    record "$unit" "$cells" "$macros" "$utilization" - - - - - - - "${minutes:--}" "${memory:--}" \
+      "fail: flow stopped"
     continue
   fi
 
@@ -99,27 +144,32 @@ while read -r unit cells area ports; do
       || ! grep -q "^BN_SIGNOFF_DONE" "$dir/signoff.log"; then
     tail -5 "$dir/signoff.log"
     echo "pnr    FAILED $unit: no sign-off timing"
-    printf '%-16s %8s %-8s\n' "$unit" "$cells" "no timing" >>"$summary"
-    status=1
+    record "$unit" "$cells" "$macros" "$utilization" - - - - - - - "${minutes:--}" "${memory:--}" \
+      "fail: no sign-off timing"
     continue
   fi
   value() { awk -v key="$1" '$1 == key { print $2 }' "$dir/signoff.log"; }
-  routed=$( [ "$(value unrouted_nets)" = 0 ] && echo yes || echo "no ($(value unrouted_nets))")
+  unrouted=$(value unrouted_nets)
+  routed=$( [ "$unrouted" = 0 ] && echo yes || echo "no")
   drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$dir/logs/asap7/$unit/base/5_2_route.json" \
     | grep -o '[0-9]*$')
-  printf '%-16s %8s %-8s %6s %9s %9s %11s %9s %9s %9s\n' "$unit" "$cells" "$routed" "${drc:-none}" \
-    "$(value setup_wc)" "$(value wns_wc)" "$(value tns_wc)" "$(value setup_bc)" "$(value hold_wc)" \
-    "$(value hold_bc)" >>"$summary"
-  if [ "$routed" != yes ] || [ "${drc:-none}" != 0 ] || [ "$(value met)" != yes ]; then
-    status=1
+  result=pass
+  if [ "$routed" != yes ]; then
+    result="fail: ${unrouted:-?} nets unrouted"
+  elif [ "${drc:-none}" != 0 ]; then
+    result="fail: DRC ${drc:-count missing}"
+  elif [ "$(value met)" != yes ]; then
+    result="fail: timing"
   fi
-  echo "pnr    done $unit"
+  record "$unit" "$cells" "$macros" "$utilization" "$routed" "${drc:--}" "$(value setup_wc)" "$(value setup_bc)" \
+    "$(value tns_wc)" "$(value hold_wc)" "$(value hold_bc)" "${minutes:--}" "${memory:--}" "$result"
+  echo "pnr    done $unit: $result"
 done <"$list"
 
-echo "pnr    results (worst setup and hold slack, WNS and TNS of setup, in ps at each corner)"
+echo "pnr    results (worst setup and hold slack and TNS of setup in ps, run time, peak memory)"
 cat "$summary"
 if [ $status -ne 0 ]; then
-  echo "pnr    FAILED: a unit was skipped, did not finish, or missed routing, DRC or timing"
+  echo "pnr    FAILED: a unit did not run, did not finish, or missed routing, DRC or timing"
   exit 1
 fi
 echo "pnr    every unit routed, clean and met"

@@ -2,6 +2,9 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_1_fill.sdc
+
+# Read the constraints again from the source, so a routed unit can be retimed under new port budgets
+read_sdc $::env(SDC_FILE)
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 

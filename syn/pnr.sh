@@ -70,9 +70,9 @@ for unit in $units; do
   else
     echo "synth  $unit (log $dir/synth.log)"
     : >"$dir/synth.log"
-    rm -f "$stat"
     if ! run_flow "$unit" synth "$dir/synth.log"; then
       grep -m3 "ERROR" "$dir/synth.log"
+      rm -f "$stat"
     fi
   fi
   if [ ! -f "$stat" ] || [ ! -f "$netlist" ]; then

@@ -98,7 +98,9 @@ cat "$list"
 # Lay out each unit from the smallest up
 # A unit with many ports gets a lower utilization, so that its pins fit on the die edge at
 # 0.12 um each (two tracks of M4 or M5 and some margin).
-while read -r unit cells macros area ports; do
+mapfile -t rows <"$list"
+for row in "${rows[@]}"; do
+  read -r unit cells macros area ports <<<"$row"
   dir=$work/$unit
   if [ "$cells" = failed ]; then
     record "$unit" - - - - - - - - - - - - "fail: no netlist"
@@ -164,7 +166,7 @@ while read -r unit cells macros area ports; do
   record "$unit" "$cells" "$macros" "$utilization" "$routed" "${drc:--}" "$(value setup_wc)" "$(value setup_bc)" \
     "$(value tns_wc)" "$(value hold_wc)" "$(value hold_bc)" "${minutes:--}" "${memory:--}" "$result"
   echo "pnr    done $unit: $result"
-done <"$list"
+done
 
 echo "pnr    results (worst setup and hold slack and TNS of setup in ps, run time, peak memory)"
 cat "$summary"

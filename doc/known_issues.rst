@@ -133,9 +133,11 @@ Weaknesses found and not yet fixed
        vertical link keeps. The checker runs on the router's gated clock,
        so it sees a neighbor's link fall only because the change ungates
        the router. Every ``mesh_small`` run and every unit testbench with
-       routers ran with the checker in its current form. The 4x4x4 mesh was
-       not run with it, because its build waited for the machine's 4x4x4
-       build lock until the work stopped. The seven ``noc_elab`` runs pass
+       routers ran with the checker in its current form, and so did the 16
+       lines of the 4x4x4 per-landing list, which all pass
+       (``dr17_woken_pick`` reached each power-off rule 14 times, every
+       other line 0 times). The 4x4x4 power runs of ``tests_full.txt`` were
+       not run with it. The seven ``noc_elab`` runs pass
        with the checkers bound. ``noc`` and ``noc_elab_full`` were
        elaborated with slang with the checkers bound and were not run. ``make coverage`` was not run with the new cover
        properties.
@@ -191,8 +193,8 @@ Weaknesses found and not yet fixed
        above routes before the read reaches the slice, not from the
        router's choice itself. It passes on the 2x2x4 mesh (source 0,
        fixed pick East to node 1, 0 flits above in the woken case and 1
-       in the sleeping case). The 4x4x4 line of the per-landing list was
-       not run.
+       in the sleeping case), and on the 4x4x4 mesh (source 0, fixed pick
+       East to node 1, router above node 16, the same counts).
    * - Tier reset during a power-off request
      - ``mesh_small/reset_while_draining`` fails and is listed in
        ``dv/known_failing.txt``. It resets tier 1 (``rst_n`` for 10 cycles)
@@ -268,7 +270,8 @@ Weaknesses found and not yet fixed
        P4 is judged at the tier ports against the bond ``hold`` only.
        Every ``mesh_small`` run passes with these checks, and the tile
        testbenches pass with the same two P3 assertions in the tile's own
-       bind. The 4x4x4 mesh was not run with them.
+       bind. The 16 lines of the 4x4x4 per-landing list pass with them.
+       The 4x4x4 power runs of ``tests_full.txt`` were not run with them.
    * - Tile power
      - ``make power`` gives 65.7 mW for one tile at 5 % load, but only the
        tile's ports and a few nets (5,354 of 851,139 pins) take their

@@ -1371,7 +1371,9 @@ again, and finally runs traffic on every initiator.
 The counts below are from one ``make test`` run of the ``mesh_small`` list
 (``TESTS=mesh_small``). ``dr17_woken_pick``, ``reset_while_draining``,
 ``drain_abort_writes`` and the three ``rinit_`` runs were run again on a
-second build after their scenarios changed. In every run each power-off was seen on the output
+second build after their scenarios changed. The 16 lines of the 4x4x4
+per-landing list were run once as well. ``dr17_woken_pick`` reached each
+rule of ``bn_flow_chk`` 14 times there, and every other line 0 times. In every run each power-off was seen on the output
 and on the input of the same link in one cycle, so the four counts of
 ``bn_flow_chk`` were equal.
 
@@ -1807,7 +1809,8 @@ cannot pass the router above before the read reaches its slice, and the
 power controller models take 60 cycles, so that the fixed pick is still
 waking when the read is selected. On the 2x2x4 mesh the source is node 0
 and the fixed pick East (node 1). The router above routed 0 flits in the
-woken case and 1 in the sleeping case. The 4x4x4 run has not been made.
+woken case and 1 in the sleeping case. The 4x4x4 run takes the same source
+and pick, with node 16 above, and gives the same counts.
 
 Offered load counts every flit that the NIs inject, requests and
 responses, per node and cycle. Reads and writes of AxLEN 0 to 7 both carry

@@ -17,6 +17,12 @@ module bn_class_chk
     assign hdr  = hdr_t'(flit[p].payload);
     assign head = valid[p] && flit[p].head;
 
+    // Only the packet type is checked
+    logic unused_hdr;
+    assign unused_hdr = ^{hdr.rsvd, hdr.resp, hdr.lock, hdr.qos, hdr.prot, hdr.cache, hdr.burst,
+        hdr.size, hdr.len, hdr.addr, hdr.id, hdr.epoch, hdr.tag, hdr.ordered, hdr.pick, hdr.adm,
+        hdr.src, hdr.dst};
+
     // Keep each head on a VC of its own class
     a_class_isolation :
     assert property (@(posedge clk) disable iff (!rst_n) head |-> vc[p][1] == hdr.ptype[1])

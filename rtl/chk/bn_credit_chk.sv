@@ -20,7 +20,7 @@ module bn_credit_chk
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     logic signed [LEDGER_W-1:0] ledger_q;
     logic                       restarted_q;
-    logic signed [LEDGER_W+1:0] total;
+    int                         total;
 
     // Keep the sender's credits from the link: credits returned minus flits received
     always_ff @(posedge clk) begin
@@ -33,14 +33,13 @@ module bn_credit_chk
       end
     end
 
-    assign total = ledger_q + $signed({1'b0, count[v]}) + $signed({1'b0, owed[v]})
-        + $signed({1'b0, credit_reg[v]});
+    assign total = int'(ledger_q) + int'(count[v]) + int'(owed[v]) + int'(credit_reg[v]);
 
     // Sender credits, credits on their way and occupied and owed slots add up to the depth.
     // A restart takes the sender's credits away without a flit, so the check stops there.
     a_credit_conserved :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !restarted_q && !restart[v] |-> total == (LEDGER_W + 2)'(DEPTH))
+        !restarted_q && !restart[v] |-> total == int'(DEPTH))
     else $error("bn_inport: VC %0d holds %0d credits and slots against a depth of %0d", v, total,
                 DEPTH);
   end

@@ -39,7 +39,7 @@ module bn_credit_out_chk
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       logic signed [LEDGER_W-1:0] ledger_q;
-      logic signed [LEDGER_W+1:0] held;
+      int                         held;
 
       // Keep the credits returned minus the flits sent on the link
       always_ff @(posedge clk) begin
@@ -51,14 +51,13 @@ module bn_credit_out_chk
         end
       end
 
-      assign held = $signed({1'b0, count[o][v]})
-          + $signed({1'b0, s2_valid[o] && s2_vc[o] == VC_W'(v)})
-          + $signed({1'b0, REGISTERED && reg_valid[o] && reg_vc[o] == VC_W'(v)});
+      assign held = int'(count[o][v]) + int'(s2_valid[o] && s2_vc[o] == VC_W'(v))
+          + int'(REGISTERED && reg_valid[o] && reg_vc[o] == VC_W'(v));
 
       // The counter and the flits granted but not yet on the link make up the link's credits
       a_credit_count :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ready[o] && !dropped_q |-> held == $signed({{2{ledger_q[LEDGER_W-1]}}, ledger_q}))
+          ready[o] && !dropped_q |-> held == int'(ledger_q))
       else $error("bn_xbar_out: output %0d VC %0d counts %0d credits, the link gave %0d", o, v,
                   held, ledger_q);
     end

@@ -449,6 +449,14 @@ already reaches. At a bring-up the far reader can start up to about three
 cycles after the local writer, which leaves the occupancy below the eight
 entries.
 
+The link pair proofs bound the occupancy as the sender sees it (write
+pointer less the synchronized read pointer) at 5 entries at a fixed phase
+and 6 with a bond arriving half a cycle late or a drifting phase (Verification
+Plan, section FIFO occupancy). The FIFO still has eight entries.
+The proofs are bounded, they start from a reset of both tiers, and they do
+not cover a session brought up again after a far reset or a sleep, so they
+do not support a smaller FIFO.
+
 Ports
 ~~~~~
 

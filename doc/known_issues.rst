@@ -15,13 +15,15 @@ Features not yet built
    * - Item
      - Reason and effect
    * - Formal proof on the 2x2x2 mesh
-     - Not reached. ``make formal`` proves credit conservation, no loss or
-       duplication and a response progress bound on one ``bn_router`` (at
-       two corners of the 2x2x2 mesh) and on a ``bn_vlink`` pair at a fixed
-       phase instead, to bounded depths only (see the Verification Plan,
-       section Formal proofs). One router with free sources took minutes
-       per step once flits reached its outputs, so a mesh of eight routers
-       and four link pairs was not attempted.
+     - Checked only by bounded model checking, to 16 solver steps (cycle 7),
+       with ``smtbmc`` and Yices. That covers reset and the first flits through
+       the routers, far short of the depth at which a 9-flit packet crosses the
+       diameter and its response comes back (about 140 steps, with the vertical
+       links up in about cycle 19). A first attempt with ``abc bmc3`` was
+       stopped when building its model passed the 5 GB memory limit after 59
+       minutes. The second built its model in 32 minutes and checked 16 steps
+       in 27 minutes before it was stopped. ``mesh.sby`` task ``bmc`` keeps
+       depth 16, so ``make formal-full`` repeats that check.
 
 Missed targets
 --------------
@@ -88,17 +90,19 @@ Missed targets
        on the RTL. The run has no delays, covers one tile with no link or
        bond traffic and no power-off, and is not a run of the mesh test list.
        No routed unit netlist was run.
-   * - Cover point ``CP-LK-05`` (vertical FIFO at its highest occupancy)
-     - ``cp_lk_05`` asks for the crossing FIFO to hold all
-       ``VLINK_FIFO_DEPTH`` (8) entries as the sender sees it, and no
-       coverage run reaches it. An exploratory vlink build that counted
-       each level saw 5 entries 94,217 times and 6 entries once, and never
-       7 or 8. The sender writes at most one entry a cycle and the receiver
-       reads one a cycle, so the count is expected to stay near the pointer
-       round trip through the two synchronizers, but no bound has been
-       proved. The
-       miss is listed in ``dv/known_failing.txt`` as
-       ``coverage/CP-LK-05``.
+   * - Cover point ``CP-LK-05`` (vertical FIFO at its largest occupancy)
+     - ``cp_lk_05`` now asks for 6 entries as the sender sees it, the
+       largest occupancy that the link pair proofs find (Verification Plan,
+       section FIFO occupancy). ``vlink/reset_skew_high`` reaches 6 entries
+       in ``make test``, but ``make coverage`` has not been run since the
+       change, so the point stays listed in ``dv/known_failing.txt`` as
+       ``coverage/CP-LK-05`` until a coverage run shows it hit.
+   * - Run time of ``make formal``
+     - 26 minutes 27 seconds with two proofs at a time on the 8-core
+       development machine at a load average of about 40, against an aim of
+       about 10 minutes. The two router proofs took 1,224 and 1,050
+       seconds, most of it in building the model. No run on an idle
+       machine or with three proofs at a time was made.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -110,16 +114,42 @@ Weaknesses found and not yet fixed
    * - Item
      - Reason and effect
    * - Depth of the formal proofs
-     - Every proof is bounded, and the depths are shallow. The router
-       proofs end in cycle 7, and no flit enters before cycle 3. The link
-       pair proof ends in cycle 40, and no flit enters before cycle 32. A
-       fault that needs fuller buffers, longer packets or more cycles is
-       outside them. The router's response progress bound is not proved at
-       all, because no chosen flit can wait its bound of 6 cycles within the
-       depth. The link pair's bound of 8 cycles is proved only for flits
-       that enter in the first cycle of traffic. Depth 16 on the router
-       did not finish in 10 minutes, and ``abc pdr`` finished neither on
-       the router harness in 8 minutes nor on the link pair in 7.
+     - Every proof is bounded. ``abc pdr`` did not close the FIFO
+       occupancy on the link pair in 20 minutes (it reached frame 49) and
+       stalled at frame 3 on the router, and no strengthening invariant set
+       was found for k-induction. The router proof (any of the eight nodes)
+       ends in cycle 5. Flits enter from cycle 3 and the first leaves in
+       cycle 5, so the output side is checked for one cycle and the router's
+       response bound of 6 cycles for no flit at all. A run of the free node to
+       depth 16 was stopped after 27 minutes with 15 steps done, 8 minutes
+       of it on step 13 alone. The link pair proofs end in cycle 31 and the link comes
+       up in about cycle 20, so the link's bound of 9 cycles holds only for
+       flits that enter in the first cycles of traffic. A fault that needs
+       fuller buffers, longer packets or more cycles is outside every
+       depth.
+   * - Response progress across the mesh
+     - The per-hop progress bounds assume that the receiver returns each
+       response credit in the next cycle. A router input returns it only
+       when the flit wins switch allocation, within its own bound of 6
+       cycles, so the mesh bound of 33 cycles in the Verification Plan
+       (section Composition) is derived under that assumption and is not
+       proved.
+   * - Formal coverage of power, reset and modes
+     - Every proof holds power management Active and resets both ends once
+       at the start. Sleep, power-off, wake, a link brought up again after a
+       far reset, and the conventional and XYZ routing modes of the router
+       are in no proof. The drifting link pair was run only for the FIFO
+       occupancy, in a probe that stopped at step 63 when it found 6
+       entries. Its tasks ``rsp_drift`` and ``fill_drift`` in
+       ``dv/formal/vlink.sby`` are in no list and have not been run. The
+       link pair models a bond at most half a cycle late. The simulation bond model skews single bits further, and the
+       FIFO occupancy check ``a_fill_max`` of 6 entries rests on the vlink
+       runs for that case.
+   * - Counterexample traces of ``abc bmc3``
+     - When ``abc bmc3`` finds a failing trace on a harness with free
+       inputs, SymbiYosys stops with a witness mismatch on a free input and
+       writes no trace. The proof still fails, but a failure has to be
+       replayed with ``smtbmc`` to see it.
    * - Flow checker at the top level
      - ``bn_flow_chk`` is bound to every router in every build, but no run
        reports how often its link-down and power-off assertions

@@ -87,7 +87,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (958 of 968) and 99.3% of branches (663 of 668) over the unit testbenches and the 2x2x4 mesh | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI | `make mutants-ci` |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 8 min 23 s wall time alone, 0.77 GB | `make formal` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0 and half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` took 26 min 27 s with two proofs at a time at load 40, 1.19 GB | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 27 min 1 s for `.ci/run` on a clean clone (lint, elab, 261 test runs with 260 passed and 1 known failing, 30 mutants, coverage over 233 runs and 6 proofs side by side), 4.0 GB peak per process. Within it the 4x4x4 mesh built in 1,056 s, `noc_elab` in 1,511 s and the coverage step took 1,444 s | `.ci/run` under `/usr/bin/time -v`; `make ci` |
@@ -102,7 +102,7 @@ You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys and 
 make ci
 ```
 
-It runs six targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh again with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. The formal target runs bounded SymbiYosys proofs of credit conservation, no loss or duplication and response progress on one router and on a vertical link pair; it needs sby, yosys-smtbmc and yices-smt2 on PATH. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+It runs six targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh again with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. The formal target runs bounded SymbiYosys proofs of credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and on a vertical link pair at two phases, and the largest FIFO occupancy of the link pair. It needs sby, yosys-smtbmc, yosys-abc and yices-smt2 on PATH. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
 Other targets, outside CI:
 
@@ -117,6 +117,7 @@ Other targets, outside CI:
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
 | `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in both compared modes, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`), with one table of the results |
 | `make mutants` | Runs every row of the mutant table |
+| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the late-bond flit task fails in 164 s (known failing); the mesh checked 16 steps in 27 min after a 32 min model build (smtbmc with Yices). |
 
 ## Layout
 

@@ -1566,8 +1566,12 @@ fixed pick.
 The power controller handshake is strictly four-phase. The controller raises
 ``pctl_off_ack`` no later than it begins to remove power, begins only while
 ``pctl_off_req`` is 1, and lowers ``pctl_off_ack`` only once power is good.
-``bn_pwr`` never lowers ``pctl_off_req`` before the acknowledge. A tile that
-is reset in the middle of the handshake therefore leaves reset with
+Outside reset, ``bn_pwr`` never lowers ``pctl_off_req`` before the
+acknowledge. The tile's core reset returns ``pctl_off_req`` to 0 at any point
+of the handshake. It follows the reset pin through the synchronizer and the
+sequencer's lead and ends up to 2 x ``RST_LEAD`` cycles after the pin is
+released, so the fall can come after the pin has risen. The controller must
+take that fall as a request to power up. The tile leaves reset with
 ``pctl_off_req`` = 0 and waits for ``pctl_off_ack`` = 0.
 
 On power-up the router domain is held in reset for 8 cycles with isolation

@@ -2,7 +2,9 @@
 
 module bn_pctl_model
   import bn_dv_pkg::*;
-(
+#(
+    parameter int unsigned RST_LEAD = 8
+) (
     input logic clk,
     input logic rst_n,
     input int unsigned index_i,
@@ -24,7 +26,8 @@ module bn_pctl_model
   } rail_e;
 
   rail_e rail;
-  logic [1:0] reset_seen;
+  int unsigned reset_left;
+  logic in_reset;
   int unsigned wait_left;
   int unsigned lat_min;
   int unsigned lat_max;
@@ -50,8 +53,16 @@ module bn_pctl_model
     errors = 0;
   end
 
-  // A tile reset may drop the request before the acknowledge, so remember recent resets
-  always @(posedge clk) reset_seen <= {reset_seen[0], !rst_n};
+  // Excuse a request that a tile reset takes down. The core reset follows the pin through two
+  // synchronizer flops and the sequencer's lead, and lasts up to 2 x RST_LEAD cycles after it.
+  localparam int unsigned ResetWindow = 2 * RST_LEAD + 4;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_left <= ResetWindow;
+    else if (reset_left != 0) reset_left <= reset_left - 1;
+  end
+
+  assign in_reset = !rst_n || reset_left != 0;
 
   // Follow the request through both ramps
   always @(posedge clk) begin
@@ -69,7 +80,7 @@ module bn_pctl_model
           if (off_req !== 1'b1) begin
             rail <= RAIL_ON;
             abort_count <= abort_count + 1;
-            if (rst_n && reset_seen == '0) begin
+            if (!in_reset) begin
               errors <= errors + 1;
               $display("%0t pctl %0d: ERROR off_req fell before off_ack rose", $time, index_i);
             end
@@ -93,7 +104,7 @@ module bn_pctl_model
         // Power returns before the acknowledge falls
         default: begin
           powered <= 1'b1;
-          if (off_req === 1'b1 && rst_n && reset_seen == '0) begin
+          if (off_req === 1'b1 && !in_reset) begin
             errors <= errors + 1;
             $display("%0t pctl %0d: ERROR off_req rose while off_ack was high", $time, index_i);
           end
@@ -115,11 +126,11 @@ module bn_pctl_model
   else $error("pctl %0d: off_req unknown", index_i);
 
   a_req_holds_until_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) off_req && !off_ack |=> off_req)
+  assert property (@(posedge clk) disable iff (in_reset) off_req && !off_ack |=> off_req || in_reset)
   else $error("pctl %0d: off_req fell before off_ack rose", index_i);
 
   a_req_low_until_ack_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) !off_req && off_ack |=> !off_req)
+  assert property (@(posedge clk) disable iff (in_reset) !off_req && off_ack |=> !off_req)
   else $error("pctl %0d: off_req rose while off_ack was high", index_i);
 
   // The model's own side: acknowledge only what was asked

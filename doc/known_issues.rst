@@ -235,3 +235,14 @@ Weaknesses found and not yet fixed
        placeholder register-file libraries. The load run's VCD holds the
        whole testbench (4.7 GB for 4,000 cycles), because Verilator ignores
        the scope given to ``$dumpvars``.
+   * - Runs after the shared modules
+     - ``bn_due_count``, ``bn_sticky_hold``, ``bn_ni_init_slot_pick`` and
+       ``bn_ram_macros`` replaced repeated logic with the same behavior.
+       After that change ``make lint`` and ``make elab`` passed, and so did
+       every unit, tile and ``mesh_small`` test of the changed units except
+       the listed ``vlink/loop_drift``. ``make formal``,
+       ``make coverage``, ``make synth`` and ``make pnr`` were not run again
+       (Yosys only read and elaborated the two proof harnesses), and the
+       4x4x4 reset runs passed on the RTL just before the change. Only the 17 mutant rows whose testbenches hold a
+       changed file were run again, and all 17 passed (see the Verification
+       Plan, section Mutants).

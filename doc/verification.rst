@@ -2134,6 +2134,27 @@ are judged the same way.
        reorder buffer is full
      - mesh ``write_behind_reads``
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults over the ten units,
+drawn by ``make mutants-draw`` as described in ``dv/mutants/README.rst``.
+Every row is marked for CI, and ``make mutants-ci`` runs each fault against
+the tests its row names. A row passes when its fault is killed, or when it
+survives and its status is ``equivalent`` (M24, proved by the Yosys SAT
+miter in ``dv/mutants/eqy``) or ``waived`` with a reason (M03 and M14).
+
+The shared modules (``bn_due_count``, ``bn_sticky_hold``,
+``bn_ni_init_slot_pick`` and ``bn_ram_macros``) moved faulted lines, but the
+old text of every row still occurs exactly once in its file. No row left the
+table, and every unit still has its three rows, so the draw was not run
+again and 30 rows remain. Only the 17 rows whose testbenches contain a
+changed file were run again after that change (``scripts/mutants_run.sh
+--ci`` with ``MUTANTS`` set to M01, M03, M10, M11, M13 to M18, M20 to M24,
+M27 and M28). All 17 passed: 14 faults were killed, M03 and M14 survived as
+waived, and M24 survived as proved equivalent. The other 13 rows build from
+unchanged sources and were not run again.
+
 Not built yet
 -------------
 
@@ -2143,9 +2164,6 @@ the known-issues list:
 * Formal on the 2x2x2 mesh: ``make formal`` proves its properties on one
   router and on a vertical link pair, to a bounded depth (section Formal
   proofs). The mesh harness was not built.
-* Mutants: ``make mutants-draw`` has drawn the table in
-  ``dv/mutants/mutants.tsv``, which also holds each row's latest result.
-  This plan records no mutant score.
 * The 4x4x4 power-off runs and soak runs in ``dv/top/mesh/tests_full.txt``
   (``make test-full``) are run by hand, not on every landing. Their state is
   in the known-issues list.

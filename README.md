@@ -86,7 +86,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (958 of 968) and 99.3% of branches (663 of 668) over the unit testbenches and the 2x2x4 mesh | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |
-| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI | `make mutants-ci` |
+| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 8 min 23 s wall time alone, 0.77 GB | `make formal` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |

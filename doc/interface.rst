@@ -422,8 +422,9 @@ receiver reads it, because the write pointer that announces it has passed
 two synchronizer flops. The path from ``bwd_i.rptr_gray`` through the
 sender's read multiplexer to ``fwd_o.entry`` is combinational, and together
 with the bond wires in both directions it must settle within one cycle of
-the reading tier's clock. The tile's SDC gives it a one-period maximum delay
-as a timing exception for this reason, in place of the usual port budgets.
+the reading tier's clock. The tile's SDC has no timing exception for it. Both
+ends keep the tile's port budget of 750 ps, which leaves 950 ps for the path
+inside the tile after the clock uncertainty.
 
 .. list-table:: ``bond_bwd_t`` (22 bits)
    :header-rows: 1

@@ -49,21 +49,52 @@ Missed targets
        are the cost table's use of the Local-port admissible set (DR-16) and
        ranks that lag the buffers under load.
    * - Tile size
-     - 249,908 cells, 36,130 flops, 193 clock gates and 63 register-file
-       macros after ``make synth``, against about 60,000 cells and 40 to 60
-       macros in the plan. The 256-bit request queues in
-       ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
-       cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
-       groups.
+     - 249,164 cells, 36,130 flops, 193 clock gates and 63 register-file
+       macros after ``make synth`` on the RTL of commit 56c5be5, against
+       about 60,000 cells and 40 to 60 macros in the plan. The 256-bit
+       request queues in ``bn_ni_init``, the per-slot route fields in
+       ``bn_inport`` and the cost tables in ``bn_cost`` (about 4,400 flops)
+       are the largest flop groups.
    * - Tile timing after placement
-     - ``make synth`` meets 400 MHz with a worst slack of +221.1 ps, and
-       +798.2 ps between registers, but synthesis has no wire delay. The
-       worst paths start at the tier straps ``down_absent_i`` and
-       ``up_absent_i``, which carry the full input budget of 750 ps although
-       they never change in operation, and run through allocation into the
-       input buffers' clock-gate enables. No placed timing of the whole tile
-       exists. ``make pnr`` times each unit alone against the tile's port
-       budgets, which does not time the paths between units.
+     - ``make synth`` meets 400 MHz on the flat tile with a worst slack of
+       +262.1 ps, and +850.1 ps between registers (RTL of commit 56c5be5),
+       but synthesis has no wire delay. The worst paths start at the tier
+       straps ``down_absent_i`` and ``up_absent_i``, which carry the full
+       input budget of 750 ps although they never change in operation. With
+       its units kept as modules the same tile misses by 334.7 ps on the
+       vertical credit return (``bn_xbar_out`` credit bypass, ``bn_alloc``,
+       the Up input's unregistered credit output, ``bn_vlink``), and 30 unit
+       port groups get budgets below their synthesized delay. No placed
+       timing of the whole tile exists, and unit-by-unit layout cannot meet
+       those budgets as the units stand. syn/README.rst gives the paths.
+   * - Port budgets through a unit
+     - ``budgets.tsv`` splits every path between units so that the two
+       budgets and the 100 ps wire allowance sum to at most the period. A
+       path straight through a unit pays the allowance and the clock
+       uncertainty at both of its boundaries. Timed alone against their
+       budgets, ``bn_alloc`` misses by 147.5 ps (``in_grant_o``) and
+       ``bn_xbar_out`` by 263.6 ps (the Up output's ``out_flit_o``, fed
+       straight from ``in_flit_i``). The other units were not timed alone,
+       and ``make synth`` does not do so.
+   * - Tile port budgets between tiles
+     - The tile keeps its own budget of 750 ps at every port, as ``make
+       synth`` and the unit budgets assume. An output delay of 750 ps lets a
+       tile output settle as late as 1,700 ps after the clock, while the
+       neighbor takes the same signal at 750 ps, so the tile budgets alone do
+       not keep a path between two tiles within the period. In the tile's
+       timing model from ``make synth`` the horizontal link outputs settle
+       at up to 765.3 ps at the smallest load, already past the 750 ps that
+       the neighbor takes before any wire. The register block's ``cfg_o`` is
+       held to the tiles' 750 ps input budget in the same way and misses it
+       by 824.1 ps at one bit.
+   * - Tier timing
+     - The tier logic, timed by ``make synth`` with the tiles as timing
+       models, misses 400 MHz by 87.7 ps from the strap ``tier_id`` into the
+       tiles' ``down_absent_i``, because the strap carries the tier's full
+       port budget of 750 ps although it never changes in operation. No RTL
+       or constraint was changed for it. The tier's paths between registers,
+       WNS and TNS were not obtained, because the run was stopped after its
+       first report.
    * - ``make pnr``
      - ``make pnr`` lays the tile out unit by unit, because the tile is far
        too large to lay out whole. ``bn_route`` and ``bn_pwr`` met every
@@ -71,8 +102,8 @@ Missed targets
        slack at WC and BC). ``bn_inport`` failed hold repair in clock tree
        synthesis on its port-to-macro write data. ``bn_alloc`` missed setup
        after clock tree synthesis (-47.4 ps at ``in_grant_o``, on paths that
-       the unit's port budgets leave 950 ps) and was stopped in global
-       routing for lack of time.
+       the former budgets of 750 ps at every port left 950 ps) and was
+       stopped in global routing for lack of time.
        ``bn_ni_tgt`` was not laid out, because its synthesis stopped at the
        duplicate drivers before they were fixed.
        ``bn_inport_vert``, ``bn_csr``, ``bn_vlink`` and ``bn_xbar_out`` were
@@ -81,13 +112,13 @@ Missed targets
        35,000-cell limit used on this machine. ``make pnr`` therefore fails.
        syn/README.rst gives the figures.
    * - Gate-level run from X
-     - ``make gate`` passes on the synthesized tile netlist. Every control
-       output is known from
-       the first cycle after reset, and a write, its read-back, a DECERR read
-       and a read after the router clock gate complete in the same cycles as
-       on the RTL. The run has no delays, covers one tile with no link or
-       bond traffic and no power-off, and is not a run of the mesh test list.
-       No routed unit netlist was run.
+     - ``make gate`` passes on the flat tile netlist that ``make synth``
+       made from the RTL of commit 56c5be5. Every control output is known
+       from the first cycle after reset, and a write, its read-back, a
+       DECERR read and a read after the router clock gate complete. The run
+       has no delays, covers one tile with no link or bond traffic and no
+       power-off, and is not a run of the mesh test list. No routed unit
+       netlist was run.
    * - Cover point ``CP-LK-05`` (vertical FIFO at its highest occupancy)
      - ``cp_lk_05`` asks for the crossing FIFO to hold all
        ``VLINK_FIFO_DEPTH`` (8) entries as the sender sees it, and no

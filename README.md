@@ -68,11 +68,11 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +221.1 ps (from the tier strap `up_absent_i` through allocation to an input buffer's clock-gate enable), +798.2 ps between registers, WNS and TNS 0. Measured on the RTL with the credit return to a sleeping sender, before the last change to the vertical link's idle term | `make synth` |
-| Tile size | about 60,000 cells (plan) | 249,908 cells, 36,130 flops, 193 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 16,027,780 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement: worst slack +262.1 ps (from the tier strap `down_absent_i` through allocation to an input buffer's clock-gate enable), +850.1 ps between registers, WNS and TNS 0. With the units kept as modules for the port budgets, the vertical credit return misses by 334.7 ps. Tier logic timed with tile timing models: worst slack -87.7 ps, from the strap `tier_id` into the tiles' `down_absent_i`. Measured on the RTL of commit 56c5be5 | `make synth` |
+| Tile size | about 60,000 cells (plan) | 249,164 cells, 36,130 flops, 193 clock gates, 63 register-file macros (RTL of commit 56c5be5) | `make synth` |
+| Mesh size | | 15,980,164 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). RTL of commit 56c5be5 | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `bn_route` and `bn_pwr` met (worst hold at BC +38.1 and +18.6 ps). `bn_inport` failed hold repair on its port-to-macro write data. `bn_alloc` missed setup at its grant outputs after clock tree synthesis (-47.4 ps) and was stopped before routing finished. The other units were not laid out (doc/known_issues.rst) | `make pnr` |
-| Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the netlist of that synthesis | `make gate` |
+| Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset (released at cycle 24); a 4-beat write at cycle 64, its read-back at cycle 93, a DECERR read at cycle 118, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the RTL of commit 56c5be5 | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh/sat_*) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
@@ -109,7 +109,7 @@ Other targets, outside CI:
 | Target | What it does |
 | --- | --- |
 | `make test-full` | Adds the longer 4x4x4 runs, the 4x4x4 power runs and the other slow lists (dv/**/tests_full.txt) |
-| `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, then counts the mesh as 64 tiles |
+| `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, times the tier logic with the tiles as timing models, writes the unit port budgets, then counts the mesh as 64 tiles |
 | `make pnr` | Stock OpenROAD flow on each unit of the tile, smallest first, from syn/config.mk and syn/bn_tile.sdc (the tile is too large to lay out whole) |
 | `make gate` | Gate-level run of the synthesized tile from X in Icarus: every control output known after reset, then AXI traffic through the tile (run `make synth` first) |
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |

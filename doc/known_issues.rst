@@ -67,15 +67,17 @@ Missed targets
        port groups get budgets below their synthesized delay. No placed
        timing of the whole tile exists, and unit-by-unit layout cannot meet
        those budgets as the units stand. syn/README.rst gives the paths.
-   * - Port budgets through a unit
+   * - Unit port budgets
      - ``budgets.tsv`` splits every path between units so that the two
-       budgets and the 100 ps wire allowance sum to at most the period. A
-       path straight through a unit pays the allowance and the clock
-       uncertainty at both of its boundaries. Timed alone against their
-       budgets, ``bn_alloc`` misses by 147.5 ps (``in_grant_o``) and
-       ``bn_xbar_out`` by 263.6 ps (the Up output's ``out_flit_o``, fed
-       straight from ``in_flit_i``). The other units were not timed alone,
-       and ``make synth`` does not do so.
+       budgets and the 100 ps wire allowance sum to at most the period, and
+       every unit's own check subtracts the 50 ps clock uncertainty again.
+       A path straight through a unit pays both at each of its two
+       boundaries. Timed alone against these budgets on their modules from
+       the synthesized tile (outside ``make synth``), all eleven tile units
+       miss, from -117.1 ps (``bn_inport``) to -332.2 ps (``bn_vlink``).
+       ``bn_csr`` was not timed alone. Unit-by-unit layout cannot meet the
+       budgets unless the paths between units get shorter or the wire
+       allowance smaller. syn/README.rst lists each unit.
    * - Tile port budgets between tiles
      - The tile keeps its own budget of 750 ps at every port, as ``make
        synth`` and the unit budgets assume. An output delay of 750 ps lets a

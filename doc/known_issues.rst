@@ -260,8 +260,12 @@ Weaknesses found and not yet fixed
        because the horizontal links are inside the tier, so rules P2 and
        P3 on horizontal links are not checked there.
    * - Tile power
-     - ``make power`` gives 65.7 mW for one tile at 5 % load, but only the
-       tile's ports and a few nets (5,354 of 851,139 pins) take their
+     - ``make power`` gave 65.7 mW for one tile at 5 % load, on a netlist
+       from before the credit return to a sleeping sender. Neither it nor
+       ``make enable-count``, whose load run it takes, was run on the RTL of
+       commit 56c5be5, because that run's mesh build did not finish on the
+       shared machine in the time given. In that figure only the tile's
+       ports and a few nets (5,354 of 851,139 pins) take their
        activity from the VCD, because the synthesized netlist is flat and
        its flops are unnamed. Every other pin uses activity that OpenSTA
        propagates, the clock tree is ideal, and 53.7 mW comes from the PDK's

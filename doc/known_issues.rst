@@ -94,9 +94,10 @@ Missed targets
        models, misses 400 MHz by 87.7 ps from the strap ``tier_id`` into the
        tiles' ``down_absent_i``, because the strap carries the tier's full
        port budget of 750 ps although it never changes in operation. No RTL
-       or constraint was changed for it. The tier's paths between registers,
-       WNS and TNS were not obtained, because the run was stopped after its
-       first report.
+       or constraint was changed for it. TNS is -1,402.9 ps over the 16
+       tiles. The tier's ``m_arid``, ``m_awid``, ``m_arlock`` and
+       ``m_awlock`` outputs (160 endpoints) are not checked, because the
+       tile's timing model gives them no arc.
    * - ``make pnr``
      - ``make pnr`` lays the tile out unit by unit, because the tile is far
        too large to lay out whole. ``bn_route`` and ``bn_pwr`` met every

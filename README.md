@@ -68,7 +68,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, 9 while fast drift crosses exact alignment | `make test`, vlink/loop_0, loop_half, loop_drift |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement: worst slack +262.1 ps (from the tier strap `down_absent_i` through allocation to an input buffer's clock-gate enable), +850.1 ps between registers, WNS and TNS 0. With the units kept as modules for the port budgets, the vertical credit return misses by 334.7 ps, and every tile unit, timed alone against its budgets outside `make synth`, misses them by 117.1 to 332.2 ps. Tier logic timed with tile timing models: worst slack -87.7 ps, from the strap `tier_id` into the tiles' `down_absent_i`. Measured on the RTL of commit 56c5be5 | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement: worst slack +262.1 ps (from the tier strap `down_absent_i` through allocation to an input buffer's clock-gate enable), +850.1 ps between registers, WNS and TNS 0. With the units kept as modules for the port budgets, the vertical credit return misses by 334.7 ps, and every tile unit, timed alone against its budgets outside `make synth`, misses them by 117.1 to 332.2 ps. Tier logic timed with tile timing models: WNS -87.7 ps and TNS -1,402.9 ps, from the strap `tier_id` into the tiles' `down_absent_i`, and +1,110.1 ps between registers. Measured on the RTL of commit 56c5be5 | `make synth` |
 | Tile size | about 60,000 cells (plan) | 249,164 cells, 36,130 flops, 193 clock gates, 63 register-file macros (RTL of commit 56c5be5) | `make synth` |
 | Mesh size | | 15,980,164 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). RTL of commit 56c5be5 | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `bn_route` and `bn_pwr` met (worst hold at BC +38.1 and +18.6 ps). `bn_inport` failed hold repair on its port-to-macro write data. `bn_alloc` missed setup at its grant outputs after clock tree synthesis (-47.4 ps) and was stopped before routing finished. The other units were not laid out (doc/known_issues.rst) | `make pnr` |

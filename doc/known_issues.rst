@@ -65,21 +65,46 @@ Missed targets
        exists. ``make pnr`` times each unit alone against the tile's port
        budgets, which does not time the paths between units.
    * - ``make pnr``
-     - ``make pnr`` lays the tile out unit by unit, because the tile is far
-       too large to lay out whole. ``bn_route`` and ``bn_pwr`` met every
-       check (every net routed, no DRC violation, no negative setup or hold
-       slack at WC and BC). ``bn_inport`` failed hold repair in clock tree
-       synthesis on its port-to-macro write data. ``bn_alloc`` missed setup
-       after clock tree synthesis (-47.4 ps at ``in_grant_o``, on paths that
-       the unit's port budgets leave 950 ps) and was stopped in global
-       routing for lack of time.
-       ``bn_ni_tgt`` was not laid out, because its synthesis stopped at the
-       duplicate drivers before they were fixed.
-       ``bn_inport_vert``, ``bn_csr``, ``bn_vlink`` and ``bn_xbar_out`` were
-       not laid out for lack of time, and ``bn_inport_local`` (35,914
-       cells), ``bn_cost`` (42,340) and ``bn_ni_init`` (56,625) are over the
-       35,000-cell limit used on this machine. ``make pnr`` therefore fails.
-       syn/README.rst gives the figures.
+     - ``make pnr`` lays the tile out unit by unit at full size, because
+       the tile is far too large to lay out whole, and times each routed
+       unit against its tile budgets from ``syn/budgets.tsv``. No unit
+       passes under those budgets. ``bn_route`` (-358.3 ps setup at WC) and
+       ``bn_pwr`` (-192.1 ps at ``iso_o``) are routed with no DRC violation
+       and met under the earlier flat budgets, but their new budgets leave
+       less than nothing for the logic: the ``node`` to ``adm`` budgets of
+       ``bn_route`` add up to 2,534 ps with the uncertainty, and ``iso_o``
+       of ``bn_pwr`` must be out 41 ps after the clock. The budget table
+       needs these rows split again before a layout can meet them.
+       ``bn_cost`` was stopped in global routing, and ``bn_alloc`` and
+       ``bn_inport`` are described in their own rows. ``bn_inport_vert``,
+       ``bn_csr``, ``bn_vlink``, ``bn_xbar_out``, ``bn_inport_local``,
+       ``bn_ni_tgt`` and ``bn_ni_init`` were not laid out for lack of time
+       on a shared machine. syn/README.rst gives the figures.
+   * - ``bn_alloc`` grant path under the tile budgets
+     - The path from the Up and Down outputs' free flags
+       (``out_free_i[27:20]``, 872 ps in) through both arbitration levels to
+       a vertical input's grant (``in_grant_o[6:5]``, 796 ps out) has 782 ps
+       for its logic and takes about 980 ps, 21 gates deep. OpenSTA on the
+       flow's clock tree result of ``make pnr UNITS=bn_alloc``, with
+       placement parasitics and the tile budgets, gives -197.9 ps at WC (TNS
+       -694.4 ps). Most of that input budget is the tier strap
+       ``up_absent_i`` and the vertical output masks in front of the free
+       flags, as in the tile's worst path after synthesis. No RTL change
+       was made, and the grant outputs still miss.
+   * - ``bn_inport`` under the tile budgets
+     - The link flit goes from ``link_flit_i`` straight to the write pins
+       of the seven register-file macros, which need 50 ps of hold, plus
+       the 50 ps uncertainty. With the tile's 43 ps minimum input delay
+       every such pin misses hold, and ``make pnr UNITS=bn_inport`` stops in
+       clock tree synthesis at the flow's hold buffer limit (-51.1 ps after
+       1,260 buffers, which halved the hold TNS). The grant from ``bn_alloc``
+       arrives at 2,023 ps, so the array clock-gate enable and ``idle_o``
+       miss setup as well (-142.6 ps after repair). No RTL change
+       was made. Capturing the write on the falling edge through its own
+       clock gate would give the macros half a period of hold margin with
+       the hop unchanged, but the formal router harness drives the links
+       from free inputs that change at every solver step, so it would first
+       have to hold them for a whole cycle.
    * - Gate-level run from X
      - ``make gate`` passes on the synthesized tile netlist. Every control
        output is known from

@@ -71,7 +71,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met before placement: worst slack +221.1 ps (from the tier strap `up_absent_i` through allocation to an input buffer's clock-gate enable), +798.2 ps between registers, WNS and TNS 0. Measured on the RTL with the credit return to a sleeping sender, before the last change to the vertical link's idle term | `make synth` |
 | Tile size | about 60,000 cells (plan) | 249,908 cells, 36,130 flops, 193 clock gates, 63 register-file macros | `make synth` |
 | Mesh size | | 16,027,780 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `bn_route` and `bn_pwr` met (worst hold at BC +38.1 and +18.6 ps). `bn_inport` failed hold repair on its port-to-macro write data. `bn_alloc` missed setup at its grant outputs after clock tree synthesis (-47.4 ps) and was stopped before routing finished. The other units were not laid out (doc/known_issues.rst) | `make pnr` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | no unit passes under the tile budgets. `bn_route` and `bn_pwr` are routed with no DRC violation but miss setup at WC (-358.3 and -192.1 ps) on budgets that leave no time for their logic. `bn_inport` stops in clock tree synthesis on hold at its buffer write data (-51.1 ps at the flow's buffer limit), and `bn_alloc` misses setup at its grant outputs (-197.9 ps after clock tree synthesis, not routed). `bn_cost` was stopped in global routing, and the other units were not laid out (doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the netlist of that synthesis | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh/sat_*) |
@@ -110,7 +110,7 @@ Other targets, outside CI:
 | --- | --- |
 | `make test-full` | Adds the longer 4x4x4 runs, the 4x4x4 power runs and the other slow lists (dv/**/tests_full.txt) |
 | `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, then counts the mesh as 64 tiles |
-| `make pnr` | Stock OpenROAD flow on each unit of the tile, smallest first, from syn/config.mk and syn/bn_tile.sdc (the tile is too large to lay out whole) |
+| `make pnr` | Stock OpenROAD flow on each unit of the tile at full size, smallest first, from syn/config.mk and syn/bn_tile.sdc (the tile is too large to lay out whole), with one table of results; `UNITS=bn_alloc` lays out one unit |
 | `make gate` | Gate-level run of the synthesized tile from X in Icarus: every control output known after reset, then AXI traffic through the tile (run `make synth` first) |
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |
 | `make enable-count` | Router flop-cycles under enable at 5% load, from the synthesized tile's clock-gate domains and a mesh run |

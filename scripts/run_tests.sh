@@ -201,12 +201,10 @@ build_one() {
     # locked builds are the longest chain, so they run above the other builds.
     if [[ "$locked" == *" $name "* ]]; then
       renice -n 5 -p "$BASHPID" >/dev/null
-    else
-      renice -n 10 -p "$BASHPID" >/dev/null
-    fi
-    if [[ "$locked" == *" $name "* ]]; then
       echo "wait for $mesh_lock"
       flock 9
+    else
+      renice -n 10 -p "$BASHPID" >/dev/null
     fi
     list=$dir/tb.f
     if [ -f "$dir/tile.f" ]; then

@@ -48,6 +48,13 @@ Missed targets
        (0.30 or more under uniform traffic). No cause is claimed. Candidates
        are the cost table's use of the Local-port admissible set (DR-16) and
        ranks that lag the buffers under load.
+   * - CI run time on two cores
+     - ``.ci/run`` took 107 min 20 s on two cores, against the aim of 30
+       minutes, and stays within the 120 minutes allowed for one CI run by
+       a small margin only. Nearly all of it is CPU time (12,207 s) in
+       Verilator and the compiler, in the test builds, the mutant builds
+       and the test runs (Verification Plan, section CI run time). The
+       savings that came after that run were not timed on two cores.
    * - Tile size
      - 249,908 cells, 36,130 flops, 193 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
@@ -120,6 +127,14 @@ Weaknesses found and not yet fixed
        that enter in the first cycle of traffic. Depth 16 on the router
        did not finish in 10 minutes, and ``abc pdr`` finished neither on
        the router harness in 8 minutes nor on the link pair in 7.
+   * - Time limits in wall time
+     - Every test run has a limit of 600 s and every proof the limit in
+       ``dv/formal/proofs.txt``, both in wall time, so a slow or busy
+       machine can fail a correct design. On two cores, ``make ci`` with
+       its old fixed job counts ran three proofs past their 1,200 s limit.
+       Builds, lint and elab now run below the runs and proofs, and the job
+       counts follow the core count, but work outside ``make ci`` on the
+       same machine can still push a run or proof past its limit.
    * - Flow checker at the top level
      - ``bn_flow_chk`` is bound to every router in every build, but no run
        reports how often its link-down and power-off assertions

@@ -58,33 +58,115 @@ initial code and the testbench's own modules. Verilator inlines the mesh
 scenarios into one coroutine (137,000 lines at 2x2x4), which takes about
 10 minutes to compile at ``-O1`` and 54 seconds at ``-O0``.
 
-The runner starts the largest builds first (``mesh``, then ``mesh_small``
-and ``noc_elab``) and runs each testbench's tests as soon as it is built,
-``JOBS`` builds and ``JOBS`` runs at a time. The generated C++ is grouped
-into a few large compile units (6 for a top-level testbench, 16 for the
-4x4x4 mesh), because every unit reads the whole model header first. A build that fails or is killed leaves no ``sim``, and each of its
-runs then fails with ``testbench did not build``.
+The runner builds ``JOBS`` testbenches at a time, largest first, and runs
+``JOBS`` tests at a time, each as soon as its testbench is built. ``JOBS``
+is the number of cores (``nproc``) unless you set it. The builds run at
+``nice`` 10, below the runs, because a run's time limit (600 seconds,
+``TEST_TIMEOUT``) is in wall time. The generated C++ is grouped into a few
+large compile units (6 for a top-level testbench, 16 for the 4x4x4 mesh),
+because every unit reads the whole model header first. A build that fails
+or is killed leaves no ``sim``, and each of its runs then fails with
+``testbench did not build``. Each ``built`` and each result line gives the
+wall time and the CPU time of its processes.
 
-You can rebuild the 4x4x4 mesh alone with::
+Two parts of a build are made once and copied:
+
+- The Verilator runtime objects (``verilated.o`` and the others that the
+  generated makefile lists as global) are the same in every build with the
+  same compile commands. The first build compiles them into
+  ``build/runtime``, keyed by those commands and the Verilator and compiler
+  versions, and later builds copy them.
+- Where every fast compile unit is a testbench unit, which reads the plain
+  header, no unit reads the fast precompiled header. The runner then writes
+  an empty file in its place instead of compiling it, because make lists it
+  as a prerequisite of those units. This is the case for most unit
+  testbenches.
+
+``mesh``, ``noc_elab_full`` and ``noc_elab`` take several GB each to build,
+so the runner holds ``/tmp/bn_mesh444.lock`` (or the file named by
+``MESH_LOCK``) while it builds any of them, and only one of them builds at
+a time on a machine. They build one after another in a lane of their own,
+beside the ``JOBS`` build slots, so that none holds a slot while it waits.
+They are the longest chain, so they run at ``nice`` 5, above the other
+builds. You can rebuild the 4x4x4 mesh alone with::
 
    TESTS=mesh make test
 
-``make ci`` runs ``lint``, ``elab``, ``test``, ``mutants-ci``, ``coverage`` and ``formal``
-side by side with ``make -j6``, and ``.ci/run`` calls it with ``JOBS=4``. Note that
-Verilator's hierarchical blocks (``hier_block``) are not used. With the
-installed Verilator the top level elaborates the block again instead of
-linking the block's library, so a hierarchical 4x4x4 build emitted 831 MB
-of C++ without saving any work. The mesh builds make the same split by
-hand instead (see the Mesh section).
+``make ci`` runs five steps side by side and prints when each starts and
+ends: ``test-coverage``, ``mutants-ci``, ``formal``, ``lint`` and ``elab``.
+The ``test-coverage`` step is ``make test`` and ``make coverage`` in one
+run (``scripts/coverage.sh --with-tests``). It builds the unit testbenches
+and ``mesh_small`` once, with the counters and cover points of the Coverage
+section, and each of their runs serves both targets. The other testbenches
+are built without counters. The counters and cover points only count, so
+every run is judged as in ``make test``, with the same assertions and time
+limit. The step prints the ``make test`` results, ending in ``N passed, N
+failed``, then the coverage summary, and fails if either fails.
 
-A ``.ci/run`` on a clean clone of this tree took 27 minutes 1 second on
-the 8-core development machine (``/usr/bin/time -v``): lint, elab, 261 test
-runs (260 passed, 1 known failing), 30 mutant rows, the coverage step over
-233 runs (1,444 seconds) and six proofs, with a peak of 4.0 GB in one
-process. The longest builds within it were ``noc_elab`` (1,511 seconds),
-which still builds the whole network at two sizes, and ``noc_elab_full``
-(1,371 seconds) and the 4x4x4 mesh (1,056 seconds), both built around the
-tile library. ``make formal`` alone takes 7 to 9 minutes on three cores.
+The mutants and the proofs get a third of the cores each, rounded up
+(``MUTANT_JOBS`` and ``FORMAL_JOBS``), and lint and elab run at ``nice`` 10
+because they have no time limit. In ``make ci`` the mutant runner skips its
+own baseline build (``--no-baseline``). The test step runs the same tests
+on the same tree and fails ``make ci`` if one of them fails, so the runner
+takes every test as passing without the fault except one listed in
+``dv/known_failing.txt``. ``make mutants-ci`` and ``make mutants`` on their
+own still build and run the baseline.
+
+Note that Verilator's hierarchical blocks (``hier_block``) are not used.
+With the installed Verilator the top level elaborates the block again
+instead of linking the block's library, so a hierarchical 4x4x4 build
+emitted 831 MB of C++ without saving any work. The mesh builds make the
+same split by hand instead (see the Mesh section).
+
+CI run time
+~~~~~~~~~~~
+
+``.ci/run`` was timed on a clean clone with an empty ``HOME`` and
+``CI=true``, under ``/usr/bin/time -v``. The two-core runs were pinned to
+two cores of the shared 8-core development machine (``taskset -c 6,7``)
+with their own ``MESH_LOCK``, while other work loaded the other six cores
+and shared the memory and disk, so their times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 18 50
+
+   * - Tree
+     - Cores
+     - Wall time
+     - Result
+   * - Before the shared builds (``make -j6``, ``JOBS=4``)
+     - 8
+     - 27 min 1 s
+     - Passed: 261 test runs (260 passed, 1 known failing), 30 mutant
+       rows, 233 coverage runs and six proofs, with 4.0 GB peak in one
+       process. The longest builds were ``noc_elab`` (1,511 s),
+       ``noc_elab_full`` (1,371 s) and the 4x4x4 mesh (1,056 s).
+   * - Before the shared builds
+     - 2
+     - Stopped after 26 min 40 s
+     - Three proofs ran past their 1,200 s limit at 20 minutes and failed.
+       About 90 processes ran at once and held 7.4 GB between them, still
+       rising, when the run was stopped. Lint and elab had passed, 50 of
+       the 495 test and coverage runs had ended and no top-level testbench
+       was built.
+   * - Shared test and coverage builds, shared tile library, parallel jobs
+       from ``nproc``, builds at ``nice`` 10
+     - 2
+     - 107 min 20 s
+     - Passed: 261 test runs (260 passed, 1 known failing), 30 mutant
+       rows, coverage of 99.0 % of lines and 99.3 % of branches, six proofs,
+       lint and elab. Elab ended after 13 min 7 s, lint after 14 min 47 s,
+       formal after 18 min 55 s, the mutants after 99 min 9 s and the test
+       and coverage step after 107 min 14 s. 12,207 s of CPU time, with
+       1.89 cores busy on average. The test builds took 5,727 s of it, the
+       test runs 1,823 s, the mutant builds 2,448 s and the mutant baseline
+       784 s. 5.5 GB at most over all processes and 4.0 GB in one.
+
+The last row was measured before the runtime objects were shared, the fast
+header was skipped, the mutant baseline was taken from the test step and
+the locked builds got a lane of their own. ``make ci`` has not been timed
+on two cores since, nor on eight cores since the shared builds.
 
 Coverage
 --------
@@ -158,16 +240,13 @@ key ``coverage/<what>`` (``coverage/line``, ``coverage/branch``,
 known-issues list. It is then reported as a known miss and does not fail
 the target.
 
-Coverage runs in builds of its own in ``build/coverage``, and ``make test``
-keeps its builds without counters. This keeps ``make test`` as it was and
-lets you run ``make coverage`` alone, at the cost of building 16
-testbenches twice. In ``make ci`` the second builds run beside the
-``noc_elab`` and 4x4x4 builds, which are the longest path. The counters
-themselves cost little. On ``ni_init`` (17 runs, ``/usr/bin/time``) the
-coverage build took 68 s against 48 s, and build and runs together took
-91.5 s of CPU time against 72.5 s. If ``make ci`` outgrows its half hour,
-counting inside the ``make test`` builds of these testbenches is the first
-saving to make.
+Coverage builds go to ``build/coverage``, and ``make test`` on its own
+keeps its builds without counters in ``build/test``. In ``make ci`` the
+two targets are one run, so these 16 testbenches are built and run once,
+with counters (see Builds and CI). The counters cost little. On
+``ni_init`` (17 runs, ``/usr/bin/time``) the coverage build took 68 s
+against 48 s, and build and runs together took 91.5 s of CPU time against
+72.5 s.
 
 Results
 ~~~~~~~
@@ -726,7 +805,9 @@ parameters, and the wrapper stops the run if a tier passes other values
 than the library was built for. The tier and testbench are built around
 the wrapper with ``-fno-inline``. The ``mesh`` build holds the lock
 ``/tmp/bn_mesh444.lock`` from the library to the link, so that only one
-4x4x4 build runs on a machine at a time. The ``mesh_small`` build takes 3
+4x4x4 build runs on a machine at a time. ``noc_elab_full`` lists the same
+tile, and whichever of the two builds second in a run links the library
+that the first built. The ``mesh_small`` build takes 3
 minutes 10 seconds (1.4 GB peak), against 28 minutes when it was built as
 a whole.
 

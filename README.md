@@ -90,7 +90,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | 2x2x2 mesh not reached. Bounded proofs pass on one router at two corners of the 2x2x2 mesh (15 solver steps, to cycle 7) and on a vertical link pair at phase 0 (80 steps, to cycle 40). The response progress bound (8 cycles) is proved only for the link pair's first cycle of traffic. 8 min 23 s wall time alone, 0.77 GB | `make formal` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 27 min 1 s for `.ci/run` on a clean clone (lint, elab, 261 test runs with 260 passed and 1 known failing, 30 mutants, coverage over 233 runs and 6 proofs side by side), 4.0 GB peak per process. Within it the 4x4x4 mesh built in 1,056 s, `noc_elab` in 1,511 s and the coverage step took 1,444 s | `.ci/run` under `/usr/bin/time -v`; `make ci` |
+| CI run time, 8 cores | aim of 30 minutes | 27 min 1 s for `.ci/run` on a clean clone (lint, elab, 261 test runs with 260 passed and 1 known failing, 30 mutants, coverage over 233 runs and 6 proofs side by side), 4.0 GB peak per process. Within it the 4x4x4 mesh built in 1,056 s, `noc_elab` in 1,511 s and the coverage step took 1,444 s | `.ci/run` under `/usr/bin/time -v`, before the test and coverage builds were shared; `make ci` |
+| CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 107 min 20 s with every step passing (12,207 s of CPU time, 5.5 GB at most over all processes), measured before the runtime objects were shared, the fast header was skipped, the mutant baseline was taken from the test step and the locked builds got a lane of their own, and not timed since. Before the shared builds, the run was stopped after 26 min 40 s, when three proofs had run past their 1,200 s limit and about 90 processes held 7.4 GB | `.ci/run` on a clean clone under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 
@@ -102,7 +103,9 @@ You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys and 
 make ci
 ```
 
-It runs six targets side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh again with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. The formal target runs bounded SymbiYosys proofs of credit conservation, no loss or duplication and response progress on one router and on a vertical link pair; it needs sby, yosys-smtbmc and yices-smt2 on PATH. The test runner starts the 4x4x4 mesh build first and holds `/tmp/bn_mesh444.lock` while it builds, so that only one such build runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+It runs the CI steps side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. In `make ci` the test and coverage targets are one step (`make test-coverage`), so those builds and runs serve both, and every test is judged as in `make test`. The formal target runs bounded SymbiYosys proofs of credit conservation, no loss or duplication and response progress on one router and on a vertical link pair; it needs sby, yosys-smtbmc and yices-smt2 on PATH.
+
+The parallel jobs follow the core count (`nproc`): `JOBS` builds and `JOBS` test runs at a time, and in `make ci` a third of the cores each for the mutants and the proofs. Builds, lint and elab run at a lower priority than the test runs and proofs, whose time limits are in wall time. On two cores, `.ci/run` took 107 min 20 s with every step passing. Before the test and coverage builds were shared, the same measurement was stopped after 26 min 40 s, when three proofs had already failed on their time limit. Both runs used a clean clone under `/usr/bin/time -v`, pinned with `taskset` to two cores of the 8-core development machine while other work loaded the rest. The savings made after the 107-minute run have not been timed (see the Verification Plan, section CI run time). The test runner holds `/tmp/bn_mesh444.lock` while it builds the 4x4x4 mesh, `noc_elab_full` or `noc_elab`, so that only one of these builds runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes, and `noc_elab_full` links the library that the 4x4x4 mesh built in the same run. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
 Other targets, outside CI:
 

@@ -286,8 +286,16 @@ Weaknesses found and not yet fixed
        open cycle (see the Verification Plan, section Mesh). On this tree
        every such request was answered OKAY with its data, at all 114 points
        of the twelve ``mesh_small`` runs (2,516 requests taken in a first
-       open cycle). The three ``mesh`` runs were not run, because the
-       4x4x4 build did not get the build lock in time. The ports open 21
+       open cycle). At 4x4x4 the three ``mesh`` ``reset_skew`` runs,
+       ``full_reset``, ``tier_reset_0`` and ``1``, ``poweron_first_access``,
+       ``poweron_first_access_all`` and ``reset_first_por_all`` all pass on
+       the RTL whose initiator NI still took the end of a reset as a
+       recovery entry, and pass again on the RTL that no longer does
+       (``make test``, ``TESTS=mesh``). Read from the RTL, that edge marked
+       only slots already injected, so a request accepted in the first cycle
+       was never turned into SLVERR, and its only visible effect was an
+       extra step of the epoch. It is therefore not shown to be the cause.
+       The ports open 21
        rising edges after ``por_n`` rises, and 5 after an ``rst_n`` that
        rises 16 cycles or more after ``por_n``, so the two holds end in the
        same cycle at an offset of 16, which ``reset_skew_poweron_por_late``
@@ -319,23 +327,20 @@ Weaknesses found and not yet fixed
      - ``mesh_small/reset_while_draining`` fails and is listed in
        ``dv/known_failing.txt``. It resets tier 1 (``rst_n`` for 10 cycles)
        on each cycle from 12 before to 11 after node 4 raises ``sleep`` on
-       the bond, 822 cycles after a read of its own slice. In the trial 828
-       cycles after that read, node 4 had already raised ``pctl_off_req``,
-       and it fell in cycle 36,738, before ``pctl_off_ack`` rose, one cycle
-       after the tier's reset pins were released (the tier's core reset
-       follows its pins). The power controller model flags this as a
-       break of the four-phase rule (P4, ``pctl_off_req`` falls only while
-       ``pctl_off_ack`` is 1). The specification also says that a tile reset
-       in the middle of the handshake leaves reset with ``pctl_off_req`` =
-       0, so the two rules disagree for a reset that lands before the
-       acknowledge. The run stops at that trial, so it prints no counts.
-       A probe of the same run over the 12 cycles up to the trial that
-       fails counted no ``reset_while_draining``, because node 4's
-       neighbors are already Off when it drains. The run therefore does not
-       reach the rule it names either, and no run reaches it. A neighbor
-       that stays awake through the drain without sending node 4 a cost
-       entry is needed, which the tier's common ``OFF_THRESHOLD`` does not
-       allow with traffic alone.
+       the bond, 822 cycles after a read of its own slice. Its first version
+       stopped in the trial 828 cycles after that read, where node 4's
+       ``pctl_off_req`` fell before ``pctl_off_ack`` rose, one cycle after
+       the tier's reset pins were released. That fall is the tile's core
+       reset, which the Interface Specification (section Power states)
+       allows at any point of the handshake and which follows the pins by up
+       to 2 x ``RST_LEAD`` cycles. The power controller model excused only
+       two cycles after the pins. It now excuses the whole reset sequence,
+       and every trial passes. The run still fails because it never reaches
+       the rule it names: it counts no ``reset_while_draining``, because
+       node 4's neighbors are already Off when it drains, and no run reaches
+       that rule. A neighbor that stays awake through the drain without
+       sending node 4 a cost entry is needed, which the tier's common
+       ``OFF_THRESHOLD`` does not allow with traffic alone.
    * - Power-off across the bond
      - The two-router cases run across the bond in ``dv/unit/tile_stack``
        with both tiers on one clock only. On the mesh, the ``pwr_phase``

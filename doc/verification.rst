@@ -1045,11 +1045,54 @@ The sweep runs as follows for each pattern and mode:
 
 The slices answer after 1 to 8 cycles and no ready signal is stalled, so the
 models do not limit throughput. The scoreboard and every assertion stay on.
-Balanced odd-even routing with cost selection is measured first, in the reset
-mode, and then ``set_mode_all`` selects conventional odd-even routing with
-buffer-level selection. The run prints one table with the pattern, the mode,
-the zero-load latency, the saturation load and the largest accepted
-throughput.
+``+sat_modes`` lists the modes to sweep, and ``all`` takes five of them in
+this order: balanced odd-even routing with cost selection (the reset mode),
+balanced with buffer-level selection, conventional odd-even with cost
+selection, conventional with buffer-level selection, and XYZ. Before each
+mode other than the first, ``set_mode_all`` writes ``MODE`` in every tier.
+``both`` takes the first and the fourth. The run prints one table with the
+pattern, the routing function and the selection in separate columns, the
+zero-load latency, the saturation load and the largest accepted throughput.
+``+sat_cost_cfg`` writes another value into ``COST_CFG`` in every tier before
+the first sweep.
+
+In the same runs a monitor bound into every router (``bn_sat_mon``, in the
+tile library of the mesh testbenches) counts over each measurement window,
+and the run prints its figures for the last step below saturation and for
+the first step at or above it:
+
+.. list-table:: Router monitor figures
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Meaning
+   * - choice
+     - Share of adaptive heads (not ordered, not XYZ) whose admissible set
+       has more than one output
+   * - stale
+     - Share of those heads whose rank missed a change of a neighbor copy on
+       a minimal axis toward the destination. The rank written in cycle t
+       reflects the copies held in cycle t - 2.
+   * - lag (mean, p90, max)
+     - For a stale rank, the cycles from the oldest change it missed to the
+       selection
+   * - diffs
+     - Share of heads with a choice, in cost selection, whose output differs
+       from the one that the copies held in the same cycle would give
+   * - c
+     - Mean and largest routed-flit count over router cycles, and the share
+       of router cycles at ``COST_CLAMP``
+   * - sent
+     - Mean, 90th percentile and largest cost value on the sideband, and the
+       share at 254
+   * - link use
+     - Flits per directed link and cycle for each plane and axis. For z it
+       counts the Up and Down links that leave the plane.
+
+The monitor passes its counts to the testbench through DPI-C
+(``bn_sat_mon.cpp``), because the tile library is a separate model. A sweep in
+an adaptive mode fails if the monitors saw no adaptive head.
 
 A run fails when the scoreboard or a check fails, when the first step does
 not carry its load (every measured transaction completed and the accepted

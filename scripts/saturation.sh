@@ -12,30 +12,33 @@ mkdir -p "$test_dir"
 stamp=$test_dir/saturation.stamp
 touch "$stamp"
 
-# Run one sweep per pattern, each in both modes, through the test runner
-TEST_LISTS=tests_sat.txt TEST_TIMEOUT=${TEST_TIMEOUT:-3600} scripts/run_tests.sh
+# Run one sweep per pattern, each in five modes, through the test runner
+TEST_LISTS=tests_sat.txt TEST_TIMEOUT=${TEST_TIMEOUT:-14400} scripts/run_tests.sh
 status=$?
 
-# Gather the rows of the runs just made into one table
+# Gather the rows of the runs just made into three tables per testbench: saturation by
+# routing and selection, the router monitors, and link use per plane and axis
 echo "== saturation tables (flits/cycle/node, latency in cycles)"
 for list in dv/top/*/tests_sat.txt; do
   name=$(basename "$(dirname "$list")")
-  header=0
+  logs=()
   for test in $(awk '!/^#/ && NF {print $1}' "$list"); do
     log=$test_dir/$name/$test.log
     [ "$log" -nt "$stamp" ] || continue
-    if ! grep -q "^sat | pattern" "$log"; then
-      echo "$name/$test: no table in $log"
+    if ! grep -q "^sat | pattern" "$log" || ! grep -q "^satmon | pattern" "$log" \
+      || ! grep -q "^satlink | pattern" "$log"; then
+      echo "$name/$test: no complete table in $log"
       status=1
       continue
     fi
-    if [ "$header" -eq 0 ]; then
-      echo "-- $name"
-      grep -m1 "^sat | pattern" "$log"
-      header=1
-    fi
-    grep "^sat | " "$log" | grep -v "^sat | pattern"
-    grep "^sat LOSS\|^sat gain" "$log"
+    logs+=("$log")
   done
+  [ "${#logs[@]}" -eq 0 ] && continue
+  for table in sat satmon satlink; do
+    echo "-- $name"
+    grep -h -m1 "^$table | pattern" "${logs[0]}"
+    grep -h "^$table | " "${logs[@]}" | grep -v "^$table | pattern"
+  done
+  grep -h "^sat LOSS\|^sat gain" "${logs[@]}"
 done
 exit "$status"

@@ -13,3 +13,4 @@ dv/common/bn_apb_chk.sv
 dv/model/bn_cost_model_pkg.sv
 dv/common/bn_pctl_model.sv
 dv/top/mesh/tb_mesh.sv
+dv/top/mesh/bn_sat_mon.cpp

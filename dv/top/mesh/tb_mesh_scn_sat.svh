@@ -4,22 +4,50 @@
   localparam int unsigned SAT_TRANSPOSE = 1;
   localparam int unsigned SAT_HOTSPOT = 2;
 
+  localparam int unsigned SAT_AXES = 3;
+
   typedef struct {
+    real load;
     real offered;
     real accepted;
     real latency;
     bit  drained;
+    real multi_share;
+    real stale_share;
+    real lag_mean;
+    real lag_p90;
+    real lag_max;
+    real differs_share;
+    real count_mean;
+    real count_max;
+    real count_clamp_share;
+    real value_mean;
+    real value_p90;
+    real value_max;
+    real value_max_share;
+    real util[MESH_Z][SAT_AXES];
   } sat_step_t;
 
   typedef struct {
-    string pattern;
-    string mode;
-    real   zero_load;
-    real   saturation;
-    bit    reached;
-    real   accepted_max;
-    int    steps;
+    string     pattern;
+    string     mode;
+    string     routing;
+    string     selection;
+    real       zero_load;
+    real       saturation;
+    bit        reached;
+    real       accepted_max;
+    int        steps;
+    sat_step_t below;
+    sat_step_t above;
+    bit        has_below;
   } sat_row_t;
+
+  // Counters of the monitor bound into every router of the tile library
+  import "DPI-C" function void bn_sat_mon_enable(input int on);
+  import "DPI-C" function void bn_sat_mon_clear();
+  import "DPI-C" function longint bn_sat_mon_flits(input int node, input int port);
+  import "DPI-C" function real bn_sat_mon_figure(input string name);
 
   // Generator controls shared by every node
   bit                   sat_on;
@@ -155,6 +183,44 @@
         real'(sat_sum(sat_meas_done) - done_before);
   endtask
 
+  // Directed links that leave plane z along an axis
+  function automatic int unsigned sat_links(int unsigned z, int unsigned axis);
+    case (axis)
+      0: return 2 * (MESH_X - 1) * MESH_Y;
+      1: return 2 * (MESH_Y - 1) * MESH_X;
+      default: return ((z + 1 < MESH_Z) ? T : 0) + ((z > 0) ? T : 0);
+    endcase
+  endfunction
+
+  // Read the router monitors after a measurement window
+  function automatic void sat_monitor_figures(int unsigned window, ref sat_step_t step);
+    longint unsigned flits[MESH_Z][SAT_AXES];
+    flits = '{default: 0};
+    for (int n = 0; n < N; n++) begin
+      for (int p = 1; p < NUM_PORTS; p++)
+        flits[n/T][(p-1)/2] += 64'(bn_sat_mon_flits(int'(node_id(n)), p));
+    end
+    for (int z = 0; z < MESH_Z; z++) begin
+      for (int a = 0; a < SAT_AXES; a++) begin
+        step.util[z][a] = sat_links(z, a) == 0 ? 0.0 :
+            real'(flits[z][a]) / real'(sat_links(z, a) * window);
+      end
+    end
+    step.multi_share = bn_sat_mon_figure("multi_share");
+    step.stale_share = bn_sat_mon_figure("stale_share");
+    step.lag_mean = bn_sat_mon_figure("lag_mean");
+    step.lag_p90 = bn_sat_mon_figure("lag_p90");
+    step.lag_max = bn_sat_mon_figure("lag_max");
+    step.differs_share = bn_sat_mon_figure("differs_share");
+    step.count_mean = bn_sat_mon_figure("count_mean");
+    step.count_max = bn_sat_mon_figure("count_max");
+    step.count_clamp_share = bn_sat_mon_figure("count_clamp_share");
+    step.value_mean = bn_sat_mon_figure("value_mean");
+    step.value_p90 = bn_sat_mon_figure("value_p90");
+    step.value_max = bn_sat_mon_figure("value_max");
+    step.value_max_share = bn_sat_mon_figure("value_max_share");
+  endfunction
+
   // One load step: warm-up, measurement window, then drain of the measured transactions
   task automatic sat_step(real load, output sat_step_t step);
     int unsigned warmup;
@@ -170,6 +236,7 @@
     longint unsigned done;
     longint unsigned open;
     real lat_sum;
+    step.load = load;
     warmup = plusarg_uint("sat_warmup", 500);
     window = plusarg_uint("sat_window", 1000);
     drain_limit = plusarg_uint("sat_drain_limit", 4000);
@@ -185,9 +252,13 @@
     accepted_before = sat_sum(sat_accepted);
     done_before = sat_sum(sat_meas_done);
     sum_before = sat_sum(sat_meas_lat_sum);
+    bn_sat_mon_clear();
+    bn_sat_mon_enable(1);
     sat_window = 1'b1;
     wait_cycles(window);
     sat_window = 1'b0;
+    bn_sat_mon_enable(0);
+    sat_monitor_figures(window, step);
     wait_cycles(2);
     step.offered = real'(sat_sum(sat_window_flits) - offered_before) / real'(window * N);
     step.accepted = real'(sat_sum(sat_accepted) - accepted_before) / real'(window * N);
@@ -210,6 +281,12 @@
              $time, cycle, load, step.offered, step.accepted, step.latency, created,
              step.drained ? "" : $sformatf(" (%0d still open after %0d cycles)", open, waited),
              sat_backlog_total());
+    $display("%0t cycle %0d: load %0.3f adaptive heads with a choice %0.3f, stale rank %0.3f, lag mean %0.1f p90 %0.0f max %0.0f cycles, choice differs from the copies %0.3f",
+             $time, cycle, load, step.multi_share, step.stale_share, step.lag_mean, step.lag_p90,
+             step.lag_max, step.differs_share);
+    $display("%0t cycle %0d: load %0.3f count mean %0.2f max %0.0f at clamp %0.3f, sent cost mean %0.1f p90 %0.0f max %0.0f, share at %0d %0.4f",
+             $time, cycle, load, step.count_mean, step.count_max, step.count_clamp_share,
+             step.value_mean, step.value_p90, step.value_max, COST_MAX, step.value_max_share);
     $fflush();
 
     // Stop the sources and let the network empty before the next step
@@ -238,16 +315,36 @@
     end
   endfunction
 
+  // Routing and selection names of a mode code
+  function automatic string sat_routing_name(int unsigned route);
+    case (route)
+      bn_csr_map_pkg::ROUTE_BALANCED: return "balanced";
+      bn_csr_map_pkg::ROUTE_CONVENTIONAL: return "conventional";
+      default: return "xyz";
+    endcase
+  endfunction
+
+  function automatic string sat_selection_name(int unsigned route, int unsigned sel);
+    if (route == bn_csr_map_pkg::ROUTE_XYZ) return "fixed";
+    return sel == bn_csr_map_pkg::SEL_COST ? "cost" : "buffer";
+  endfunction
+
   // Sweep one pattern in the current mode and record its row
-  task automatic sat_sweep(int unsigned pattern, string mode, ref real loads[$]);
+  task automatic sat_sweep(int unsigned pattern, int unsigned route, int unsigned sel,
+                           ref real loads[$]);
     sat_row_t row;
+    string mode;
     real previous_load;
     real previous_latency;
     row.pattern = sat_pattern_name(pattern);
-    row.mode = mode;
+    row.routing = sat_routing_name(route);
+    row.selection = sat_selection_name(route, sel);
+    row.mode = {row.routing, "/", row.selection};
     row.reached = 1'b0;
+    row.has_below = 1'b0;
     row.accepted_max = 0.0;
     row.steps = 0;
+    mode = row.mode;
     sat_set_pattern(pattern);
     $display("%0t cycle %0d: sweep of %s traffic, %s", $time, cycle, row.pattern, mode);
 
@@ -264,6 +361,10 @@
       sat_step_t step;
       sat_step(loads[i], step);
       row.steps++;
+      row.above = step;
+      if (route != bn_csr_map_pkg::ROUTE_XYZ && bn_sat_mon_figure("heads") <= 0.0)
+        fail($sformatf("%s %s: the router monitors saw no adaptive head at load %0.3f",
+                       row.pattern, mode, loads[i]));
       if (step.accepted > row.accepted_max) row.accepted_max = step.accepted;
       if (i == 0)
         check(step.drained && step.accepted > 0.8 * step.offered && step.accepted < 1.2 * step.offered,
@@ -275,6 +376,8 @@
             (3.0 * row.zero_load - previous_latency) / (step.latency - previous_latency);
         break;
       end
+      row.below = step;
+      row.has_below = 1'b1;
       previous_load = loads[i];
       previous_latency = step.latency;
     end
@@ -288,16 +391,61 @@
     return padded;
   endfunction
 
+  // Print one row of the monitor table
+  function automatic void sat_report_step(sat_row_t row, string which, sat_step_t step);
+    $display("satmon | %s | %s | %s | %s | %5.2f | %5.3f | %5.3f | %5.3f | %5.1f | %3.0f | %3.0f | %5.3f | %5.2f | %4.0f | %5.3f | %5.1f | %3.0f | %3.0f | %6.4f |",
+             sat_pad(row.pattern, 9), sat_pad(row.routing, 12), sat_pad(row.selection, 6),
+             sat_pad(which, 5), step.load, step.accepted, step.multi_share, step.stale_share,
+             step.lag_mean, step.lag_p90, step.lag_max, step.differs_share, step.count_mean,
+             step.count_max, step.count_clamp_share, step.value_mean, step.value_p90,
+             step.value_max, step.value_max_share);
+  endfunction
+
+  function automatic void sat_report_links(sat_row_t row, string which, sat_step_t step);
+    string text;
+    text = "";
+    for (int z = 0; z < MESH_Z; z++)
+      text = {text, $sformatf(" %5.3f %5.3f %5.3f |", step.util[z][0], step.util[z][1], step.util[z][2])};
+    $display("satlink | %s | %s | %s | %s | %5.2f |%s", sat_pad(row.pattern, 9),
+             sat_pad(row.routing, 12), sat_pad(row.selection, 6), sat_pad(which, 5), step.load, text);
+  endfunction
+
   // Print the table, compare the modes and judge the requirement
   function automatic void sat_report();
+    string plane_head;
     $display("saturation table: saturation is where mean latency reaches 3 x zero-load,");
     $display("saturation table: interpolated linearly between the two steps around it.");
-    $display("sat | %s | %s | zero-load | saturation | max accepted |", sat_pad("pattern", 9),
-             sat_pad("mode", 19));
+    $display("sat | %s | %s | %s | zero-load | saturation | max accepted |", sat_pad("pattern", 9),
+             sat_pad("routing", 12), sat_pad("selection", 9));
     foreach (sat_rows[i])
-      $display("sat | %s | %s | %9.1f | %s%9.3f | %12.3f |", sat_pad(sat_rows[i].pattern, 9),
-               sat_pad(sat_rows[i].mode, 19), sat_rows[i].zero_load,
-               sat_rows[i].reached ? " " : ">", sat_rows[i].saturation, sat_rows[i].accepted_max);
+      $display("sat | %s | %s | %s | %9.1f | %s%9.3f | %12.3f |", sat_pad(sat_rows[i].pattern, 9),
+               sat_pad(sat_rows[i].routing, 12), sat_pad(sat_rows[i].selection, 9),
+               sat_rows[i].zero_load, sat_rows[i].reached ? " " : ">", sat_rows[i].saturation,
+               sat_rows[i].accepted_max);
+
+    // Monitor figures at the last load below saturation and the first at or above it
+    $display("monitor table: choice is the share of adaptive heads with more than one admissible output;");
+    $display("monitor table: stale is the share of those whose rank missed a newer neighbor copy, lag the cycles since");
+    $display("monitor table: that copy changed; differs is the share choosing otherwise than the copies held then;");
+    $display("monitor table: c is the routed-flit count per router cycle, sent the cost entries on the sideband.");
+    $display("satmon | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s |",
+             sat_pad("pattern", 9), sat_pad("routing", 12), sat_pad("select", 6), "step ", " load",
+             "accep", "choic", "stale", "lag  ", "p90", "max", "diffs", "c mea", "cmax",
+             "c@clp", "sent ", "p90", "max", "at 254");
+    foreach (sat_rows[i]) begin
+      if (sat_rows[i].has_below) sat_report_step(sat_rows[i], "below", sat_rows[i].below);
+      sat_report_step(sat_rows[i], sat_rows[i].reached ? "above" : "last", sat_rows[i].above);
+    end
+    plane_head = "";
+    for (int z = 0; z < MESH_Z; z++) plane_head = {plane_head, $sformatf(" z=%0d x     y     z     |", z)};
+    $display("link table: flits per directed link and cycle, per plane and axis (z counts the Up and Down links leaving the plane)");
+    $display("satlink | %s | %s | %s | %s | %s |%s", sat_pad("pattern", 9), sat_pad("routing", 12),
+             sat_pad("select", 6), "step ", " load", plane_head);
+    foreach (sat_rows[i]) begin
+      if (sat_rows[i].has_below) sat_report_links(sat_rows[i], "below", sat_rows[i].below);
+      sat_report_links(sat_rows[i], sat_rows[i].reached ? "above" : "last", sat_rows[i].above);
+    end
+
     foreach (sat_rows[i]) begin
       foreach (sat_rows[j]) begin
         if (sat_rows[j].pattern != sat_rows[i].pattern || i == j) continue;
@@ -322,12 +470,72 @@
     end
   endfunction
 
-  // Sweep the chosen patterns in balanced mode with cost selection, then in conventional mode
+  // Parse the mode list: both, all, balanced, or names such as balanced/cost and xyz
+  task automatic sat_mode_list(string text, ref int unsigned routes[$],
+                             ref int unsigned sels[$]);
+    string names[$];
+    string word;
+    case (text)
+      "both": names = '{"balanced/cost", "conventional/buffer"};
+      "balanced": names = '{"balanced/cost"};
+      "all":
+      names = '{
+          "balanced/cost",
+          "balanced/buffer",
+          "conventional/cost",
+          "conventional/buffer",
+          "xyz"
+      };
+      default: begin
+        word = "";
+        for (int i = 0; i <= text.len(); i++) begin
+          if (i == text.len() || text[i] == ",") begin
+            if (word.len() != 0) names.push_back(word);
+            word = "";
+          end else begin
+            word = {word, string'(text[i])};
+          end
+        end
+      end
+    endcase
+    foreach (names[i]) begin
+      case (names[i])
+        "balanced/cost": begin
+          routes.push_back(bn_csr_map_pkg::ROUTE_BALANCED);
+          sels.push_back(bn_csr_map_pkg::SEL_COST);
+        end
+        "balanced/buffer": begin
+          routes.push_back(bn_csr_map_pkg::ROUTE_BALANCED);
+          sels.push_back(bn_csr_map_pkg::SEL_BUFFER);
+        end
+        "conventional/cost": begin
+          routes.push_back(bn_csr_map_pkg::ROUTE_CONVENTIONAL);
+          sels.push_back(bn_csr_map_pkg::SEL_COST);
+        end
+        "conventional/buffer": begin
+          routes.push_back(bn_csr_map_pkg::ROUTE_CONVENTIONAL);
+          sels.push_back(bn_csr_map_pkg::SEL_BUFFER);
+        end
+        "xyz": begin
+          routes.push_back(bn_csr_map_pkg::ROUTE_XYZ);
+          sels.push_back(bn_csr_map_pkg::SEL_COST);
+        end
+        default: fail($sformatf("unknown mode %s in +sat_modes=%s", names[i], text));
+      endcase
+    end
+  endtask
+
+  // Sweep the chosen patterns in each chosen mode, starting from the reset mode
   task automatic run_saturation();
     string patterns;
     string modes;
     real loads[$];
     int unsigned chosen[$];
+    int unsigned routes[$];
+    int unsigned sels[$];
+    int unsigned route_now;
+    int unsigned sel_now;
+    logic [31:0] cost_cfg;
     sat_loads(loads);
     if (!$value$plusargs("sat_patterns=%s", patterns)) patterns = "all";
     if (!$value$plusargs("sat_modes=%s", modes)) modes = "both";
@@ -338,16 +546,27 @@
       "all": chosen = '{SAT_UNIFORM, SAT_TRANSPOSE, SAT_HOTSPOT};
       default: fail($sformatf("unknown +sat_patterns=%s", patterns));
     endcase
+    sat_mode_list(modes, routes, sels);
     if (loads.size() == 0) fail("+sat_loads gives no step");
-    $display("saturation: %0d steps from %0.2f to %0.2f flits/cycle/node, %0.1f flits per transaction on average, %0d%% of hotspot traffic to the hotspot",
+    if (routes.size() == 0) fail($sformatf("+sat_modes=%s gives no mode", modes));
+    $display("saturation: %0d steps from %0.2f to %0.2f flits/cycle/node, %0.1f flits per transaction on average, %0d%% of hotspot traffic to the hotspot, %0d modes",
              loads.size(), loads[0], loads[loads.size()-1], sat_mean_flits(),
-             plusarg_uint("sat_hot_pct", 20));
+             plusarg_uint("sat_hot_pct", 20), routes.size());
     wait_cycles(plusarg_uint("start_delay", 200));
 
-    foreach (chosen[i]) sat_sweep(chosen[i], "balanced/cost", loads);
-    if (modes == "both") begin
-      set_mode_all(1, 1);
-      foreach (chosen[i]) sat_sweep(chosen[i], "conventional/buffer", loads);
+    // Set other cost settings in every tier, when asked
+    if ($value$plusargs("sat_cost_cfg=%h", cost_cfg)) begin
+      $display("saturation: COST_CFG %08h in every tier", cost_cfg);
+      for (int z = 0; z < int'(MESH_Z); z++) apb_write_ok(z, bn_csr_map_pkg::REG_COST_CFG, cost_cfg);
+    end
+
+    route_now = bn_csr_map_pkg::ROUTE_BALANCED;
+    sel_now = bn_csr_map_pkg::SEL_COST;
+    foreach (routes[m]) begin
+      if (routes[m] != route_now || sels[m] != sel_now) set_mode_all(routes[m], sels[m]);
+      route_now = routes[m];
+      sel_now = sels[m];
+      foreach (chosen[i]) sat_sweep(chosen[i], routes[m], sels[m], loads);
     end
     sat_report();
   endtask

@@ -33,7 +33,9 @@ module bn_flow_chk
 
   localparam int unsigned LINKS = 8;
   localparam int unsigned LEDGER_W = 6;
-  localparam int unsigned COUNT_W = 16;
+  // Keep the flit counts wide, because they are compared directly and a sweep at high load
+  // passes more than 2^16 flits of one class through a router.
+  localparam int unsigned COUNT_W = 32;
   localparam int unsigned WAIT_W = $clog2(RSP_BOUND + 2);
 
   function automatic int unsigned in_link_depth(input int unsigned link);

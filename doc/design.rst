@@ -393,12 +393,11 @@ written by six links at once. Each table is a ``bn_cost_array``, which
 clocks a group of eight entries only in a cycle that writes one of them. The
 rules it implements are in the Interface Specification, section Cost network.
 
-Work is driven by five 64-bit masks: dirty (due for recomputation), moved
-(the dirty entries that a neighbor's entry marked), send (due for sending),
-held (changed by less than the hysteresis) and resend (left over from a link
-bring-up). Each of the two pipelines takes one entry a cycle from its masks
-with a round-robin pick (``bn_cost_pick``), a log-deep priority encoder over
-flops, so no table is ever searched.
+Work is driven by four 64-bit masks: dirty (due for recomputation), send
+(due for sending), held (changed by less than the hysteresis) and resend
+(left over from a link bring-up). Each of the two pipelines takes one entry
+a cycle from its masks with a round-robin pick (``bn_cost_pick``), a
+log-deep priority encoder over flops, so no table is ever searched.
 
 .. list-table::
    :header-rows: 1
@@ -410,9 +409,8 @@ flops, so no table is ever searched.
      - Register the entry from each link. In the next cycle write the copy
        and mark the destination dirty when the link lies toward it.
    * - S0
-     - Pick a moved entry, or a dirty entry when none is moved, and clear its
-       bit in both masks. A mark in the same cycle wins, so a change that
-       lands during recomputation is redone.
+     - Pick a dirty entry and clear its bit. A mark in the same cycle wins,
+       so a change that lands during recomputation is redone.
    * - S1
      - Read the three minimal-axis copies at the entry and the legal set
        for a packet entering from Local (``bn_route``).
@@ -439,11 +437,8 @@ T1 records an entry in the cycle S4 judges it, S4 compares against the value
 T1 is recording.
 
 A change of the count or of the mode marks every entry dirty, so under
-steady load the dirty mask is nearly full and every entry is recomputed about
-every 64 cycles. Only an entry that a neighbor marked can change its rank,
-so S0 takes the moved entries first, each with its own round-robin pointer.
-Without that order a rank waited behind up to 63 recomputations that could
-not change it. An entry is sent only when it moves by the hysteresis. Rank lookups apply the sleep and no-direction rule
+steady load every entry is recomputed every 64 cycles and sent only when it
+moves by the hysteresis. Rank lookups apply the sleep and no-direction rule
 to the stored compares without a register, because the asleep input can
 change at any time and the compares can not.
 

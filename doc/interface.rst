@@ -1232,9 +1232,8 @@ Update rule
   mesh edge.
 * A change of c, or of the mode, makes every entry due for recomputation. An
   entry from neighbor u for destination d makes d due when u lies in a
-  minimal direction toward d. A router recomputes one due entry per cycle.
-  Entries made due by a neighbor go first, in round-robin order of
-  destination number, and the others follow in their own round-robin order.
+  minimal direction toward d. A router recomputes one due entry per cycle,
+  taking them in round-robin order of destination number.
 
 Sideband
 ~~~~~~~~
@@ -1724,7 +1723,7 @@ Register map
    * - 0x020
      - ``COST_CFG``
      - RW, sticky
-     - 0x0001_1B03
+     - 0x0001_1004
      - Cost decay, clamp and hysteresis
    * - 0x024
      - ``GATE_THRESHOLD``
@@ -1819,11 +1818,11 @@ value clears it.
    * - ``COST_CFG``
      - ``DECAY_SHIFT``
      - 3:0
-     - Decay shift of the routed-flit count (reset 3)
+     - Decay shift of the routed-flit count (reset 4)
    * -
      - ``CLAMP``
      - 15:8
-     - Largest c (reset 27, so a nine-hop path stays below 254)
+     - Largest c (reset 16, so a nine-hop path stays below 254)
    * -
      - ``HYST``
      - 23:16

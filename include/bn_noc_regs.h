@@ -48,7 +48,7 @@
 
 /* Cost network settings, sticky across rst_n */
 #define BN_NOC_COST_CFG 0x020u
-#define BN_NOC_COST_CFG_RESET 0x00011B03u
+#define BN_NOC_COST_CFG_RESET 0x00011004u
 #define BN_NOC_COST_CFG_DECAY_SHIFT_SHIFT 0u
 #define BN_NOC_COST_CFG_DECAY_SHIFT_MASK 0x0000000Fu
 #define BN_NOC_COST_CFG_CLAMP_SHIFT 8u

@@ -39,7 +39,7 @@ package bn_csr_map_pkg;
   localparam logic [31:0] ID_VALUE = 32'h424E_4F43;
   localparam logic [31:0] VERSION_RESET = 32'h0001_0000;
   localparam logic [31:0] MODE_RESET = 32'h0000_0000;
-  localparam logic [31:0] COST_CFG_RESET = 32'h0001_1B03;
+  localparam logic [31:0] COST_CFG_RESET = 32'h0001_1004;
   localparam logic [31:0] GATE_THRESHOLD_RESET = 32'h0000_0010;
   localparam logic [31:0] OFF_THRESHOLD_RESET = 32'h0001_0000;
 

@@ -68,8 +68,8 @@ module bn_csr
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
   localparam route_mode_e ROUTE_RESET = MODE_BALANCED;
   localparam sel_mode_e SEL_RESET = SEL_COST;
-  localparam logic [3:0] DECAY_SHIFT_RESET = 4'd3;
-  localparam logic [7:0] CLAMP_RESET = 8'd27;
+  localparam logic [3:0] DECAY_SHIFT_RESET = 4'd4;
+  localparam logic [7:0] CLAMP_RESET = 8'd16;
   localparam logic [7:0] HYST_RESET = 8'd1;
   localparam logic [15:0] GATE_THRESHOLD_RESET = 16'd16;
   localparam logic [23:0] OFF_THRESHOLD_RESET = 24'd65536;

@@ -94,7 +94,6 @@ module bn_cost
   cost_t                   copy_q      [    LINKS] [NUM_NODES];
   rank_t                   rank_q      [NUM_NODES];
   entry_mask_t             dirty_q;
-  entry_mask_t             moved_q;
   entry_mask_t             send_q;
   entry_mask_t             held_q;
   entry_mask_t             resend_q;
@@ -216,20 +215,16 @@ module bn_cost
   assign mode_moved = mode_q != mode_i;
 
   // Mark dirty entries
-  // Entries marked by a neighbor are also kept in moved_q and recomputed first, because only
-  // they can change a rank, and a count change marks all 64 entries nearly every cycle under load.
   entry_mask_t dirty_set;
-  entry_mask_t moved_set;
   entry_mask_t dirty_take;
   logic        pick_valid;
   node_t       pick_dst;
 
   always_comb begin
-    moved_set = '0;
+    dirty_set = (count_moved || mode_moved) ? IN_MESH : '0;
     for (int l = 0; l < LINKS; l++) begin
-      if (rx_moves[l]) moved_set[rx_dst_q[l]] = 1'b1;
+      if (rx_moves[l]) dirty_set[rx_dst_q[l]] = 1'b1;
     end
-    dirty_set  = ((count_moved || mode_moved) ? IN_MESH : '0) | moved_set;
     dirty_take = '0;
     if (pick_valid) dirty_take[pick_dst] = 1'b1;
   end
@@ -238,43 +233,21 @@ module bn_cost
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty_q <= '0;
-      moved_q <= '0;
     end else begin
       dirty_q <= (dirty_q & ~dirty_take) | dirty_set;
-      moved_q <= (moved_q & ~dirty_take) | moved_set;
     end
   end
 
-  // Recompute S0: pick one dirty entry, a neighbor-marked one first
-  logic  moved_valid;
-  node_t moved_dst;
-  logic  count_valid;
-  node_t count_dst;
-
-  bn_cost_pick #(
-      .WIDTH(NUM_NODES)
-  ) u_moved_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req_i  (moved_q),
-      .take_i (1'b1),
-      .valid_o(moved_valid),
-      .index_o(moved_dst)
-  );
-
+  // Recompute S0: pick one dirty entry
   bn_cost_pick #(
       .WIDTH(NUM_NODES)
   ) u_dirty_pick (
       .clk    (clk),
       .rst_n  (rst_n),
       .req_i  (dirty_q),
-      .take_i (!moved_valid),
-      .valid_o(count_valid),
-      .index_o(count_dst)
+      .valid_o(pick_valid),
+      .index_o(pick_dst)
   );
-
-  assign pick_valid = moved_valid || count_valid;
-  assign pick_dst   = moved_valid ? moved_dst : count_dst;
 
   logic  s1_valid_q;
   node_t s1_dst_q;
@@ -491,7 +464,6 @@ module bn_cost
       .clk    (clk),
       .rst_n  (rst_n),
       .req_i  (tx_req),
-      .take_i (1'b1),
       .valid_o(tx_pick_valid),
       .index_o(tx_pick_dst)
   );

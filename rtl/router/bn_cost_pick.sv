@@ -7,7 +7,6 @@ module bn_cost_pick #(
     input  logic               clk,
     input  logic               rst_n,
     input  logic [  WIDTH-1:0] req_i,
-    input  logic               take_i,
     output logic               valid_o,
     output logic [INDEX_W-1:0] index_o
 );
@@ -48,11 +47,11 @@ module bn_cost_pick #(
   assign valid_o   = req_i != '0;
   assign index_o   = (req_above != '0) ? lowest(req_above) : lowest(req_i);
 
-  // Remember the last pick that was taken
+  // Remember the last pick
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_q <= INDEX_W'(WIDTH - 1);
-    end else if (valid_o && take_i) begin
+    end else if (valid_o) begin
       last_q <= index_o;
     end
   end

@@ -1,8 +1,8 @@
 // Mesh scenarios: cost
 
   // Default cost settings of the register block
-  localparam int unsigned COST_SHIFT_RESET = 3;
-  localparam int unsigned COST_CLAMP_RESET = 27;
+  localparam int unsigned COST_SHIFT_RESET = 4;
+  localparam int unsigned COST_CLAMP_RESET = 16;
 
   // Each router's table as its neighbors see it, and its routed-flit count rebuilt from routed_i
   int unsigned     cost_seen        [N][NUM_NODES];

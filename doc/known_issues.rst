@@ -38,16 +38,28 @@ Missed targets
        rate. ``vlink/loop_drift`` is listed as known failing.
    * - Balanced mode saturates below conventional mode
      - The requirement asks for the comparison to be printed and a loss to
-       be listed. ``make saturation`` on the 4x4x4 mesh gave a saturation
-       load of 0.467 against 0.546 flits/cycle/node under uniform traffic,
-       0.213 against 0.252 under transpose and 0.338 against 0.351 under
-       hotspot, for balanced mode with cost selection against conventional
-       mode with buffer-level selection. The 2x2x4 sweep shows the same
-       order (0.653 against 0.668, 0.438 against 0.453, 0.615 against
-       0.617). Balanced mode with cost selection meets its own target
-       (0.30 or more under uniform traffic). No cause is claimed. Candidates
-       are the cost table's use of the Local-port admissible set (DR-16) and
-       ranks that lag the buffers under load.
+       be listed. ``make saturation`` on the 4x4x4 mesh, with the two-mode
+       lists it had then, gave a saturation load of 0.467 against 0.546
+       flits/cycle/node under uniform traffic, 0.213 against 0.252 under
+       transpose and 0.338 against 0.351 under hotspot, for balanced mode
+       with cost selection against conventional mode with buffer-level
+       selection. Balanced mode with cost selection meets its own target
+       (0.30 or more under uniform traffic). On the 2x2x4 mesh, with the
+       five-mode sweep, balanced routing with buffer-level selection
+       saturates at 0.702, above conventional routing with the same
+       selection (0.671), so the loss comes from cost selection (0.655) and
+       not from the routing function. Near saturation the routed-flit count
+       sits at ``COST_CLAMP`` in 90 % of router cycles, so the tables hold
+       little more than hop counts and ties send packets to the fixed pick.
+       A rank can also lag the neighbor copies by up to 16 cycles at 2x2x4
+       and 64 at 4x4x4, because a count change marks every entry and a
+       neighbor-marked entry waits its turn among them. Raising the decay
+       shift and clamp removed the clamping, and recomputing neighbor-marked
+       entries first cut the stale ranks, but neither moved the 2x2x4
+       saturation load, which the vertical links limit. Neither was measured
+       at 4x4x4, so neither is in the design and no cause is claimed at that
+       size. The figures are in the Verification Plan, section Routing
+       against selection, 2x2x4 mesh.
    * - Tile size
      - 249,908 cells, 36,130 flops, 193 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
@@ -133,8 +145,13 @@ Weaknesses found and not yet fixed
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path
-       that a packet arriving through another port may not turn into. Its
-       effect on saturation is not measured yet.
+       that a packet arriving through another port may not turn into. A
+       scratch copy with one table per arrival port saturated at 0.653
+       under uniform traffic on the 2x2x4 mesh, against 0.655 as built, and
+       at 0.452 under transpose, against 0.464. No gain was seen at that
+       size, and one run per pattern cannot tell the transpose difference
+       from run-to-run spread. It was not measured at 4x4x4, where more
+       turns are restricted.
    * - Power-on fault seen once at 4x4x4
      - A first top-level run at 4x4x4, made before the register block and the
        cost network were added, answered requests issued in the first cycle

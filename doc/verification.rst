@@ -1104,7 +1104,8 @@ as a ``sat LOSS`` line and listed in the known issues, and the run does not
 fail for it.
 
 ``make saturation`` runs ``dv/top/mesh/tests_sat.txt`` on the 4x4x4 mesh,
-one run per pattern with both modes, and gathers the three tables into one.
+one run per pattern with all five modes, and gathers the runs' saturation,
+monitor and link tables into one of each.
 On every landing, ``mesh_small sat_smoke`` runs a two-step uniform sweep in
 both modes and ``mesh_small sat_smoke_patterns`` one step of each pattern in
 balanced mode. They check the generator and the sweep only, because the
@@ -1209,6 +1210,101 @@ three runs take about seven minutes together on the shared machine once the
 mesh is built. On every landing, ``mesh sat_uniform_target`` measures
 balanced mode with cost selection at 0.20 and 0.30 flits/cycle/node under
 uniform traffic and fails if it saturates at or below 0.30.
+
+The two tables above come from the lists as they were when ``make
+saturation`` swept two modes. The five-mode lists and the router monitors
+have not yet been run on the 4x4x4 mesh, because that needs a 4x4x4 build
+with the monitor in the tile library.
+
+Routing against selection, 2x2x4 mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs use the ``mesh_small`` binary that ``make saturation`` builds,
+started by hand with the ``sat_uniform`` arguments of
+``dv/top/mesh_small/tests_sat.txt`` except for the steps (0.50, 0.60, 0.65,
+0.70, 0.75, 0.80 and 0.90), a 1,500-cycle window and 64 zero-load samples.
+Each saturation load is interpolated as in the sweep. The first three modes
+ran in one process, which stopped in the fourth when the flow checker's
+16-bit flit counts wrapped (they are 32 bits wide now), so their loads are
+interpolated from the steps it printed. The last two rows come from a later
+build of the same design. No run was repeated, so the spread between runs of
+one design is not known.
+
+.. list-table:: Uniform traffic, seed 81, 2x2x4 mesh
+   :header-rows: 1
+   :widths: 22 20 20 38
+
+   * - Routing
+     - Selection
+     - Saturation (flits/cycle/node)
+     - Monitor figures near saturation (0.65)
+   * - balanced
+     - cost
+     - 0.655
+     - c at the clamp in 90 % of router cycles, stale rank 7 %
+   * - balanced
+     - buffer level
+     - 0.702
+     -
+   * - conventional
+     - buffer level
+     - 0.671
+     -
+   * - conventional
+     - cost
+     - 0.660
+     -
+   * - XYZ
+     - fixed pick
+     - 0.659
+     -
+
+With buffer-level selection, balanced routing saturates above conventional
+routing, so the loss of balanced mode with cost selection comes from the
+selection and not from the routing function. Balanced and conventional
+routing with cost selection and XYZ saturate within 0.005 of each other. In
+every run of balanced routing with cost selection below, the vertical links
+carry 0.50 to 0.62 flits per link and cycle near saturation, against 0.13 to
+0.56 in the planes, so this mesh is limited by its vertical links.
+
+.. list-table:: Cost selection candidates, balanced routing, uniform traffic, seed 81, 2x2x4 mesh
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Design or setting
+     - Saturation
+     - Monitor figures at 0.60
+   * - As built (``COST_CFG`` 0x0001_1004)
+     - 0.655
+     - c at the clamp 86 %, stale rank 14 %, lag 3.2 cycles (max 16),
+       choice differs 7 %
+   * - ``COST_CFG`` 0x0001_1B03 (shift 3, clamp 27)
+     - 0.653
+     - c at the clamp 3 %, stale rank 74 %, lag 6.1 (max 16), differs 20 %
+   * - Neighbor-marked entries recomputed first
+     - 0.655
+     - c at the clamp 86 %, stale rank 7 %, lag 0.9 (max 4), differs 4 %
+   * - Both of the above
+     - 0.657
+     - c at the clamp 3 %, stale rank 21 %, lag 1.3 (max 6), differs 5 %
+   * - One table per arrival port (review finding DR-16)
+     - 0.653
+     - c at the clamp 86 %, stale rank 13 %, lag 2.9 (max 16), differs 6 %
+
+The shift and clamp were set through ``+sat_cost_cfg``. The other rows
+were built in scratch copies of the tree, which are not part of the project.
+The copy for DR-16 keeps one V table for each arrival port, computed from
+the admissible set of a packet that enters through that port, and sends each
+neighbor the table for packets that arrive from it. The same copy under
+transpose traffic (seed 82, steps 0.35 to 0.55) saturated at 0.452, against
+0.464 as built with the same arguments.
+
+The clamp changes where the traffic goes even though it does not move the
+saturation load. At 0.65 with the reset settings, the in-plane links of
+plane 2 carry 0.56 flits per link and cycle and those of plane 3 carry 0.15
+(in both copies that keep the reset settings). That is what clamped tables
+give, because they tie and ties go to the fixed pick. With shift 3 and clamp 27 the same links
+carry 0.38 and 0.26.
 
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

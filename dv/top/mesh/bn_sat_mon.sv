@@ -5,6 +5,7 @@ module bn_sat_mon
 #(
     parameter int unsigned LOOKUPS = NUM_PORTS + 1,
     parameter int unsigned LINKS = NUM_PORTS - 1,
+    // Tier clock period of the mesh testbenches in ps, to count cycles through clock gating
     parameter longint unsigned PERIOD = 2500
 ) (
     input logic                                  clk,

@@ -46,9 +46,11 @@ Missed targets
        selection. Balanced mode with cost selection meets its own target
        (0.30 or more under uniform traffic). On the 2x2x4 mesh, with the
        five-mode sweep, balanced routing with buffer-level selection
-       saturates at 0.702, above conventional routing with the same
-       selection (0.671), so the loss comes from cost selection (0.655) and
-       not from the routing function. Near saturation the routed-flit count
+       saturates at 0.702 under uniform traffic, above conventional routing
+       with the same selection (0.671), and at 0.649 under hotspot, below
+       it (0.661). Cost selection on balanced routing gives 0.655 and
+       0.615, so most of the loss comes from the selection. Under transpose
+       all three agree within 0.005. Near saturation the routed-flit count
        sits at ``COST_CLAMP`` in 90 % of router cycles, so the tables hold
        little more than hop counts and ties send packets to the fixed pick.
        A rank can also lag the neighbor copies by up to 16 cycles at 2x2x4

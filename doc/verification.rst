@@ -1259,13 +1259,39 @@ one design is not known.
      - 0.659
      -
 
-With buffer-level selection, balanced routing saturates above conventional
-routing, so the loss of balanced mode with cost selection comes from the
-selection and not from the routing function. Balanced and conventional
-routing with cost selection and XYZ saturate within 0.005 of each other. In
-every run of balanced routing with cost selection below, the vertical links
-carry 0.50 to 0.62 flits per link and cycle near saturation, against 0.13 to
-0.56 in the planes, so this mesh is limited by its vertical links.
+.. list-table:: Transpose (seed 82) and hotspot (seed 83), 2x2x4 mesh
+   :header-rows: 1
+   :widths: 22 20 29 29
+
+   * - Routing
+     - Selection
+     - Transpose saturation
+     - Hotspot saturation
+   * - balanced
+     - cost
+     - 0.464
+     - 0.615
+   * - balanced
+     - buffer level
+     - 0.466
+     - 0.649
+   * - conventional
+     - buffer level
+     - 0.469
+     - 0.661
+
+The transpose steps were 0.35 to 0.55 and the hotspot steps 0.45 to 0.80,
+with the other arguments as above. With buffer-level selection, balanced
+routing saturates above conventional routing under uniform traffic (0.702
+against 0.671) and below it under hotspot traffic (0.649 against 0.661).
+Cost selection loses 0.047 and 0.034 against buffer-level selection on
+balanced routing under those two patterns, so most of the loss comes from
+the selection. Under transpose the three agree within 0.005. Balanced and
+conventional routing with cost selection and XYZ saturate within 0.005 of
+each other under uniform traffic. In every run of balanced routing with
+cost selection below, the vertical links carry 0.50 to 0.62 flits per link
+and cycle near saturation, against 0.13 to 0.56 in the planes, so this mesh
+is limited by its vertical links.
 
 .. list-table:: Cost selection candidates, balanced routing, uniform traffic, seed 81, 2x2x4 mesh
    :header-rows: 1

@@ -75,7 +75,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the netlist of that synthesis | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst), from the lists as they were with two modes | `make saturation` (mesh/sat_*) |
-| Routing against selection, uniform traffic, 2x2x4 | not a requirement | balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection; the count sits at the clamp in 90% of router cycles near saturation. Not yet run at 4x4x4 | `make saturation` binary (mesh_small sat_uniform, shorter steps, doc/verification.rst) |
+| Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation. Not yet run at 4x4x4 | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 67 cycles on the 4x4x4 mesh (19 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 6.10% at 0.050 flits/cycle/node (19,078 of 19,094 router flops behind clock gates; 52.44% for the whole tile with both NIs). Measured before the credit return to a sleeping sender added its per-VC counts, and not re-run since | `make enable-count` |

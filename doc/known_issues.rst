@@ -38,30 +38,30 @@ Missed targets
        rate. ``vlink/loop_drift`` is listed as known failing.
    * - Balanced mode saturates below conventional mode
      - The requirement asks for the comparison to be printed and a loss to
-       be listed. ``make saturation`` on the 4x4x4 mesh, with the two-mode
-       lists it had then, gave a saturation load of 0.467 against 0.546
-       flits/cycle/node under uniform traffic, 0.213 against 0.252 under
-       transpose and 0.338 against 0.351 under hotspot, for balanced mode
-       with cost selection against conventional mode with buffer-level
-       selection. Balanced mode with cost selection meets its own target
-       (0.30 or more under uniform traffic). On the 2x2x4 mesh, with the
-       five-mode sweep, balanced routing with buffer-level selection
-       saturates at 0.702 under uniform traffic, above conventional routing
-       with the same selection (0.671), and at 0.649 under hotspot, below
-       it (0.661). Cost selection on balanced routing gives 0.655 and
-       0.615, so most of the loss comes from the selection. Under transpose
-       all three agree within 0.005. Near saturation the routed-flit count
-       sits at ``COST_CLAMP`` in 90 % of router cycles, so the tables hold
-       little more than hop counts and ties send packets to the fixed pick.
-       A rank can also lag the neighbor copies by up to 16 cycles at 2x2x4
-       and 64 at 4x4x4, because a count change marks every entry and a
-       neighbor-marked entry waits its turn among them. Raising the decay
-       shift and clamp removed the clamping, and recomputing neighbor-marked
-       entries first cut the stale ranks, but neither moved the 2x2x4
-       saturation load, which the vertical links limit. Neither was measured
-       at 4x4x4, so neither is in the design and no cause is claimed at that
-       size. The figures are in the Verification Plan, section Routing
-       against selection, 2x2x4 mesh.
+       be listed. Balanced mode with cost selection meets its own target
+       (0.30 or more under uniform traffic) but saturates below
+       conventional mode with buffer-level selection on every pattern of
+       the 4x4x4 mesh. With the ``make saturation`` lists run one mode per
+       process, it saturates at 0.483 against 0.551 flits/cycle/node under
+       uniform traffic, 0.221 against 0.228 under transpose and 0.309
+       against 0.376 under hotspot. Under uniform traffic the loss comes
+       from the selection, because balanced routing with buffer-level
+       selection gives 0.546, and a second seed gave the same picture
+       (0.485, 0.541 and 0.550). Under hotspot traffic a second seed gave
+       0.345 against 0.348, so the spread between seeds is as large as the
+       loss and no cause is claimed for that pattern. Near saturation the
+       routed-flit count sits at ``COST_CLAMP`` in 85 % of router cycles
+       under uniform traffic, so the tables tie and ties go to the fixed
+       pick. ``COST_CFG``
+       0x0001_1B03 (decay shift 3, clamp 27) cut that share to 8 % but left
+       the uniform saturation load at 0.485, so the clamp is ruled out and
+       the reset values are unchanged. Recomputing neighbor-marked entries
+       first was measured only at 2x2x4, where it moved nothing. The
+       two-mode lists gave 0.467 against 0.546, 0.213 against 0.252 and
+       0.338 against 0.351 on the same mesh, so one run per mode does not
+       settle differences of a few hundredths. The figures are in the
+       Verification Plan, sections Routing against selection, 4x4x4 mesh
+       and 2x2x4 mesh.
    * - Tile size
      - 249,908 cells, 36,130 flops, 193 clock gates and 63 register-file
        macros after ``make synth``, against about 60,000 cells and 40 to 60
@@ -153,7 +153,9 @@ Weaknesses found and not yet fixed
        at 0.452 under transpose, against 0.464. No gain was seen at that
        size, and one run per pattern cannot tell the transpose difference
        from run-to-run spread. It was not measured at 4x4x4, where more
-       turns are restricted.
+       turns are restricted. At that size cost selection saturates 0.063
+       below buffer-level selection on balanced routing under uniform
+       traffic, and within 0.003 of it under transpose and hotspot.
    * - Power-on fault seen once at 4x4x4
      - A first top-level run at 4x4x4, made before the register block and the
        cost network were added, answered requests issued in the first cycle

@@ -1212,9 +1212,187 @@ balanced mode with cost selection at 0.20 and 0.30 flits/cycle/node under
 uniform traffic and fails if it saturates at or below 0.30.
 
 The two tables above come from the lists as they were when ``make
-saturation`` swept two modes. The five-mode lists and the router monitors
-have not yet been run on the 4x4x4 mesh, because that needs a 4x4x4 build
-with the monitor in the tile library.
+saturation`` swept two modes, with steps from 0.10 (0.05 under hotspot).
+The five-mode figures follow.
+
+Routing against selection, 4x4x4 mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs use the 4x4x4 binary that ``make saturation`` builds
+(``build/test/mesh/sim``), started by hand with the arguments of
+``dv/top/mesh/tests_sat.txt`` except ``+sat_modes``, so that each mode and
+pattern ran as a process of its own, five at a time. The steps are those of
+the list (0.35, 0.42, 0.46, 0.50, 0.54, 0.58, 0.62 and 0.68 under uniform
+traffic, 0.15, 0.19, 0.22, 0.25, 0.28, 0.32 and 0.36 under transpose, 0.22,
+0.28, 0.31, 0.34, 0.37, 0.40 and 0.45 under hotspot), and the seeds are 71
+to 73. ``make saturation`` runs the same lines with all five modes in one
+process per pattern, so its figures can differ by the run-to-run spread
+given below.
+
+.. list-table:: Saturation load in flits/cycle/node, 4x4x4 mesh (``make saturation`` lists, split by mode)
+   :header-rows: 1
+   :widths: 22 20 19 19 20
+
+   * - Routing
+     - Selection
+     - Uniform
+     - Transpose
+     - Hotspot
+   * - balanced
+     - cost
+     - 0.483
+     - 0.221
+     - 0.309
+   * - balanced
+     - buffer level
+     - 0.546
+     - 0.218
+     - 0.309
+   * - conventional
+     - buffer level
+     - 0.551
+     - 0.228
+     - 0.376
+   * - conventional
+     - cost
+     - 0.500
+     - not run
+     - not run
+   * - XYZ
+     - fixed pick
+     - 0.638
+     - not run
+     - not run
+
+Zero-load latency was 56.2 to 56.6 cycles under uniform traffic, 72.1 to
+72.2 under transpose and 57.3 to 57.9 under hotspot in every mode on seeds 71
+to 73.
+A second seed was run for some modes. Under uniform traffic (seed 91)
+balanced routing saturated at 0.485 with cost selection and at 0.541 with
+buffer-level selection, and conventional routing with buffer-level
+selection at 0.550. Under hotspot traffic (seed 93) balanced routing with
+cost selection saturated at 0.345 and conventional routing with
+buffer-level selection at 0.348, and balanced routing with buffer-level
+selection at 0.341. Under transpose traffic (seed 92) the first and the
+third of these saturated at 0.221 and 0.228, as on seed 72.
+
+Under uniform traffic the loss comes from the selection, on both seeds.
+With buffer-level selection, balanced and conventional routing saturate
+within 0.010 of each other, and cost selection takes 0.056 to 0.063 from
+balanced routing and 0.051 from conventional routing. Under hotspot traffic
+balanced routing saturated at 0.309 with either selection on seed 73, 0.067
+below conventional routing, but only 0.003 below it on seed 93, so the
+spread between seeds is as large as the loss and no cause is claimed for
+that pattern. Under transpose the three modes agree within 0.010. XYZ
+routing saturates above every adaptive mode under uniform traffic.
+
+.. list-table:: Router monitor, uniform traffic, seed 71, 4x4x4 mesh (steps below and at saturation)
+   :header-rows: 1
+   :widths: 24 10 11 11 22 22
+
+   * - Mode
+     - Step
+     - Choice
+     - Stale
+     - Lag mean, max (cycles)
+     - c at ``COST_CLAMP``
+   * - balanced, cost
+     - 0.46, 0.50
+     - 0.31
+     - 0.22
+     - 17.8, 63 and 17.5, 64
+     - 85 % and 83 %
+   * - balanced, buffer level
+     - 0.54, 0.58
+     - 0.26, 0.27
+     - 0.12, 0.23
+     - 18.2, 62 and 20.0, 63
+     - 90 % and 81 %
+   * - conventional, buffer level
+     - 0.54, 0.58
+     - 0.25, 0.27
+     - 0.14, 0.12
+     - 17.5, 64 and 17.2, 63
+     - 91 % and 90 %
+   * - conventional, cost
+     - 0.50, 0.54
+     - 0.30
+     - 0.23, 0.30
+     - 18.4, 63 and 19.4, 64
+     - 84 % and 78 %
+   * - XYZ
+     - 0.62, 0.68
+     - 0
+     - 0
+     -
+     - 97 % and 98 %
+   * - balanced, cost, ``COST_CFG`` 0x0001_1B03
+     - 0.46, 0.50
+     - 0.29
+     - 0.79, 0.80
+     - 27.2, 64 and 27.6, 64
+     - 8 % and 10 %
+
+Under transpose and hotspot traffic (seeds 72 and 73) the count sits at the
+clamp in 38 % to 63 % of router cycles at the same steps, and 46 % to 66 % of the ranks with
+a choice are stale. In cost selection 10 % to 13 % of the heads with a choice
+under uniform traffic, and 21 % to 25 % under the other two patterns, go another
+way than the copies held in the same cycle would send them.
+
+.. list-table:: In-plane and vertical link use, uniform traffic, seed 71, 4x4x4 mesh (flits per directed link and cycle, x, y and z per tier)
+   :header-rows: 1
+   :widths: 28 8 16 16 16 16
+
+   * - Mode
+     - Step
+     - Tier 0
+     - Tier 1
+     - Tier 2
+     - Tier 3
+   * - balanced, cost
+     - 0.46
+     - 0.47 0.44 0.35
+     - 0.31 0.34 0.41
+     - 0.54 0.49 0.40
+     - 0.24 0.24 0.33
+   * - balanced, buffer level
+     - 0.54
+     - 0.47 0.46 0.40
+     - 0.48 0.52 0.45
+     - 0.45 0.42 0.46
+     - 0.32 0.33 0.41
+   * - conventional, buffer level
+     - 0.54
+     - 0.47 0.46 0.40
+     - 0.48 0.51 0.46
+     - 0.45 0.42 0.47
+     - 0.33 0.35 0.41
+   * - balanced, cost, ``COST_CFG`` 0x0001_1B03
+     - 0.46
+     - 0.47 0.42 0.36
+     - 0.39 0.39 0.41
+     - 0.40 0.41 0.40
+     - 0.28 0.28 0.32
+   * - XYZ
+     - 0.62
+     - 0.49 0.51 0.45
+     - 0.52 0.53 0.55
+     - 0.53 0.51 0.54
+     - 0.50 0.50 0.46
+
+Near saturation the routed-flit count of balanced routing with cost
+selection sits at ``COST_CLAMP`` in 85 % of router cycles, as at 2x2x4. The
+tables then tie, ties go to the fixed pick, and the in-plane links of tier 2
+carry twice the load of tier 3. ``COST_CFG`` 0x0001_1B03 (decay shift 3,
+clamp 27, written through ``+sat_cost_cfg``) brings the clamped share down
+to 8 % and evens the planes out, but the saturation load stays at 0.485
+against 0.483, while the share of stale ranks rises from 22 % to 79 %. The
+clamp is therefore ruled out as the cause of the loss at 4x4x4, and the reset
+values are unchanged. The neighbor-first recomputation and the table per
+arrival port (DR-16) were not measured at 4x4x4, because each needs a
+4x4x4 build of a scratch copy. Every figure in this section comes from one
+run per mode, pattern and seed, and no run of the five-mode lists as
+``make saturation`` runs them was made.
 
 Routing against selection, 2x2x4 mesh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -73,9 +73,10 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mesh size | | 16,027,780 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, and only the tile is timed) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `bn_route` and `bn_pwr` met (worst hold at BC +38.1 and +18.6 ps). `bn_inport` failed hold repair on its port-to-macro write data. `bn_alloc` missed setup at its grant outputs after clock tree synthesis (-47.4 ps) and was stopped before routing finished. The other units were not laid out (doc/known_issues.rst) | `make pnr` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; write, read-back, DECERR read and a read after the router clock gate in the same cycles as on the RTL. Run on the netlist of that synthesis | `make gate` |
-| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
-| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst), from the lists as they were with two modes | `make saturation` (mesh/sat_*) |
-| Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation. Not yet run at 4x4x4 | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 with the five-mode list run one mode per process (0.467 with the earlier two-mode list, 0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
+| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 against 0.551, transpose 0.221 against 0.228, hotspot 0.309 against 0.376, a loss on every pattern (doc/known_issues.rst). The two-mode lists gave 0.467 against 0.546, 0.213 against 0.252 and 0.338 against 0.351 | `make saturation` lists, split by mode (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
+| Routing against selection, 4x4x4 | not a requirement | uniform: balanced routing 0.483 with cost selection and 0.546 with buffer-level selection, conventional routing 0.551 with buffer-level and 0.500 with cost selection, XYZ 0.638, and a second seed gave the same order. Hotspot: balanced routing 0.309 with either selection against 0.376 on seed 73, but 0.345 and 0.341 against 0.348 on seed 93. The count sits at the clamp in 85% of router cycles near uniform saturation, and shift 3 with clamp 27 cuts that to 8% but leaves 0.485 | `make saturation` lists, split by mode (doc/verification.rst) |
+| Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 67 cycles on the 4x4x4 mesh (19 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 6.10% at 0.050 flits/cycle/node (19,078 of 19,094 router flops behind clock gates; 52.44% for the whole tile with both NIs). Measured before the credit return to a sleeping sender added its per-VC counts, and not re-run since | `make enable-count` |

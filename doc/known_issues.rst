@@ -40,16 +40,30 @@ Missed targets
        rate. ``vlink/loop_drift`` is listed as known failing.
    * - Balanced mode saturates below conventional mode
      - The requirement asks for the comparison to be printed and a loss to
-       be listed. ``make saturation`` on the 4x4x4 mesh gave a saturation
-       load of 0.467 against 0.546 flits/cycle/node under uniform traffic,
-       0.213 against 0.252 under transpose and 0.338 against 0.351 under
-       hotspot, for balanced mode with cost selection against conventional
-       mode with buffer-level selection. The 2x2x4 sweep shows the same
-       order (0.653 against 0.668, 0.438 against 0.453, 0.615 against
-       0.617). Balanced mode with cost selection meets its own target
-       (0.30 or more under uniform traffic). No cause is claimed. Candidates
-       are the cost table's use of the Local-port admissible set (DR-16) and
-       ranks that lag the buffers under load.
+       be listed. Balanced mode with cost selection meets its own target
+       (0.30 or more under uniform traffic) but saturates below
+       conventional mode with buffer-level selection on every pattern of
+       the 4x4x4 mesh. With the ``make saturation`` lists run one mode per
+       process, it saturates at 0.483 against 0.551 flits/cycle/node under
+       uniform traffic, 0.221 against 0.228 under transpose and 0.309
+       against 0.376 under hotspot. Under uniform traffic the loss comes
+       from the selection, because balanced routing with buffer-level
+       selection gives 0.546, and a second seed gave the same picture
+       (0.485, 0.541 and 0.550). Under hotspot traffic a second seed gave
+       0.345 against 0.348, so the spread between seeds is as large as the
+       loss and no cause is claimed for that pattern. Near saturation the
+       routed-flit count sits at ``COST_CLAMP`` in 85 % of router cycles
+       under uniform traffic, so the tables tie and ties go to the fixed
+       pick. ``COST_CFG``
+       0x0001_1B03 (decay shift 3, clamp 27) cut that share to 8 % but left
+       the uniform saturation load at 0.485, so the clamp is ruled out and
+       the reset values are unchanged. Recomputing neighbor-marked entries
+       first was measured only at 2x2x4, where it moved nothing. The
+       two-mode lists gave 0.467 against 0.546, 0.213 against 0.252 and
+       0.338 against 0.351 on the same mesh, so one run per mode does not
+       settle differences of a few hundredths. The figures are in the
+       Verification Plan, sections Routing against selection, 4x4x4 mesh
+       and 2x2x4 mesh.
    * - CI run time on two cores
      - ``.ci/run`` took 107 min 20 s on two cores, against the aim of 30
        minutes, and stays within the 120 minutes allowed for one CI run by
@@ -248,8 +262,15 @@ Weaknesses found and not yet fixed
    * - Cost table ignores the arrival port (review finding DR-16)
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path
-       that a packet arriving through another port may not turn into. Its
-       effect on saturation is not measured yet.
+       that a packet arriving through another port may not turn into. A
+       scratch copy with one table per arrival port saturated at 0.653
+       under uniform traffic on the 2x2x4 mesh, against 0.655 as built, and
+       at 0.452 under transpose, against 0.464. No gain was seen at that
+       size, and one run per pattern cannot tell the transpose difference
+       from run-to-run spread. It was not measured at 4x4x4, where more
+       turns are restricted. At that size cost selection saturates 0.063
+       below buffer-level selection on balanced routing under uniform
+       traffic, and within 0.003 of it under transpose and hotspot.
    * - Power-on fault seen once at 4x4x4
      - A first top-level run at 4x4x4, made before the register block and the
        cost network were added, answered requests issued in the first cycle

@@ -1182,11 +1182,54 @@ The sweep runs as follows for each pattern and mode:
 
 The slices answer after 1 to 8 cycles and no ready signal is stalled, so the
 models do not limit throughput. The scoreboard and every assertion stay on.
-Balanced odd-even routing with cost selection is measured first, in the reset
-mode, and then ``set_mode_all`` selects conventional odd-even routing with
-buffer-level selection. The run prints one table with the pattern, the mode,
-the zero-load latency, the saturation load and the largest accepted
-throughput.
+``+sat_modes`` lists the modes to sweep, and ``all`` takes five of them in
+this order: balanced odd-even routing with cost selection (the reset mode),
+balanced with buffer-level selection, conventional odd-even with cost
+selection, conventional with buffer-level selection, and XYZ. Before each
+mode other than the first, ``set_mode_all`` writes ``MODE`` in every tier.
+``both`` takes the first and the fourth. The run prints one table with the
+pattern, the routing function and the selection in separate columns, the
+zero-load latency, the saturation load and the largest accepted throughput.
+``+sat_cost_cfg`` writes another value into ``COST_CFG`` in every tier before
+the first sweep.
+
+In the same runs a monitor bound into every router (``bn_sat_mon``, in the
+tile library of the mesh testbenches) counts over each measurement window,
+and the run prints its figures for the last step below saturation and for
+the first step at or above it:
+
+.. list-table:: Router monitor figures
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Meaning
+   * - choice
+     - Share of adaptive heads (not ordered, not XYZ) whose admissible set
+       has more than one output
+   * - stale
+     - Share of those heads whose rank missed a change of a neighbor copy on
+       a minimal axis toward the destination. The rank written in cycle t
+       reflects the copies held in cycle t - 2.
+   * - lag (mean, p90, max)
+     - For a stale rank, the cycles from the oldest change it missed to the
+       selection
+   * - diffs
+     - Share of heads with a choice, in cost selection, whose output differs
+       from the one that the copies held in the same cycle would give
+   * - c
+     - Mean and largest routed-flit count over router cycles, and the share
+       of router cycles at ``COST_CLAMP``
+   * - sent
+     - Mean, 90th percentile and largest cost value on the sideband, and the
+       share at 254
+   * - link use
+     - Flits per directed link and cycle for each plane and axis. For z it
+       counts the Up and Down links that leave the plane.
+
+The monitor passes its counts to the testbench through DPI-C
+(``bn_sat_mon.cpp``), because the tile library is a separate model. A sweep in
+an adaptive mode fails if the monitors saw no adaptive head.
 
 A run fails when the scoreboard or a check fails, when the first step does
 not carry its load (every measured transaction completed and the accepted
@@ -1198,7 +1241,8 @@ as a ``sat LOSS`` line and listed in the known issues, and the run does not
 fail for it.
 
 ``make saturation`` runs ``dv/top/mesh/tests_sat.txt`` on the 4x4x4 mesh,
-one run per pattern with both modes, and gathers the three tables into one.
+one run per pattern with all five modes, and gathers the runs' saturation,
+monitor and link tables into one of each.
 On every landing, ``mesh_small sat_smoke`` runs a two-step uniform sweep in
 both modes and ``mesh_small sat_smoke_patterns`` one step of each pattern in
 balanced mode. They check the generator and the sweep only, because the
@@ -1303,6 +1347,305 @@ three runs take about seven minutes together on the shared machine once the
 mesh is built. On every landing, ``mesh sat_uniform_target`` measures
 balanced mode with cost selection at 0.20 and 0.30 flits/cycle/node under
 uniform traffic and fails if it saturates at or below 0.30.
+
+The two tables above come from the lists as they were when ``make
+saturation`` swept two modes, with steps from 0.10 (0.05 under hotspot).
+The five-mode figures follow.
+
+Routing against selection, 4x4x4 mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs use the 4x4x4 binary that ``make saturation`` builds
+(``build/test/mesh/sim``), started by hand with the arguments of
+``dv/top/mesh/tests_sat.txt`` except ``+sat_modes``, so that each mode and
+pattern ran as a process of its own, five at a time. The steps are those of
+the list (0.35, 0.42, 0.46, 0.50, 0.54, 0.58, 0.62 and 0.68 under uniform
+traffic, 0.15, 0.19, 0.22, 0.25, 0.28, 0.32 and 0.36 under transpose, 0.22,
+0.28, 0.31, 0.34, 0.37, 0.40 and 0.45 under hotspot), and the seeds are 71
+to 73. ``make saturation`` runs the same lines with all five modes in one
+process per pattern, so its figures can differ by the run-to-run spread
+given below.
+
+.. list-table:: Saturation load in flits/cycle/node, 4x4x4 mesh (``make saturation`` lists, split by mode)
+   :header-rows: 1
+   :widths: 22 20 19 19 20
+
+   * - Routing
+     - Selection
+     - Uniform
+     - Transpose
+     - Hotspot
+   * - balanced
+     - cost
+     - 0.483
+     - 0.221
+     - 0.309
+   * - balanced
+     - buffer level
+     - 0.546
+     - 0.218
+     - 0.309
+   * - conventional
+     - buffer level
+     - 0.551
+     - 0.228
+     - 0.376
+   * - conventional
+     - cost
+     - 0.500
+     - not run
+     - not run
+   * - XYZ
+     - fixed pick
+     - 0.638
+     - not run
+     - not run
+
+Zero-load latency was 56.2 to 56.6 cycles under uniform traffic, 72.1 to
+72.2 under transpose and 57.3 to 57.9 under hotspot in every mode on seeds 71
+to 73.
+A second seed was run for some modes. Under uniform traffic (seed 91)
+balanced routing saturated at 0.485 with cost selection and at 0.541 with
+buffer-level selection, and conventional routing with buffer-level
+selection at 0.550. Under hotspot traffic (seed 93) balanced routing with
+cost selection saturated at 0.345 and conventional routing with
+buffer-level selection at 0.348, and balanced routing with buffer-level
+selection at 0.341. Under transpose traffic (seed 92) the first and the
+third of these saturated at 0.221 and 0.228, as on seed 72.
+
+Under uniform traffic the loss comes from the selection, on both seeds.
+With buffer-level selection, balanced and conventional routing saturate
+within 0.010 of each other, and cost selection takes 0.056 to 0.063 from
+balanced routing and 0.051 from conventional routing. Under hotspot traffic
+balanced routing saturated at 0.309 with either selection on seed 73, 0.067
+below conventional routing, but only 0.003 below it on seed 93, so the
+spread between seeds is as large as the loss and no cause is claimed for
+that pattern. Under transpose the three modes agree within 0.010. XYZ
+routing saturates above every adaptive mode under uniform traffic.
+
+.. list-table:: Router monitor, uniform traffic, seed 71, 4x4x4 mesh (steps below and at saturation)
+   :header-rows: 1
+   :widths: 24 10 11 11 22 22
+
+   * - Mode
+     - Step
+     - Choice
+     - Stale
+     - Lag mean, max (cycles)
+     - c at ``COST_CLAMP``
+   * - balanced, cost
+     - 0.46, 0.50
+     - 0.31
+     - 0.22
+     - 17.8, 63 and 17.5, 64
+     - 85 % and 83 %
+   * - balanced, buffer level
+     - 0.54, 0.58
+     - 0.26, 0.27
+     - 0.12, 0.23
+     - 18.2, 62 and 20.0, 63
+     - 90 % and 81 %
+   * - conventional, buffer level
+     - 0.54, 0.58
+     - 0.25, 0.27
+     - 0.14, 0.12
+     - 17.5, 64 and 17.2, 63
+     - 91 % and 90 %
+   * - conventional, cost
+     - 0.50, 0.54
+     - 0.30
+     - 0.23, 0.30
+     - 18.4, 63 and 19.4, 64
+     - 84 % and 78 %
+   * - XYZ
+     - 0.62, 0.68
+     - 0
+     - 0
+     -
+     - 97 % and 98 %
+   * - balanced, cost, ``COST_CFG`` 0x0001_1B03
+     - 0.46, 0.50
+     - 0.29
+     - 0.79, 0.80
+     - 27.2, 64 and 27.6, 64
+     - 8 % and 10 %
+
+Under transpose and hotspot traffic (seeds 72 and 73) the count sits at the
+clamp in 38 % to 63 % of router cycles at the same steps, and 46 % to 66 % of the ranks with
+a choice are stale. In cost selection 10 % to 13 % of the heads with a choice
+under uniform traffic, and 21 % to 25 % under the other two patterns, go another
+way than the copies held in the same cycle would send them.
+
+.. list-table:: In-plane and vertical link use, uniform traffic, seed 71, 4x4x4 mesh (flits per directed link and cycle, x, y and z per tier)
+   :header-rows: 1
+   :widths: 28 8 16 16 16 16
+
+   * - Mode
+     - Step
+     - Tier 0
+     - Tier 1
+     - Tier 2
+     - Tier 3
+   * - balanced, cost
+     - 0.46
+     - 0.47 0.44 0.35
+     - 0.31 0.34 0.41
+     - 0.54 0.49 0.40
+     - 0.24 0.24 0.33
+   * - balanced, buffer level
+     - 0.54
+     - 0.47 0.46 0.40
+     - 0.48 0.52 0.45
+     - 0.45 0.42 0.46
+     - 0.32 0.33 0.41
+   * - conventional, buffer level
+     - 0.54
+     - 0.47 0.46 0.40
+     - 0.48 0.51 0.46
+     - 0.45 0.42 0.47
+     - 0.33 0.35 0.41
+   * - balanced, cost, ``COST_CFG`` 0x0001_1B03
+     - 0.46
+     - 0.47 0.42 0.36
+     - 0.39 0.39 0.41
+     - 0.40 0.41 0.40
+     - 0.28 0.28 0.32
+   * - XYZ
+     - 0.62
+     - 0.49 0.51 0.45
+     - 0.52 0.53 0.55
+     - 0.53 0.51 0.54
+     - 0.50 0.50 0.46
+
+Near saturation the routed-flit count of balanced routing with cost
+selection sits at ``COST_CLAMP`` in 85 % of router cycles, as at 2x2x4. The
+tables then tie, ties go to the fixed pick, and the in-plane links of tier 2
+carry twice the load of tier 3. ``COST_CFG`` 0x0001_1B03 (decay shift 3,
+clamp 27, written through ``+sat_cost_cfg``) brings the clamped share down
+to 8 % and evens the planes out, but the saturation load stays at 0.485
+against 0.483, while the share of stale ranks rises from 22 % to 79 %. The
+clamp is therefore ruled out as the cause of the loss at 4x4x4, and the reset
+values are unchanged. The neighbor-first recomputation and the table per
+arrival port (DR-16) were not measured at 4x4x4, because each needs a
+4x4x4 build of a scratch copy. Every figure in this section comes from one
+run per mode, pattern and seed, and no run of the five-mode lists as
+``make saturation`` runs them was made.
+
+Routing against selection, 2x2x4 mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs use the ``mesh_small`` binary that ``make saturation`` builds,
+started by hand with the ``sat_uniform`` arguments of
+``dv/top/mesh_small/tests_sat.txt`` except for the steps (0.50, 0.60, 0.65,
+0.70, 0.75, 0.80 and 0.90), a 1,500-cycle window and 64 zero-load samples.
+Each saturation load is interpolated as in the sweep. The first three modes
+ran in one process, which stopped in the fourth when the flow checker's
+16-bit flit counts wrapped (they are 32 bits wide now), so their loads are
+interpolated from the steps it printed. The last two rows come from a later
+build of the same design. No run was repeated, so the spread between runs of
+one design is not known.
+
+.. list-table:: Uniform traffic, seed 81, 2x2x4 mesh
+   :header-rows: 1
+   :widths: 22 20 20 38
+
+   * - Routing
+     - Selection
+     - Saturation (flits/cycle/node)
+     - Monitor figures near saturation (0.65)
+   * - balanced
+     - cost
+     - 0.655
+     - c at the clamp in 90 % of router cycles, stale rank 7 %
+   * - balanced
+     - buffer level
+     - 0.702
+     -
+   * - conventional
+     - buffer level
+     - 0.671
+     -
+   * - conventional
+     - cost
+     - 0.660
+     -
+   * - XYZ
+     - fixed pick
+     - 0.659
+     -
+
+.. list-table:: Transpose (seed 82) and hotspot (seed 83), 2x2x4 mesh
+   :header-rows: 1
+   :widths: 22 20 29 29
+
+   * - Routing
+     - Selection
+     - Transpose saturation
+     - Hotspot saturation
+   * - balanced
+     - cost
+     - 0.464
+     - 0.615
+   * - balanced
+     - buffer level
+     - 0.466
+     - 0.649
+   * - conventional
+     - buffer level
+     - 0.469
+     - 0.661
+
+The transpose steps were 0.35 to 0.55 and the hotspot steps 0.45 to 0.80,
+with the other arguments as above. With buffer-level selection, balanced
+routing saturates above conventional routing under uniform traffic (0.702
+against 0.671) and below it under hotspot traffic (0.649 against 0.661).
+Cost selection loses 0.047 and 0.034 against buffer-level selection on
+balanced routing under those two patterns, so most of the loss comes from
+the selection. Under transpose the three agree within 0.005. Balanced and
+conventional routing with cost selection and XYZ saturate within 0.005 of
+each other under uniform traffic. In every run of balanced routing with
+cost selection below, the vertical links carry 0.50 to 0.62 flits per link
+and cycle near saturation, against 0.13 to 0.56 in the planes, so this mesh
+is limited by its vertical links.
+
+.. list-table:: Cost selection candidates, balanced routing, uniform traffic, seed 81, 2x2x4 mesh
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Design or setting
+     - Saturation
+     - Monitor figures at 0.60
+   * - As built (``COST_CFG`` 0x0001_1004)
+     - 0.655
+     - c at the clamp 86 %, stale rank 14 %, lag 3.2 cycles (max 16),
+       choice differs 7 %
+   * - ``COST_CFG`` 0x0001_1B03 (shift 3, clamp 27)
+     - 0.653
+     - c at the clamp 3 %, stale rank 74 %, lag 6.1 (max 16), differs 20 %
+   * - Neighbor-marked entries recomputed first
+     - 0.655
+     - c at the clamp 86 %, stale rank 7 %, lag 0.9 (max 4), differs 4 %
+   * - Both of the above
+     - 0.657
+     - c at the clamp 3 %, stale rank 21 %, lag 1.3 (max 6), differs 5 %
+   * - One table per arrival port (review finding DR-16)
+     - 0.653
+     - c at the clamp 86 %, stale rank 13 %, lag 2.9 (max 16), differs 6 %
+
+The shift and clamp were set through ``+sat_cost_cfg``. The other rows
+were built in scratch copies of the tree, which are not part of the project.
+The copy for DR-16 keeps one V table for each arrival port, computed from
+the admissible set of a packet that enters through that port, and sends each
+neighbor the table for packets that arrive from it. The same copy under
+transpose traffic (seed 82, steps 0.35 to 0.55) saturated at 0.452, against
+0.464 as built with the same arguments.
+
+The clamp changes where the traffic goes even though it does not move the
+saturation load. At 0.65 with the reset settings, the in-plane links of
+plane 2 carry 0.56 flits per link and cycle and those of plane 3 carry 0.15
+(in both copies that keep the reset settings). That is what clamped tables
+give, because they tie and ties go to the fixed pick. With shift 3 and clamp 27 the same links
+carry 0.38 and 0.26.
 
 Registers and run-time modes (dv/top/mesh_small, dv/unit/regs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

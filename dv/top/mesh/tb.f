@@ -14,3 +14,4 @@ dv/model/bn_cost_model_pkg.sv
 dv/common/bn_pctl_model.sv
 dv/top/mesh/tb_mesh.sv
 dv/common/bn_chk_count.cpp
+dv/top/mesh/bn_sat_mon.cpp

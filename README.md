@@ -73,8 +73,10 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mesh size | | 15,980,164 cells, 2,317,616 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). RTL of commit 56c5be5 | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | no unit passes under the tile budgets. `bn_route` and `bn_pwr` are routed with no DRC violation but miss setup at WC (-358.3 and -192.1 ps) on budgets that leave no time for their logic. `bn_inport` stops in clock tree synthesis on hold at its buffer write data (-51.1 ps at the flow's buffer limit), and `bn_alloc` misses setup at its grant outputs (-197.9 ps after clock tree synthesis, not routed). `bn_cost` was stopped in global routing, and the other units were not laid out (doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset (released at cycle 24); a 4-beat write at cycle 64, its read-back at cycle 93, a DECERR read at cycle 118, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the RTL of commit 56c5be5 | `make gate` |
-| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.467 (0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
-| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.467 against 0.546, transpose 0.213 against 0.252, hotspot 0.338 against 0.351 (a loss on every pattern, listed in doc/known_issues.rst) | `make saturation` (mesh/sat_*) |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 with the five-mode list run one mode per process (0.467 with the earlier two-mode list, 0.653 on the 2x2x4 mesh) | `make saturation` (mesh/sat_uniform); `make test`, mesh/sat_uniform_target |
+| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 against 0.551, transpose 0.221 against 0.228, hotspot 0.309 against 0.376, a loss on every pattern (doc/known_issues.rst). The two-mode lists gave 0.467 against 0.546, 0.213 against 0.252 and 0.338 against 0.351 | `make saturation` lists, split by mode (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
+| Routing against selection, 4x4x4 | not a requirement | uniform: balanced routing 0.483 with cost selection and 0.546 with buffer-level selection, conventional routing 0.551 with buffer-level and 0.500 with cost selection, XYZ 0.638, and a second seed gave the same order. Hotspot: balanced routing 0.309 with either selection against 0.376 on seed 73, but 0.345 and 0.341 against 0.348 on seed 93. The count sits at the clamp in 85% of router cycles near uniform saturation, and shift 3 with clamp 27 cuts that to 8% but leaves 0.485 | `make saturation` lists, split by mode (doc/verification.rst) |
+| Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 67 cycles on the 4x4x4 mesh (19 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 6.10% at 0.050 flits/cycle/node (19,078 of 19,094 router flops behind clock gates; 52.44% for the whole tile with both NIs). Measured before the credit return to a sleeping sender added its per-VC counts, and not re-run since | `make enable-count` |
@@ -119,7 +121,7 @@ Other targets, outside CI:
 | `make model` | Murphi models of the ordering protocol and the power handshake (installs rumur) |
 | `make enable-count` | Router flop-cycles under enable at 5% load, from the synthesized tile's clock-gate domains and a mesh run |
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
-| `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in both compared modes, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`), with one table of the results |
+| `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in balanced and conventional routing, each with cost and with buffer-level selection, and in XYZ, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`). It prints one table of the results and two from a monitor in every router: rank age, the share of heads with a choice, the routed-flit count against the clamp and the cost values, and link use per plane and axis |
 | `make mutants` | Runs every row of the mutant table |
 | `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the late-bond flit task fails in 164 s (known failing); the mesh checked 16 steps in 27 min after a 32 min model build (smtbmc with Yices). |
 

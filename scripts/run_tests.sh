@@ -233,10 +233,11 @@ build_one() {
     fi
     # Build the precompiled headers first, because a target-specific -O0 would otherwise also
     # reach a header that make builds as a prerequisite of a testbench unit. Where every fast
-    # unit is a testbench unit, which reads the plain header, no unit reads the fast one, and an
+    # unit, support units such as the DPI glue included, is a testbench unit, which reads the
+    # plain header, no unit reads the fast one, and an
     # empty file stands in for it only because make lists it as a prerequisite.
     headers=("V${top}__pch.h.slow.gch")
-    if [ -z "$(comm -23 <(classes "$obj" VM_CLASSES_FAST | xargs -n1) <(xargs -n1 <<<"$tb_objs" | sort))" ]; then
+    if [ -z "$(comm -23 <(classes "$obj" 'VM_(CLASSES|SUPPORT)_FAST' | xargs -n1) <(xargs -n1 <<<"$tb_objs" | sort))" ]; then
       : >"$obj/V${top}__pch.h.fast.gch"
     else
       headers+=("V${top}__pch.h.fast.gch")

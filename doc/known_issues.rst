@@ -178,11 +178,13 @@ Missed targets
        change, so the point stays listed in ``dv/known_failing.txt`` as
        ``coverage/CP-LK-05`` until a coverage run shows it hit.
    * - Run time of ``make formal``
-     - 26 minutes 27 seconds with two proofs at a time on the 8-core
-       development machine at a load average of about 40, against an aim of
-       about 10 minutes. The two router proofs took 1,224 and 1,050
-       seconds, most of it in building the model. No run on an idle
-       machine or with three proofs at a time was made.
+     - Within ``.ci/run`` on the 8-core development machine with nothing
+       else running, ``make formal`` took 2 minutes 35 seconds with three
+       proofs at a time (the two router proofs 110 and 117 seconds). With
+       two proofs at a time at a load average of about 40 it took 26 minutes
+       27 seconds, because the router proofs spend most of their time
+       building the model. Every proof limit is in wall time (see Time
+       limits in wall time).
 
 Weaknesses found and not yet fixed
 ----------------------------------

@@ -168,7 +168,9 @@ header was skipped, the mutant baseline was taken from the test step and
 the locked builds got a lane of their own. ``make ci`` has not been timed
 on two cores since, nor on eight cores since the shared builds.
 
-``make formal`` alone took 26 minutes 27 seconds with two proofs at a time on a heavily loaded machine (section Formal proofs).
+``make formal`` took 2 minutes 35 seconds within ``.ci/run`` on the idle
+8-core machine, and 26 minutes 27 seconds with two proofs at a time on the
+same machine at a load average of about 40 (section Formal proofs).
 
 Coverage
 --------
@@ -2793,7 +2795,10 @@ took 26 minutes 27 seconds of wall time and 1.19 GB of peak memory
 56 and 50 steps, and ``vlink_cover_phase0`` failed because its cover lay
 beyond 50 steps. The three link pair tasks were then run again at 64 steps
 (the times above). The router proofs spend most of their time building the
-model under that load. ``make formal-full`` was not run as one command.
+model under that load. Within a ``.ci/run`` of the final tree on the idle 8-core machine,
+``make formal`` took 2 minutes 35 seconds with three proofs at a time: 110
+and 117 seconds for the router proofs, 34, 49 and 72 seconds for the link
+pair proofs and 17 seconds for ``vlink_fill_skew_half``. ``make formal-full`` was not run as one command.
 
 Every proof is bounded. A bounded proof shows that no trace of that many
 steps from reset breaks a property. ``chosen_progress`` is checked only for

@@ -90,7 +90,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (958 of 968) and 99.3% of branches (663 of 668) over the unit testbenches and the 2x2x4 mesh | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; CP-LK-05 (a full vertical crossing FIFO) is never reached and is listed as a known miss. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0 and half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` took 26 min 27 s with two proofs at a time at load 40, 1.19 GB | `make formal`, `make formal-full` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0 and half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` took 2 min 35 s within `.ci/run` on the idle 8-core machine (26 min 27 s with two proofs at a time at load 40, 1.19 GB) | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 27 min 1 s for `.ci/run` on a clean clone (lint, elab, 261 test runs with 260 passed and 1 known failing, 30 mutants, coverage over 233 runs and 6 proofs side by side), 4.0 GB peak per process. Within it the 4x4x4 mesh built in 1,056 s, `noc_elab` in 1,511 s and the coverage step took 1,444 s | `.ci/run` under `/usr/bin/time -v`, before the test and coverage builds were shared; `make ci` |

@@ -170,13 +170,6 @@ Missed targets
        has no delays, covers one tile with no link or bond traffic and no
        power-off, and is not a run of the mesh test list. No routed unit
        netlist was run.
-   * - Cover point ``CP-LK-05`` (vertical FIFO at its largest occupancy)
-     - ``cp_lk_05`` now asks for 6 entries as the sender sees it, the
-       largest occupancy that the link pair proofs find (Verification Plan,
-       section FIFO occupancy). ``vlink/reset_skew_high`` reaches 6 entries
-       in ``make test``, but ``make coverage`` has not been run since the
-       change, so the point stays listed in ``dv/known_failing.txt`` as
-       ``coverage/CP-LK-05`` until a coverage run shows it hit.
    * - Run time of ``make formal``
      - Within ``.ci/run`` on the 8-core development machine with nothing
        else running, ``make formal`` took 2 minutes 35 seconds with three
@@ -232,6 +225,14 @@ Weaknesses found and not yet fixed
        inputs, SymbiYosys stops with a witness mismatch on a free input and
        writes no trace. The proof still fails, but a failure has to be
        replayed with ``smtbmc`` to see it.
+   * - Depth of the crossing FIFO (cover point ``CP-LK-05``)
+     - ``cp_lk_05`` asks for 6 entries as the sender sees it, the largest
+       occupancy that the bounded link pair proofs find (5 at a fixed phase,
+       6 with a late bond or drift), and ``make coverage`` in the final
+       ``.ci/run`` of this tree reached it once. The proofs are bounded and
+       cover no link brought up again after a far reset or a sleep, so the
+       FIFO keeps its 8 entries (Design Description) and 7 or 8 entries are
+       not shown to be unreachable.
    * - Time limits in wall time
      - Every test run has a limit of 600 s and every proof the limit in
        ``dv/formal/proofs.txt``, both in wall time, so a slow or busy

@@ -446,12 +446,9 @@ Weaknesses found and not yet fixed
        the scope given to ``$dumpvars``.
    * - Runs after the shared modules
      - ``bn_due_count``, ``bn_sticky_hold``, ``bn_ni_init_slot_pick`` and
-       ``bn_ram_macros`` replaced repeated logic with the same behavior.
-       After that change ``make lint`` and ``make elab`` passed, and so did
-       every unit, tile and ``mesh_small`` test of the changed units except
-       the listed ``vlink/loop_drift``. ``make formal``,
-       ``make coverage``, ``make synth`` and ``make pnr`` were not run again
-       (Yosys only read and elaborated the two proof harnesses), and the
-       4x4x4 reset runs passed on the RTL just before the change. Only the 17 mutant rows whose testbenches hold a
-       changed file were run again, and all 17 passed (see the Verification
-       Plan, section Mutants).
+       ``bn_ram_macros`` replaced repeated logic and are meant to keep the
+       behavior cycle for cycle, but no equivalence proof was made. The
+       final ``.ci/run`` of this tree passed with them (every test, the 30
+       mutant rows, coverage and the proofs). ``make synth`` and
+       ``make pnr`` have not been run on them, because the figures in the
+       README come from the RTL of commit 56c5be5.

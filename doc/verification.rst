@@ -2729,8 +2729,9 @@ too. The proofs start from reset and cover no restart, so in simulation
 ``a_credit_count`` stops for an output once its receiver has gone down.
 ``a_fill_max`` checks 6 entries, the largest occupancy the proofs find
 (section FIFO occupancy). The router, ``vlink``, ``tile_pair``,
-``tile_pwr``, ``tile_stack`` and ``mesh_small`` testbenches have been run
-with them. The 4x4x4 mesh and the ``noc`` builds have not.
+``tile_pwr``, ``tile_stack`` and ``mesh_small`` testbenches, the 4x4x4
+mesh, ``noc_elab`` and ``noc_elab_full`` have been run with them in the
+final ``.ci/run`` of this tree.
 
 Results
 ~~~~~~~

@@ -657,6 +657,14 @@ Power sequence
 for each step. ``sleep_o`` is a flop of its own, outside the step, because
 it outlives an abort.
 
+Every output of ``bn_pwr`` is a flop. The outputs that follow the step are
+loaded from the next step, so they change at the same clock edge as the
+step does and the sequence takes no extra cycle. The one term that is not
+registered is the arrival enable of a gated step. ``bn_tile`` forms the
+router clock enable as ``router_en_o`` or ``arrive_en_o`` with an arrival
+or a flag change, because an arriving flit must turn the clock on in its
+own cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 14 70
@@ -793,11 +801,6 @@ Power controller ports
      - in
      - 1
      - Lookahead wake from a neighbor link or either NI
-   * - ``touch_i``
-     - in
-     - 1
-     - A neighbor flag the router reads changed; enables the clock in
-       GATED and DRAIN without restarting the idle count
    * - ``router_up_i``
      - in
      - 1
@@ -814,7 +817,13 @@ Power controller ports
    * - ``router_en_o``
      - out
      - 1
-     - Enable of the router clock gate
+     - The router clock runs for the whole step (ACTIVE, RESET and WAKE)
+   * - ``arrive_en_o``
+     - out
+     - 1
+     - The step is GATED or DRAIN, so an arrival or a change of a neighbor
+       flag the router reads enables the clock in its own cycle, without
+       restarting the idle count
    * - ``router_rst_n_o``
      - out
      - 1

@@ -76,6 +76,7 @@ bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
     .sleep_o       (sleep_o),
     .links_on_o    (links_on_o),
     .router_en_o   (router_en_o),
+    .arrive_en_o   (arrive_en_o),
     .router_rst_n_o(router_rst_n_o),
     .iso_o         (iso_o),
     .state_o       (2'(state_o)),

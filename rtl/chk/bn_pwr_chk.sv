@@ -13,6 +13,7 @@ module bn_pwr_chk (
     input logic       sleep_o,
     input logic       links_on_o,
     input logic       router_en_o,
+    input logic       arrive_en_o,
     input logic       router_rst_n_o,
     input logic       iso_o,
     input logic [1:0] state_o,
@@ -39,6 +40,32 @@ module bn_pwr_chk (
       || (seq == SEQ_RESET);
   assign stir = wake_i || arrive_i || !idle_i;
 
+  // Registered outputs follow the step with no lag
+  a_iso_step :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_o == unpowered)
+  else $error("bn_pwr_chk %m: isolation differs from the step");
+
+  a_router_reset_step :
+  assert property (@(posedge clk) disable iff (!rst_n) router_rst_n_o == !((seq == SEQ_OFF)
+      || (seq == SEQ_POWER_UP) || (seq == SEQ_RESET)))
+  else $error("bn_pwr_chk %m: router reset differs from the step");
+
+  a_off_req_step :
+  assert property (@(posedge clk) disable iff (!rst_n) pctl_off_req_o == ((seq == SEQ_OFF_REQ)
+      || (seq == SEQ_OFF)))
+  else $error("bn_pwr_chk %m: off request differs from the step");
+
+  a_state_step :
+  assert property (@(posedge clk) disable iff (!rst_n) state_o == ((seq == SEQ_ACTIVE) ? 2'd0
+      : ((seq == SEQ_GATED) || (seq == SEQ_DRAIN)) ? 2'd1 : ((seq == SEQ_ISOLATE)
+      || (seq == SEQ_OFF_REQ) || (seq == SEQ_OFF)) ? 2'd2 : 2'd3))
+  else $error("bn_pwr_chk %m: reported state differs from the step");
+
+  a_clock_step :
+  assert property (@(posedge clk) disable iff (!rst_n) {router_en_o, arrive_en_o} == (unpowered
+      && (seq != SEQ_RESET) ? 2'b00 : ((seq == SEQ_GATED) || (seq == SEQ_DRAIN)) ? 2'b01 : 2'b10))
+  else $error("bn_pwr_chk %m: clock enables differ from the step");
+
   // Four-phase handshake with the power controller
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) pctl_off_req_o && !pctl_off_ack_i
@@ -60,7 +87,8 @@ module bn_pwr_chk (
 
   // Nothing lost at the gating edge
   a_arrival_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive_i && !unpowered |-> router_en_o)
+  assert property (@(posedge clk) disable iff (!rst_n) arrive_i && !unpowered
+      |-> router_en_o || arrive_en_o)
   else $error("bn_pwr_chk %m: flit, cost entry or credit arrived with the router clock stopped");
 
   a_no_arrival_unpowered :
@@ -123,7 +151,7 @@ module bn_pwr_chk (
 
   a_state_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {seq, state_o, router_en_o, iso_o, pctl_off_req_o}
+      {seq, state_o, router_en_o, arrive_en_o, router_rst_n_o, iso_o, pctl_off_req_o}
   ))
   else $error("bn_pwr_chk %m: power controller output unknown");
 

@@ -10,11 +10,11 @@ module bn_pwr
     input  logic              idle_i,
     input  logic              arrive_i,
     input  logic              wake_i,
-    input  logic              touch_i,
     input  logic              router_up_i,
     input  logic              hold_all_i,
     input  logic              hold_none_i,
     output logic              router_en_o,
+    output logic              arrive_en_o,
     output logic              router_rst_n_o,
     output logic              iso_o,
     output logic              sleep_o,
@@ -40,18 +40,24 @@ module bn_pwr
     SEQ_WAKE     = 4'd8
   } seq_e;
 
-  seq_e               seq_q;
-  seq_e               seq_next;
-  logic [ IDLE_W-1:0] idle_count_q;
-  logic [ IDLE_W-1:0] idle_count_next;
-  logic [RESET_W-1:0] reset_count_q;
-  logic               wake_pending_q;
-  logic               sleep_q;
-  logic               links_on_q;
-  logic               drain_ok;
-  logic               gate_due;
-  logic               off_due;
-  logic               stir;
+  seq_e                     seq_q;
+  seq_e                     seq_next;
+  logic       [ IDLE_W-1:0] idle_count_q;
+  logic       [ IDLE_W-1:0] idle_count_next;
+  logic       [RESET_W-1:0] reset_count_q;
+  logic                     wake_pending_q;
+  logic                     sleep_q;
+  logic                     links_on_q;
+  logic                     drain_ok;
+  logic                     gate_due;
+  logic                     off_due;
+  logic                     stir;
+  logic                     router_en_next;
+  logic                     arrive_en_next;
+  logic                     router_rst_n_next;
+  logic                     iso_next;
+  logic                     off_req_next;
+  pwr_state_e               state_next;
 
   // Count consecutive idle cycles
   assign stir = wake_i || arrive_i || !idle_i;
@@ -168,33 +174,80 @@ module bn_pwr
     end
   end
 
-  // Drive the router domain
-  // An arriving flit or cost entry turns the clock on in its own cycle, so a gated router
-  // captures it at the edge that ends the cycle.
+  // Decode the outputs of the next step
+  // Every signal that leaves the unit is a flop loaded from the next step, so it changes at the
+  // same edge as the step itself and the cross-unit paths it heads start at a register.
   always_comb begin
-    router_en_o = 1'b1;
-    case (seq_q)
-      SEQ_GATED, SEQ_DRAIN: router_en_o = arrive_i || touch_i;
-      SEQ_ISOLATE, SEQ_OFF_REQ, SEQ_OFF, SEQ_POWER_UP: router_en_o = 1'b0;
-      default: router_en_o = 1'b1;
+    router_en_next    = 1'b1;
+    arrive_en_next    = 1'b0;
+    router_rst_n_next = 1'b1;
+    iso_next          = 1'b0;
+    off_req_next      = 1'b0;
+    case (seq_next)
+      SEQ_GATED, SEQ_DRAIN: begin
+        router_en_next = 1'b0;
+        arrive_en_next = 1'b1;
+      end
+      SEQ_ISOLATE: begin
+        router_en_next = 1'b0;
+        iso_next       = 1'b1;
+      end
+      SEQ_OFF_REQ: begin
+        router_en_next = 1'b0;
+        iso_next       = 1'b1;
+        off_req_next   = 1'b1;
+      end
+      SEQ_OFF: begin
+        router_en_next    = 1'b0;
+        router_rst_n_next = 1'b0;
+        iso_next          = 1'b1;
+        off_req_next      = 1'b1;
+      end
+      SEQ_POWER_UP: begin
+        router_en_next    = 1'b0;
+        router_rst_n_next = 1'b0;
+        iso_next          = 1'b1;
+      end
+      SEQ_RESET: begin
+        router_rst_n_next = 1'b0;
+        iso_next          = 1'b1;
+      end
+      default: ;
     endcase
   end
 
-  assign router_rst_n_o = !((seq_q == SEQ_OFF) || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET));
-  assign iso_o = (seq_q == SEQ_ISOLATE) || (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF)
-      || (seq_q == SEQ_POWER_UP) || (seq_q == SEQ_RESET);
+  always_comb begin
+    case (seq_next)
+      SEQ_ACTIVE: state_next = PWR_ACTIVE;
+      SEQ_GATED, SEQ_DRAIN: state_next = PWR_GATED;
+      SEQ_ISOLATE, SEQ_OFF_REQ, SEQ_OFF: state_next = PWR_OFF;
+      default: state_next = PWR_WAKING;
+    endcase
+  end
+
+  // Drive the router domain and the power controller
+  // The reset values are those of the power-up step. In a gated step the tile adds an arriving
+  // flit or cost entry to the clock enable in its own cycle, so a gated router captures it at
+  // the edge that ends the cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      router_en_o    <= 1'b0;
+      arrive_en_o    <= 1'b0;
+      router_rst_n_o <= 1'b0;
+      iso_o          <= 1'b1;
+      pctl_off_req_o <= 1'b0;
+      state_o        <= PWR_WAKING;
+    end else begin
+      router_en_o    <= router_en_next;
+      arrive_en_o    <= arrive_en_next;
+      router_rst_n_o <= router_rst_n_next;
+      iso_o          <= iso_next;
+      pctl_off_req_o <= off_req_next;
+      state_o        <= state_next;
+    end
+  end
+
   assign sleep_o = sleep_q;
   assign links_on_o = links_on_q;
-  assign pctl_off_req_o = (seq_q == SEQ_OFF_REQ) || (seq_q == SEQ_OFF);
-
-  // Report the state
-  always_comb begin
-    case (seq_q)
-      SEQ_ACTIVE: state_o = PWR_ACTIVE;
-      SEQ_GATED, SEQ_DRAIN: state_o = PWR_GATED;
-      SEQ_ISOLATE, SEQ_OFF_REQ, SEQ_OFF: state_o = PWR_OFF;
-      default: state_o = PWR_WAKING;
-    endcase
-  end
 
 endmodule

@@ -252,6 +252,8 @@ module bn_tile
   // Power control signals
   logic router_clk;
   logic router_en;
+  logic pwr_router_en;
+  logic pwr_arrive_en;
   logic router_rst_n;
   logic pwr_rst_n;
   logic iso;
@@ -396,6 +398,10 @@ module bn_tile
   end
 
   // Router clock and reset
+  // An arrival or flag change in a gated step enables the clock in its own cycle, so this one
+  // term of the enable is not a flop of bn_pwr.
+  assign router_en = pwr_router_en || (pwr_arrive_en && (arrive || touch));
+
   bn_clk_gate u_router_cg (
       .clk    (clk),
       .en     (router_en),
@@ -635,11 +641,11 @@ module bn_tile
       .idle_i          (idle_o),
       .arrive_i        (arrive),
       .wake_i          (wake),
-      .touch_i         (touch),
       .router_up_i     (router_up),
       .hold_all_i      (hold_all),
       .hold_none_i     (hold_none),
-      .router_en_o     (router_en),
+      .router_en_o     (pwr_router_en),
+      .arrive_en_o     (pwr_arrive_en),
       .router_rst_n_o  (pwr_rst_n),
       .iso_o           (iso),
       .sleep_o         (sleep),

@@ -32,6 +32,8 @@ module tb_pwr;
   logic hold_none;
   bit stale_hold;
   logic router_en;
+  logic clock_on;
+  logic arrive_en;
   logic router_rst_n;
   logic iso;
   logic sleep;
@@ -53,11 +55,11 @@ module tb_pwr;
       .idle_i(idle),
       .arrive_i(arrive),
       .wake_i(wake),
-      .touch_i(1'b0),
       .router_up_i(router_up),
       .hold_all_i(hold_all),
       .hold_none_i(hold_none),
-      .router_en_o(router_en),
+      .router_en_o(clock_on),
+      .arrive_en_o(arrive_en),
       .router_rst_n_o(router_rst_n),
       .iso_o(iso),
       .sleep_o(sleep),
@@ -66,6 +68,9 @@ module tb_pwr;
       .pctl_off_req_o(pctl_off_req),
       .pctl_off_ack_i(pctl_off_ack)
   );
+
+  // Form the router clock enable as the tile does
+  assign router_en = clock_on || (arrive_en && arrive);
 
   bn_pctl_model u_pctl (
       .clk(clk),

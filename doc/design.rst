@@ -865,6 +865,17 @@ in the current mode at once. Every transfer completes in its access phase.
 The register map and the access rules are in the Interface Specification,
 section Registers.
 
+The far end of every pin wired to a tile keeps the tile's own port budget,
+so nothing from the tiles reaches ``prdata`` in the cycle it arrives. The
+status inputs behind ``STATUS`` and ``PWR_STATE`` are registered, and the
+event and routed-flit counts go through the counter's increment register.
+``cfg_o`` leaves from flops, except that ``inject_hold`` is the OR of
+``HOLD.INJECT`` and the mode agreement. ``bn_recover`` registers that
+agreement from the next neighbor modes and the next mode that ``bn_csr``
+reports on ``mode_next_o``, so it changes at the same edge as the modes it
+compares. The read path from ``paddr`` to ``prdata`` stays combinational,
+because a transfer has no wait state.
+
 .. list-table:: ``bn_csr`` ports
    :header-rows: 1
    :widths: 24 8 22 46
@@ -904,6 +915,11 @@ section Registers.
      - 1
      - ``MODE`` holds a mode that was written, adopted or chosen after
        ``por_n``
+   * - ``mode_known_next_o``, ``mode_next_o``
+     - out
+     - 1, ``route_mode_e``
+     - The values ``mode_known_o`` and ``MODE.ROUTE`` take at the next
+       edge
    * - ``mode_adopt_i``, ``mode_adopt_value_i``
      - in
      - 1, ``route_mode_e``
@@ -917,7 +933,7 @@ section Registers.
    * - ``mode_match_i``
      - in
      - 1
-     - The whole stack knows this tier's mode
+     - The whole stack knows this tier's mode (a flop of ``bn_recover``)
    * - ``held_i``, ``idle_i``
      - in
      - 1 each

@@ -1365,7 +1365,8 @@ idle, no wake is raised toward the router and no flit, cost entry or credit
 reaches it. Any other cycle sets the count to zero, and so does every state
 other than Active and Clock-gated. The router enters Clock-gated at the clock
 edge that ends the ``GATE_THRESHOLD``-th such cycle, so with the default of
-16 ``PWR_STATE`` reads Clock-gated from the 17th idle cycle on. A wake or an
+16 the router is Clock-gated from the 17th idle cycle on, and a read of
+``PWR_STATE`` shows it from the 18th. A wake or an
 arrival in that cycle keeps the router Active. The count keeps running in
 Clock-gated, and the power-off sequence starts when it reaches
 ``OFF_THRESHOLD``. A threshold of 0 disables its step.
@@ -1770,7 +1771,7 @@ Register map
      - ``PWR_STATE``
      - RO
      - 0x0000_0000
-     - Power state of each router
+     - Power state of each router, sampled one cycle before the read
    * - 0x040
      - ``DECERR_COUNT``
      - RW1C-any

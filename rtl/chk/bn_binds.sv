@@ -22,7 +22,8 @@ bind bn_recover bn_recover_chk #(
     .mode_known       (mode_known_i),
     .mode_adopt       (mode_adopt_o),
     .mode_default     (mode_default_o),
-    .mode_match       (mode_match_o)
+    .mode_match       (mode_match_o),
+    .mode_agree       (mode_known_i && up_agrees && down_agrees)
 );
 
 bind bn_csr bn_csr_chk u_bn_csr_chk (

@@ -13,8 +13,14 @@ module bn_recover_chk #(
     input logic       mode_known,
     input logic       mode_adopt,
     input logic       mode_default,
-    input logic       mode_match
+    input logic       mode_match,
+    input logic       mode_agree
 );
+
+  a_match_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_match == mode_agree)
+  else $error("bn_recover_chk %m: registered mode agreement differs from the modes it compares");
+
 
   a_recover_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> recover_o)

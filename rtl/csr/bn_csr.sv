@@ -20,6 +20,8 @@ module bn_csr
 
     // Mode agreement with the neighbor tiers
     output logic        mode_known_o,
+    output logic        mode_known_next_o,
+    output route_mode_e mode_next_o,
     input  logic        mode_adopt_i,
     input  route_mode_e mode_adopt_value_i,
     input  logic        mode_default_i,
@@ -85,6 +87,10 @@ module bn_csr
   logic [23:0] off_threshold_q;
   logic hold_q;
   logic [4:0] status_q;
+  pwr_state_e [T-1:0] pwr_state_q;
+  route_mode_e route_mode_next;
+  sel_mode_e sel_mode_next;
+  logic mode_known_next;
 
   // Decode the access
   logic access;
@@ -133,6 +139,29 @@ module bn_csr
   assign write_ok = access && apb.pwrite && !error;
   assign read_ok = access && !apb.pwrite && !error;
 
+  // Choose the next mode
+  // The mode agreement in bn_recover is a flop loaded from these, so it changes at the same edge
+  // as the mode.
+  always_comb begin
+    route_mode_next = route_mode_q;
+    sel_mode_next   = sel_mode_q;
+    mode_known_next = mode_known_q;
+    if (!por_n) begin
+      route_mode_next = ROUTE_RESET;
+      sel_mode_next   = SEL_RESET;
+      mode_known_next = 1'b0;
+    end else if (write_ok && word == WORD_MODE) begin
+      route_mode_next = route_mode_e'(apb.pwdata[1:0]);
+      sel_mode_next   = sel_mode_e'(apb.pwdata[4]);
+      mode_known_next = 1'b1;
+    end else if (rst_n && !mode_known_q && mode_adopt_i) begin
+      route_mode_next = mode_adopt_value_i;
+      mode_known_next = 1'b1;
+    end else if (rst_n && !mode_known_q && mode_default_i) begin
+      mode_known_next = 1'b1;
+    end
+  end
+
   // Sticky settings, reset by power-on only
   always_ff @(posedge clk) begin
     if (!por_n) begin
@@ -145,16 +174,9 @@ module bn_csr
       gate_threshold_q <= GATE_THRESHOLD_RESET;
       off_threshold_q  <= OFF_THRESHOLD_RESET;
     end else begin
-      if (write_ok && word == WORD_MODE) begin
-        route_mode_q <= route_mode_e'(apb.pwdata[1:0]);
-        sel_mode_q   <= sel_mode_e'(apb.pwdata[4]);
-        mode_known_q <= 1'b1;
-      end else if (rst_n && !mode_known_q && mode_adopt_i) begin
-        route_mode_q <= mode_adopt_value_i;
-        mode_known_q <= 1'b1;
-      end else if (rst_n && !mode_known_q && mode_default_i) begin
-        mode_known_q <= 1'b1;
-      end
+      route_mode_q <= route_mode_next;
+      sel_mode_q   <= sel_mode_next;
+      mode_known_q <= mode_known_next;
 
       if (write_ok && word == WORD_COST_CFG) begin
         decay_shift_q <= apb.pwdata[3:0];
@@ -173,15 +195,19 @@ module bn_csr
   end
 
   // Injection hold and status, reset with the tier
+  // Register the tile status before the read multiplexer, because the far end of each of these
+  // pins keeps the tile's own port budget
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold_q   <= 1'b0;
-      status_q <= '0;
+      hold_q      <= 1'b0;
+      status_q    <= '0;
+      pwr_state_q <= '{default: PWR_ACTIVE};
     end else begin
       if (write_ok && word == WORD_HOLD) begin
         hold_q <= apb.pwdata[0];
       end
-      status_q <= {!mode_match_i, recover_i, all_held_idle_i, idle_i, held_i};
+      status_q    <= {!mode_match_i, recover_i, all_held_idle_i, idle_i, held_i};
+      pwr_state_q <= pwr_state_i;
     end
   end
 
@@ -243,7 +269,7 @@ module bn_csr
     logic asleep;
 
     assign asleep = (pwr_state_i[t] == PWR_GATED) || (pwr_state_i[t] == PWR_OFF);
-    assign pwr_state_bits[2*t+:2] = pwr_state_i[t];
+    assign pwr_state_bits[2*t+:2] = pwr_state_q[t];
 
     bn_csr_counter #(
         .INC_W(ROUTED_W)
@@ -317,6 +343,8 @@ module bn_csr
       };
 
   assign mode_known_o = mode_known_q;
+  assign mode_known_next_o = mode_known_next;
+  assign mode_next_o = route_mode_next;
 
   // The protection type and the top write data byte have no effect on this block
   logic unused_apb;

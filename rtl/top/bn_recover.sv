@@ -20,6 +20,8 @@ module bn_recover
     // Mode agreement along the stack
     input  route_mode_e mode_i,
     input  logic        mode_known_i,
+    input  route_mode_e mode_next_i,
+    input  logic        mode_known_next_i,
     output logic        mode_adopt_o,
     output route_mode_e mode_adopt_value_o,
     output logic        mode_default_o,
@@ -74,6 +76,10 @@ module bn_recover
   logic       [        1:0] own_mode;
   logic                     up_agrees;
   logic                     down_agrees;
+  logic       [        1:0] up_mode_next;
+  logic       [        1:0] down_mode_next;
+  logic       [        1:0] own_mode_next;
+  logic                     mode_match_q;
 
   // Bring the neighbor status into this clock
   bn_sync2 #(
@@ -178,6 +184,17 @@ module bn_recover
   // Keep each neighbor mode once it has read the same for two cycles
   // The two bits can leave the synchronizer one cycle apart while a mode changes, and the value
   // between them must not be adopted or compared.
+  always_comb begin
+    up_mode_next   = up_mode_q;
+    down_mode_next = down_mode_q;
+    if (up_mode == up_mode_last_q) begin
+      up_mode_next = up_absent_i ? MODE_UNKNOWN : up_mode;
+    end
+    if (down_mode == down_mode_last_q) begin
+      down_mode_next = down_absent_i ? MODE_UNKNOWN : down_mode;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       up_mode_last_q   <= MODE_UNKNOWN;
@@ -187,12 +204,8 @@ module bn_recover
     end else begin
       up_mode_last_q   <= up_mode;
       down_mode_last_q <= down_mode;
-      if (up_mode == up_mode_last_q) begin
-        up_mode_q <= up_absent_i ? MODE_UNKNOWN : up_mode;
-      end
-      if (down_mode == down_mode_last_q) begin
-        down_mode_q <= down_absent_i ? MODE_UNKNOWN : down_mode;
-      end
+      up_mode_q        <= up_mode_next;
+      down_mode_q      <= down_mode_next;
     end
   end
 
@@ -213,7 +226,20 @@ module bn_recover
       && up_mode_q == MODE_UNKNOWN && down_mode_q == MODE_UNKNOWN;
 
   // Agree once the whole stack knows this tier's mode
-  assign mode_match_o = mode_known_i && up_agrees && down_agrees;
+  // The agreement holds injection in every tile, so it leaves from a flop loaded from the next
+  // neighbor modes and the register block's next mode, with no cycle of lag.
+  assign own_mode_next = mode_known_next_i ? mode_next_i : MODE_UNKNOWN;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_match_q <= mode_known_next_i && up_absent_i && down_absent_i;
+    end else begin
+      mode_match_q <= mode_known_next_i && (up_absent_i || up_mode_next == own_mode_next)
+          && (down_absent_i || down_mode_next == own_mode_next);
+    end
+  end
+
+  assign mode_match_o = mode_match_q;
 
   // Report toward each neighbor this tier merged with the tiers on the far side
   // The tiles count a tier held by HOLD.INJECT or by a mode disagreement as held, so a drained

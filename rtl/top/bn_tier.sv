@@ -136,6 +136,8 @@ module bn_tier
   logic                              all_held_idle;
   cfg_t                              cfg;
   logic                              mode_known;
+  logic                              mode_known_next;
+  route_mode_e                       mode_next;
   logic                              mode_adopt;
   route_mode_e                       mode_adopt_value;
   logic                              mode_default;
@@ -195,6 +197,8 @@ module bn_tier
       .all_held_idle_o   (all_held_idle),
       .mode_i            (cfg.route_mode),
       .mode_known_i      (mode_known),
+      .mode_next_i       (mode_next),
+      .mode_known_next_i (mode_known_next),
       .mode_adopt_o      (mode_adopt),
       .mode_adopt_value_o(mode_adopt_value),
       .mode_default_o    (mode_default),
@@ -227,6 +231,8 @@ module bn_tier
       .apb               (apb),
       .cfg_o             (cfg),
       .mode_known_o      (mode_known),
+      .mode_known_next_o (mode_known_next),
+      .mode_next_o       (mode_next),
       .mode_adopt_i      (mode_adopt),
       .mode_adopt_value_i(mode_adopt_value),
       .mode_default_i    (mode_default),

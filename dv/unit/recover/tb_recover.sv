@@ -117,6 +117,8 @@ module tb_recover;
 
     // A tier counts as quiet only while it holds injection, as the tiles report it
     logic tier_quiet;
+    logic known_next;
+    route_mode_e mode_next;
 
     assign tier_quiet = quiet[z] && (recover[z] || hold[z] || !mode_match[z]);
 
@@ -136,6 +138,8 @@ module tb_recover;
         .all_held_idle_o   (all_held_idle[z]),
         .mode_i            (mode[z]),
         .mode_known_i      (mode_known[z]),
+        .mode_next_i       (mode_next),
+        .mode_known_next_i (known_next),
         .mode_adopt_o      (mode_adopt[z]),
         .mode_adopt_value_o(mode_adopt_value[z]),
         .mode_default_o    (mode_default[z]),
@@ -143,19 +147,26 @@ module tb_recover;
     );
 
     // Mode register as the register block keeps it: sticky, reset by power-on only
-    always @(posedge clk[z]) begin
+    always_comb begin
+      known_next = mode_known[z];
+      mode_next  = mode[z];
       if (!sticky_n[z]) begin
-        mode_known[z] <= 1'b0;
-        mode[z] <= MODE_BALANCED;
+        known_next = 1'b0;
+        mode_next  = MODE_BALANCED;
       end else if (write_mode[z]) begin
-        mode_known[z] <= 1'b1;
-        mode[z] <= write_value;
+        known_next = 1'b1;
+        mode_next  = write_value;
       end else if (link_n[z] && !mode_known[z] && mode_adopt[z]) begin
-        mode_known[z] <= 1'b1;
-        mode[z] <= mode_adopt_value[z];
+        known_next = 1'b1;
+        mode_next  = mode_adopt_value[z];
       end else if (link_n[z] && !mode_known[z] && mode_default[z]) begin
-        mode_known[z] <= 1'b1;
+        known_next = 1'b1;
       end
+    end
+
+    always @(posedge clk[z]) begin
+      mode_known[z] <= known_next;
+      mode[z] <= mode_next;
     end
   end
 

@@ -179,6 +179,10 @@ module tb_regs;
     localparam int unsigned T = SIDE * SIDE;
 
     bn_apb_if apb ();
+    logic mode_known_next;
+    route_mode_e mode_next;
+    logic mode_known_next_q;
+    route_mode_e mode_next_q;
 
     assign apb.psel = psel[b];
     assign apb.penable = penable[b];
@@ -203,6 +207,8 @@ module tb_regs;
         .apb               (apb),
         .cfg_o             (cfg[b]),
         .mode_known_o      (mode_known[b]),
+        .mode_known_next_o (mode_known_next),
+        .mode_next_o       (mode_next),
         .mode_adopt_i      (mode_adopt[b]),
         .mode_adopt_value_i(mode_adopt_value[b]),
         .mode_default_i    (mode_default[b]),
@@ -217,6 +223,18 @@ module tb_regs;
         .poison_i          (poison[b][T-1:0]),
         .stale_i           (stale[b][T-1:0])
     );
+
+    // Check the next mode that the block reports against the mode it then holds
+    always @(posedge clk) begin
+      mode_known_next_q <= mode_known_next;
+      mode_next_q <= mode_next;
+    end
+
+    always @(negedge clk) begin
+      if (cycle > 2 && (mode_known[b] !== mode_known_next_q
+          || route_mode_e'(cfg[b].route_mode) !== mode_next_q))
+        error($sformatf("block %0d: reported next mode not taken", b));
+    end
   end
 
   // Clock and watchdog

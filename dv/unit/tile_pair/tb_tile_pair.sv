@@ -94,6 +94,8 @@ module tb_tile_pair #(
       .all_held_idle_o   (),
       .mode_i            (MODE_BALANCED),
       .mode_known_i      (1'b1),
+      .mode_next_i       (MODE_BALANCED),
+      .mode_known_next_i (1'b1),
       .mode_adopt_o      (),
       .mode_adopt_value_o(),
       .mode_default_o    (),

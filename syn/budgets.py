@@ -33,6 +33,60 @@ STRAPS = {
 }
 STATIC_REASON = "static strap, set only while por_n is asserted, so a false path"
 
+# Ports that face another tile or tier, as the settle time after the clock of an output and the
+# input delay of an input
+# An output here is driven from a flop. The forward half of the bond is slower, because the far
+# read pointer selects its crossing FIFO entry in the same cycle.
+LINK_SETTLE = 250.0
+LINK_INPUT = LINK_SETTLE + WIRE
+BOND_SETTLE = 900.0
+BOND_INPUT = BOND_SETTLE + WIRE
+HORIZONTAL = [(f"{near}_{half}_o", f"{far}_{half}_i") for near, far in
+              (("east", "west"), ("west", "east"), ("north", "south"), ("south", "north"))
+              for half in ("fwd", "bwd")]
+LINKS = {
+    "bn_tile": HORIZONTAL + [("up_fwd_o", "down_fwd_i"), ("down_fwd_o", "up_fwd_i"),
+                             ("up_bwd_o", "down_bwd_i"), ("down_bwd_o", "up_bwd_i")],
+    "bn_tier": [("bond_up_fwd_o", "bond_down_fwd_i"), ("bond_down_fwd_o", "bond_up_fwd_i"),
+                ("bond_up_bwd_o", "bond_down_bwd_i"), ("bond_down_bwd_o", "bond_up_bwd_i"),
+                ("bond_up_tier_o", "bond_down_tier_i"), ("bond_down_tier_o", "bond_up_tier_i")],
+}
+# The far read pointer input and the entry output that it selects, per top
+READS = {
+    "bn_tile": (("up_bwd_i", "up_fwd_o"), ("down_bwd_i", "down_fwd_o")),
+    "bn_tier": (("bond_up_bwd_i", "bond_up_fwd_o"), ("bond_down_bwd_i", "bond_down_fwd_o")),
+}
+
+
+def link_budget(port):
+    """Maximum delay of a port that faces another tile or tier."""
+    bond_forward = "_fwd_" in port and ("up_" in port or "down_" in port)
+    if port.endswith("_o"):
+        return PERIOD - (BOND_SETTLE if bond_forward else LINK_SETTLE)
+    return BOND_INPUT if bond_forward else LINK_INPUT
+
+
+def check_links(rows):
+    """Check that the budgets of every link between tiles or tiers fit in the period."""
+    delay = {(row[0], row[1]): float(row[3]) for row in rows if row[1] != "*" and row[3] != "static"}
+    failures, checked = [], 0
+    for top, pairs in LINKS.items():
+        for sender, receiver in pairs:
+            total = (PERIOD - delay[(top, sender)]) + WIRE + PERIOD - delay[(top, receiver)]
+            checked += 1
+            if total > PERIOD:
+                failures.append(f"{top} {sender} to {receiver}, {total:.0f} ps")
+        for pointer, entry in READS[top]:
+            far_pointer = next(sender for sender, receiver in pairs if receiver == pointer)
+            far_entry = next(receiver for sender, receiver in pairs if sender == entry)
+            select = PERIOD - delay[(top, pointer)] - delay[(top, entry)]
+            total = (PERIOD - delay[(top, far_pointer)]) + WIRE + select + WIRE + PERIOD - delay[(top, far_entry)]
+            checked += 1
+            if select <= 0 or total > PERIOD:
+                failures.append(f"{top} read of {entry} by {far_pointer}, {select:.0f} ps to select, "
+                                f"{total:.0f} ps round trip")
+    return checked, failures
+
 
 def unit_of(path, module):
     """Map a kept instance to its entry in units.txt."""
@@ -80,7 +134,7 @@ def owner(pin, instances, top):
 
 def read_pins(path, kept_module):
     """Read the top name, unit, pin and hold lines that budgets.tcl writes."""
-    top, pins, holds = "", [], []
+    top, pins, holds, vias = "", [], [], []
     for line in Path(path).read_text().splitlines():
         field = line.split()
         if field[:1] == ["top"] and len(field) == 2:
@@ -91,11 +145,13 @@ def read_pins(path, kept_module):
             pins.append(field[1:])
         elif field[:1] == ["hold"] and len(field) == 6:
             holds.append(field[1:])
+        elif field[:1] == ["via"] and len(field) == 4:
+            vias.append(field[1:])
         else:
             sys.exit(f"ERROR: unparsed line in {path}: {line}")
     if not top:
         sys.exit(f"ERROR: no top named in {path}")
-    return top, pins, holds
+    return top, pins, holds, vias
 
 
 def instance_of(pin):
@@ -127,14 +183,15 @@ def main():
     kept_modules = set()
     kept_module = {}
     nets = []
+    pin_key = {}
     for setup_file, hold_file in zip(args.timing[0::2], args.timing[1::2]):
-        top, pins, _ = read_pins(setup_file, kept_module)
-        hold_top, _, holds = read_pins(hold_file, kept_module)
+        top, pins, _, vias = read_pins(setup_file, kept_module)
+        hold_top, _, holds, _ = read_pins(hold_file, kept_module)
         if not pins or not holds or hold_top != top:
             sys.exit(f"ERROR: no pin timing of {top} in {setup_file} and {hold_file}")
         modules = {pin[0]: pin[1] for pin in pins}
         instances = sorted(modules)
-        nets.append(pins)
+        nets.append((pins, vias))
 
         # Collect the time of every pin bit with its charged arrival and required time
         for path, module, name, direction, arrival, required, source, near, far, time in pins:
@@ -143,6 +200,7 @@ def main():
                 sys.exit(f"ERROR: {path} ({module}) is not a unit in units.txt")
             index = re.search(r"\[(\d+)\\?\]$", name)
             key = (unit, layout_name(module, name), direction, int(index.group(1)) if index else None)
+            pin_key[f"{path}/{name}"] = key
             kept_names[(unit, key[1])] = re.sub(r"\[\d+\]$", "", name.replace("\\", ""))
             if top == "bn_tile":
                 kept_modules.add((kept_module[path], unit))
@@ -217,7 +275,7 @@ def main():
                 else:
                     sys.exit(f"ERROR: {unit} {port} splits into bits that are not adjacent")
                 records = [record for _, timed in run for record in timed]
-                groups.append((unit, port, name, direction, sources, records, len(run)))
+                groups.append((unit, port, name, direction, sources, records, [index for index, _ in run]))
 
     # Give every pin the value of its group, rounded toward the tighter side so the rounded table
     # still fits every crossing, and find what each group leaves its unit
@@ -227,7 +285,7 @@ def main():
     group_value = {}
     margins = {}
     too_long = {}
-    for number, (unit, port, name, direction, sources, records, width) in enumerate(groups):
+    for number, (unit, port, name, direction, sources, records, indices) in enumerate(groups):
         if not records:
             continue
         if direction == "input":
@@ -240,10 +298,23 @@ def main():
         for record in records:
             group_value[record[2]] = value
 
-    # Check every net from a unit output straight to another unit's input: the out budget, the
-    # wire allowance and the in budget must fit in the period
-    crossings, over_period = 0, []
-    for pins in nets:
+    # Find the maximum delay of every group and the group of every pin bit
+    delays, group_of = {}, {}
+    for number, (unit, port, name, direction, sources, records, indices) in enumerate(groups):
+        for index in indices:
+            group_of[(unit, port, direction, index)] = number
+        if sources == ("static",):
+            continue
+        if records:
+            value = group_value[records[0][2]]
+            delays[number] = value if direction == "input" else PERIOD - value
+        else:
+            delays[number] = TILE_DELAY
+
+    # Collect the crossings between units, straight over a net or through the logic between them
+    # (isolation clamps and strap masks), as the exit pin, the entry pin and the logic delay
+    crossings = []
+    for pins, vias in nets:
         drivers = defaultdict(list)
         instances = {pin[0] for pin in pins}
         outer = {instance for instance in instances
@@ -252,18 +323,52 @@ def main():
             if direction == "output" and path in outer:
                 drivers[near].append(f"{path}/{name}")
         for path, module, name, direction, *_, near, far, time in pins:
-            entry = f"{path}/{name}"
-            if direction != "input" or path not in outer or entry not in group_value:
-                continue
-            for exit_pin in drivers[near]:
-                if instance_of(exit_pin) != path and exit_pin in group_value:
-                    crossings += 1
-                    total = group_value[exit_pin] + WIRE + PERIOD - group_value[entry]
-                    if total > PERIOD:
-                        over_period.append((exit_pin, entry, total))
+            if direction == "input" and path in outer:
+                crossings += [(exit_pin, f"{path}/{name}", None) for exit_pin in drivers[near]
+                              if instance_of(exit_pin) != path]
+        for start, entry, delay in vias:
+            if instance_of(entry) in outer:
+                crossings += [(exit_pin, entry, float(delay)) for exit_pin in drivers[start]]
+
+    # Fit every crossing through logic: where the sender's settle time, the logic, two wire
+    # allowances and the receiver's time sum past the period, both units give up the excess in
+    # proportion to their time, as the slack is shared along a path
+    # Sharing along the path shrinks the logic and the allowances with the units on a path that is
+    # too long for the period, and these cannot shrink.
+    tightened, fitted = defaultdict(int), []
+    for exit_pin, entry, logic in crossings:
+        sender, receiver = group_of[pin_key[exit_pin]], group_of[pin_key[entry]]
+        if logic is None or exit_pin not in group_value or entry not in group_value:
+            continue
+        settle, receive = PERIOD - delays[sender], PERIOD - delays[receiver]
+        excess = settle + 2 * WIRE + logic + receive - PERIOD
+        if excess > 0 and settle > 0 and receive > 0:
+            fitted.append((exit_pin, entry, excess))
+            tightened[sender] = max(tightened[sender], math.ceil(excess * settle / (settle + receive)))
+            tightened[receiver] = max(tightened[receiver], math.ceil(excess * receive / (settle + receive)))
+    for number, value in tightened.items():
+        delays[number] += value
+
+    # Check every crossing: the sender's out budget (its settle time after the clock), the wire
+    # allowance, any logic with its second allowance and the receiver's in budget (the period less
+    # its input delay) must fit in the period
+    # A pin with no timed path in the tile (driven by a constant, or left unread) is not a crossing.
+    checked, untimed, over_period = defaultdict(int), 0, []
+    for exit_pin, entry, logic in crossings:
+        sender, receiver = group_of[pin_key[exit_pin]], group_of[pin_key[entry]]
+        if exit_pin not in group_value or entry not in group_value:
+            untimed += 1
+            continue
+        kind = "straight" if logic is None else "through logic"
+        checked[kind] += 1
+        settle, receive = PERIOD - delays[sender], PERIOD - delays[receiver]
+        total = settle + WIRE + (0.0 if logic is None else logic + WIRE) + receive
+        if total > PERIOD or settle < 0 or receive < 0:
+            over_period.append((exit_pin, entry, kind, total))
 
     rows, detail, over = [], [], 0
-    for number, (unit, port, name, direction, sources, records, width) in enumerate(groups):
+    for number, (unit, port, name, direction, sources, records, indices) in enumerate(groups):
+        width = len(indices)
         if port not in layout_ports(root, tops[unit]):
             sys.exit(f"ERROR: {unit} pin {port} is not a port of {tops[unit]}")
         if sources == ("static",):
@@ -273,22 +378,24 @@ def main():
             continue
         cq = min(clock_to_output.get((unit, port), [fastest]))
         margin = margins.get(number)
+        if margin is not None:
+            margin -= tightened.get(number, 0)
         side = "from" if direction == "input" else "to"
+        delay_max = delays[number]
         if records:
-            value = group_value[records[0][2]]
-            delay_max = value if direction == "input" else PERIOD - value
             names = ", ".join("the tiles" if source == "tile" else source for source in sources)
             if all(source.endswith(" port") or source == "tile" for source in sources):
                 reason = f"{side} {names} at the top's own budget"
             else:
                 reason = f"worst paths {side} {names}, slack shared by delay"
+            if tightened.get(number):
+                reason += f", {tightened[number]} ps less to fit a crossing through logic"
             if margin is not None and margin < 0:
                 over += 1
                 reason += f", {-margin:.0f} ps under the synthesized delay"
                 if too_long[number] > 0:
                     reason += f" on a path {too_long[number]:.0f} ps too long for the period"
         else:
-            delay_max = TILE_DELAY
             reason = "no timed path in the tile or tier, so the top's port budget"
         delay_min = cq if direction == "input" else UNCERTAINTY - cq
         if round(delay_min) == 0:
@@ -300,9 +407,19 @@ def main():
                       f"{' '.join(sources) or '-'}")
 
     # Whole tops keep their own budgets at every port, and their straps are false paths
+    # Ports that face another tile or tier get the link split, and their inputs keep the fastest
+    # register's clock-to-output as the minimum, since flops of the same cells drive them
     for top in TOPS:
         for strap in STRAPS.get(top, ()):
             rows.append((top, strap, "input", "static", "static", STATIC_REASON))
+        for sender, receiver in LINKS.get(top, ()):
+            rows.append((top, sender, "output", f"{link_budget(sender):.0f}", f"{UNCERTAINTY - fastest:.0f}",
+                         f"settles {PERIOD - link_budget(sender):.0f} ps after the clock for {receiver} "
+                         f"of the next {top.removeprefix('bn_')}, minimum from the fastest register "
+                         f"clock-to-output"))
+            rows.append((top, receiver, "input", f"{link_budget(receiver):.0f}", f"{fastest:.0f}",
+                         f"from {sender} of the next {top.removeprefix('bn_')} after the wire allowance, "
+                         f"minimum from the fastest register clock-to-output"))
         rows.append((top, "*", "input", f"{TILE_DELAY:.0f}", f"{fastest:.0f}",
                      f"{top}'s own port budget, minimum from the fastest register clock-to-output"))
         rows.append((top, "*", "output", f"{TILE_DELAY:.0f}", f"{UNCERTAINTY - fastest:.0f}",
@@ -324,16 +441,31 @@ def main():
                 name = kept_names.get((row[0], port), port)
                 table.write("\t".join((row[0], name + row[1][len(port):]) + row[2:]) + "\n")
         (kept / "units.txt").write_text("".join(f"{module} {unit}\n" for module, unit in sorted(kept_modules)))
-    for exit_pin, entry, total in over_period:
-        detail.append(f"over the period: {exit_pin} to {entry}, {total:.1f} ps")
+    links_checked, link_failures = check_links(rows)
+    for exit_pin, entry, excess in fitted:
+        detail.append(f"fitted through logic: {exit_pin} to {entry}, {excess:.1f} ps over before")
+    for exit_pin, entry, kind, total in over_period:
+        detail.append(f"over the period: {exit_pin} to {entry} {kind}, {total:.1f} ps")
+    for failure in link_failures:
+        detail.append(f"over the period: {failure}")
     if args.report:
         Path(args.report).write_text("\n".join(detail) + "\n")
     static = sum(1 for row in rows if row[3] == "static")
     print(f"budgets {len(rows)} port groups ({static} static), {over} under the synthesized delay, "
           f"table in {args.output}")
-    print(f"budgets {crossings} nets between units checked, {len(over_period)} over the period")
-    if over_period:
-        sys.exit(f"ERROR: {len(over_period)} crossings sum past the period (see the report)")
+    print(f"budgets {checked['straight']} crossings between units straight and {checked['through logic']} "
+          f"through logic checked ({untimed} with an untimed pin), {len(fitted)} through logic fitted "
+          f"by tightening {len(tightened)} groups, "
+          f"{len(over_period)} over the period")
+    print(f"budgets {links_checked} links between tiles and tiers checked, {len(link_failures)} over the period")
+    for exit_pin, entry, kind, total in over_period[:20]:
+        print(f"budgets over the period: {exit_pin} to {entry} {kind}, {total:.1f} ps")
+    for failure in link_failures:
+        print(f"budgets over the period: {failure}")
+    if not checked["straight"] or not checked["through logic"] or not links_checked:
+        sys.exit("ERROR: a kind of crossing was not found, so it was not checked")
+    if over_period or link_failures:
+        sys.exit(f"ERROR: {len(over_period) + len(link_failures)} crossings sum past the period")
 
 
 if __name__ == "__main__":

@@ -213,6 +213,69 @@ if {$kind eq "max"} {
   flush stdout
 }
 
+# Find the maximum delay that bn_tile.sdc gave a port of the top, from its rows in its order
+proc port_budget {port} {
+  set name [get_full_name $port]
+  set direction [get_property $port direction]
+  foreach pass {named rest} {
+    foreach row $::budget_rows {
+      lassign $row unit group row_direction delay_max
+      if {$row_direction ne $direction || ($group eq "*") != ($pass eq "rest")
+          || ![bn_port_in_group $name $group]} {
+        continue
+      }
+      if {![string is double -strict $delay_max]} {
+        break
+      }
+      return $delay_max
+    }
+  }
+  error "no port budget for $name"
+}
+
+# Trace the logic between the units back from a pin that it drives
+# Return the unit pins that start paths through the logic, each with the worst delay of the logic
+# cells on its way (the later edge of every cell). Registers and ports end a trace, because a path
+# from them is not a crossing between units.
+proc logic_sources {driver} {
+  global logic_sources register_cells
+  set name [get_full_name $driver]
+  if {[dict exists $logic_sources $name]} {
+    return [dict get $logic_sources $name]
+  }
+  dict set logic_sources $name [dict create]
+  set sources [dict create]
+  set cell [get_full_name [lindex [get_cells -of_objects $driver] 0]]
+  if {![dict exists $register_cells $cell]} {
+    foreach edge [get_timing_edges -to $driver] {
+      set delay [tcl::mathfunc::max [get_property $edge delay_max_rise] [get_property $edge delay_max_fall]]
+      set net [get_nets -quiet -of_objects [get_property $edge from_pin]]
+      if {$net eq ""} {
+        continue
+      }
+      foreach source [sta::net_driver_pins $net] {
+        if {[get_property $source is_port]} {
+          continue
+        }
+        set upstream [dict create]
+        if {[llength [pin_owners [get_full_name $source]]]} {
+          dict set upstream [get_full_name $source] 0.0
+        } elseif {[pin_label $source] ne "tile"} {
+          set upstream [logic_sources $source]
+        }
+        dict for {start value} $upstream {
+          set value [expr {$value + $delay}]
+          if {![dict exists $sources $start] || $value > [dict get $sources $start]} {
+            dict set sources $start $value
+          }
+        }
+      }
+    }
+  }
+  dict set logic_sources $name $sources
+  return $sources
+}
+
 # Place a pin on its worst path: share the slack that the charged timing leaves in proportion to
 # the charged delay before and after the pin
 proc share {arrival slack} {
@@ -224,6 +287,12 @@ proc share {arrival slack} {
 # the limiting load with the charges, whether a port drives it, its driver, the limiting load and
 # the time that the budget takes from it (input delay of an input, settle time of an output)
 # For an output, the arrival and required time are those at the load less the wire allowance.
+set register_cells [dict create]
+foreach cell [all_registers -cells] {
+  dict set register_cells [get_full_name $cell] 1
+}
+set logic_sources [dict create]
+set crossings [list]
 set out [open $::env(OUT) w]
 puts $out "top $top"
 set done 0
@@ -294,7 +363,7 @@ foreach unit $units {
       if {$direction eq "input"} {
         set value [share $load_arrival $slack]
         if {$port_driven} {
-          set value $top_budget
+          set value [port_budget [lindex $drivers 0]]
         } elseif {[pin_label [lindex $drivers 0]] eq "tile"} {
           set value [expr {$period - $top_budget + $wire}]
         }
@@ -302,7 +371,7 @@ foreach unit $units {
       } else {
         set value [expr {[share $load_arrival $slack] - $wire * $wired}]
         if {[get_property $load is_port]} {
-          set value [expr {$period - $top_budget}]
+          set value [expr {$period - [port_budget $load]}]
         } elseif {$label eq "tile"} {
           set value [expr {$top_budget - $wire}]
         }
@@ -317,6 +386,14 @@ foreach unit $units {
       }
     }
     set near [expr {[llength $drivers] == 0 ? "-" : [pin_label [lindex $drivers 0]]}]
+
+    # List the unit pins behind the logic that drives an input, with the logic delay from each
+    if {$direction eq "input" && [llength $drivers] > 0 && !$port_driven && $near ne "tile"
+        && [llength [pin_owners $near]] == 0} {
+      dict for {start delay} [logic_sources [lindex $drivers 0]] {
+        lappend crossings [format "via %s %s/%s %.1f" $start $path $name $delay]
+      }
+    }
     set source [expr {[llength $drivers] == 0 ? "undriven" : "timed"}]
     if {$port_driven} {
       set source "port"
@@ -336,5 +413,9 @@ foreach unit $units {
     }
   }
 }
+foreach line $crossings {
+  puts $out $line
+}
 close $out
+puts "crossings through logic [llength $crossings]"
 puts BN_BUDGETS_DONE

@@ -4,9 +4,9 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
+. scripts/common.sh
 build_dir=${BUILD_DIR:-build}/coverage
 report_dir=$build_dir/report
-known_file=dv/known_failing.txt
 status=0
 
 # Stop at once if a tool is missing
@@ -39,11 +39,7 @@ else
 fi
 
 # Require a coverage file from every run, except from runs known to fail
-declare -A known
-while read -r key reason; do
-  case "$key" in '' | '#'*) continue ;; esac
-  known[$key]=$reason
-done <"$known_file"
+read_known || exit 1
 data_files=()
 while read -r name test _; do
   [[ " $testbenches " == *" $name "* ]] || continue

@@ -4,9 +4,9 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
+. scripts/common.sh
 build_dir=${BUILD_DIR:-build}/formal
 list=${FORMAL_LIST:-dv/formal/proofs.txt}
-known_file=dv/known_failing.txt
 jobs=${FORMAL_JOBS:-3}
 export TMPDIR=/tmp
 
@@ -24,12 +24,9 @@ if [ "$missing" -ne 0 ]; then
 fi
 
 # Read the known-failing list
-declare -A known
-if [ -f "$known_file" ]; then
-  while read -r key reason; do
-    case "$key" in ''|'#'*) continue ;; esac
-    known[$key]=$reason
-  done <"$known_file"
+if ! read_known; then
+  echo "0 passed, 1 failed"
+  exit 1
 fi
 
 # Run one proof and record its verdict

@@ -9,12 +9,12 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
+. scripts/common.sh
 build_root=${BUILD_DIR:-build}
 run_list=$build_root/test/runs.txt
 cores=$(nproc)
 jobs=${JOBS:-$cores}
 test_timeout=${TEST_TIMEOUT:-600}
-known_file=dv/known_failing.txt
 mesh_lock=${MESH_LOCK:-/tmp/bn_mesh444.lock}
 verilator_flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
@@ -305,15 +305,6 @@ case "${1:-}" in
 esac
 
 # Select testbenches and tests
-selected() {
-  local key=$1 name=${1%%/*} pattern
-  [ -z "${TESTS:-}" ] && return 0
-  for pattern in $TESTS; do
-    [ "$pattern" = "$key" ] || [ "$pattern" = "$name" ] && return 0
-  done
-  return 1
-}
-
 test_lists=${TEST_LISTS:-tests.txt}
 find_args=()
 for list in $test_lists; do
@@ -351,17 +342,7 @@ if [ "${#runs[@]}" -eq 0 ]; then
 fi
 
 # Read the known-failing list
-declare -A known
-if [ -f "$known_file" ]; then
-  while read -r key reason; do
-    case "$key" in ''|'#'*) continue ;; esac
-    if [ -z "$reason" ]; then
-      echo "ERROR: $known_file entry $key has no reason"
-      exit 2
-    fi
-    known[$key]=$reason
-  done <"$known_file"
-fi
+read_known || exit 2
 
 # Build the locked testbenches one at a time and the others JOBS at a time, largest first, and
 # run JOBS tests at a time, each as soon as its testbench is built. Clear old verdicts first, so

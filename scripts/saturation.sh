@@ -4,10 +4,10 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
+. scripts/common.sh
 build_root=${BUILD_DIR:-build}
 test_dir=$build_root/test
 jobs=${JOBS:-$(nproc)}
-known_file=dv/known_failing.txt
 all_modes="balanced/cost balanced/buffer conventional/cost conventional/buffer xyz"
 export TEST_TIMEOUT=${TEST_TIMEOUT:-14400}
 
@@ -19,16 +19,6 @@ expand_modes() {
     balanced) echo "balanced/cost" ;;
     *) tr ',' ' ' <<<"$1" ;;
   esac
-}
-
-# Pick lists and lines as make test does
-selected() {
-  local key=$1 name=${1%%/*} pattern
-  [ -z "${TESTS:-}" ] && return 0
-  for pattern in $TESTS; do
-    [ "$pattern" = "$key" ] || [ "$pattern" = "$name" ] && return 0
-  done
-  return 1
 }
 
 # Check the mode override
@@ -82,13 +72,7 @@ if [ "${#runs[@]}" -eq 0 ]; then
 fi
 
 # Read the known-failing list
-declare -A known
-if [ -f "$known_file" ]; then
-  while read -r key reason; do
-    case "$key" in '' | '#'*) continue ;; esac
-    known[$key]=$reason
-  done <"$known_file"
-fi
+read_known || exit 2
 
 # Build each testbench, or take the built one with SAT_BUILD=0, and run JOBS sweeps at a time
 mkdir -p "$test_dir"

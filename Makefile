@@ -2,20 +2,27 @@
 
 BUILD_DIR ?= build
 CORES := $(shell nproc)
-JOBS ?= $(CORES)
-export BUILD_DIR JOBS
+
+# Cap the parallel jobs at the core count and at one job per 2 GB of free memory
+MEMORY_JOBS := $(shell awk '/^MemAvailable:/ { jobs = int($$2 / 2097152); print (jobs > 1 ? jobs : 1) }' /proc/meminfo)
+JOBS ?= $(shell echo $$(( $(CORES) < $(MEMORY_JOBS) ? $(CORES) : $(MEMORY_JOBS) )))
+
+# Compile through ccache, so that a build whose generated C++ matches an earlier one takes its
+# objects. Most files of a mutant's build match the unfaulted build of the test step.
+OBJCACHE ?= ccache
+CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export BUILD_DIR JOBS OBJCACHE CCACHE_DIR
 
 # Give the mutants and the proofs a third of the cores each in CI
-CI_SHARE := $(shell echo $$(( ($(CORES) + 2) / 3 )))
+CI_SHARE := $(shell echo $$(( ($(JOBS) + 2) / 3 )))
 
 .PHONY: ci test-coverage lint test test-full elab coverage formal formal-full synth pnr gate model mutants mutants-ci mutants-draw enable-count power saturation clean
 
-# Run the CI steps side by side, longest first. The test and coverage steps share one build of
-# the unit testbenches and the 2x2x4 mesh, with counters. The mutants take their baseline from
-# the test step, which runs the same tests.
+# Run the CI steps side by side, longest first. Coverage runs outside CI, with make coverage.
+# The mutants take their baseline from the test step, which runs the same tests.
 ci:
 	$(MAKE) -j5 --no-print-directory FORMAL_JOBS=$(CI_SHARE) MUTANT_JOBS=$(CI_SHARE) MUTANT_FLAGS=--no-baseline \
-	  ci-step.test-coverage ci-step.mutants-ci ci-step.formal ci-step.lint ci-step.elab
+	  ci-step.test ci-step.mutants-ci ci-step.formal ci-step.lint ci-step.elab
 
 # Print when each CI step starts and ends. Lint and elab have no time limit, so they run below
 # the priority of the test runs and proofs.

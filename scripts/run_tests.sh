@@ -174,7 +174,7 @@ share_runtime() {
 
 # Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name work top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules headers
+  local dir=$1 name work top obj log start status waited compile_jobs=2 groups=2 list tb_objs tb_rules headers
   name=$(basename "$dir")
   work=$(tb_dir "$name")
   top=tb_$name
@@ -203,6 +203,7 @@ build_one() {
       renice -n 5 -p "$BASHPID" >/dev/null
       echo "wait for $mesh_lock"
       flock 9
+      echo "took the mesh lock after $((SECONDS - start)) s"
     else
       renice -n 10 -p "$BASHPID" >/dev/null
     fi
@@ -247,8 +248,9 @@ build_one() {
     make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?
+  waited=$(sed -n 's/^took the mesh lock after \([0-9]*\) s$/, \1 s of it waiting for the lock/p' "$log")
   if [ "$status" -eq 0 ] && [ -x "$work/sim" ]; then
-    echo "built  $name in $((SECONDS - start)) s, $(child_cpu) s of CPU"
+    echo "built  $name in $((SECONDS - start)) s$waited, $(child_cpu) s of CPU"
   else
     rm -f "$work/sim"
     echo "build FAILED $name after $((SECONDS - start)) s, exit $status (see $log)"
@@ -303,6 +305,15 @@ case "${1:-}" in
   --build) build_and_list "$2"; exit 0 ;;
   --run) set -f; set -- $2; run_one "$@"; exit 0 ;;
 esac
+
+# Stop at once if a tool is missing
+for tool in verilator ${OBJCACHE:-}; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "ERROR: $tool is not on PATH; the tests cannot run without it"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
 # Select testbenches and tests
 test_lists=${TEST_LISTS:-tests.txt}

@@ -74,12 +74,13 @@ Missed targets
        sections Routing against selection, 4x4x4 mesh and Cost table
        candidates, 4x4x4 mesh.
    * - CI run time on two cores
-     - ``.ci/run`` took 107 min 20 s on two cores, against the aim of 30
-       minutes, and stays within the 120 minutes allowed for one CI run by
-       a small margin only. Nearly all of it is CPU time (12,207 s) in
-       Verilator and the compiler, in the test builds, the mutant builds
-       and the test runs (Verification Plan, section CI run time). The
-       savings that came after that run were not timed on two cores.
+     - ``.ci/run`` took 62 min 6 s on two cores, against the aim of 30
+       minutes. Nearly all of it is CPU time (7,132 s) in Verilator and the
+       compiler, in the test builds, the mutant builds and the test runs,
+       and the serial builds of the 4x4x4 mesh, ``noc_elab`` and
+       ``noc_elab_full`` are the long pole (Verification Plan, section CI
+       run time). CI no longer runs ``make coverage``, which has to be run
+       on its own.
    * - Tile size
      - 247,485 cells, 35,986 flops, 191 clock gates and 63 register-file
        macros after ``make synth`` on the RTL of commit 3848406, against
@@ -255,8 +256,8 @@ Weaknesses found and not yet fixed
    * - Depth of the crossing FIFO (cover point ``CP-LK-05``)
      - ``cp_lk_05`` asks for 6 entries as the sender sees it, the largest
        occupancy that the bounded link pair proofs find (5 at a fixed phase,
-       6 with a late bond or drift), and ``make coverage`` in the final
-       ``.ci/run`` of this tree reached it once. The proofs are bounded and
+       6 with a late bond or drift), and ``make coverage`` on this tree
+       reached it once. The proofs are bounded and
        cover no link brought up again after a far reset or a sleep, so the
        FIFO keeps its 8 entries (Design Description) and 7 or 8 entries are
        not shown to be unreachable.

@@ -93,17 +93,8 @@ builds. You can rebuild the 4x4x4 mesh alone with::
    TESTS=mesh make test
 
 ``make ci`` runs five steps side by side and prints when each starts and
-ends: ``test-coverage``, ``mutants-ci``, ``formal``, ``lint`` and ``elab``.
-The ``test-coverage`` step is ``make test`` and ``make coverage`` in one
-run (``scripts/coverage.sh --with-tests``). It builds the unit testbenches
-and ``mesh_small`` once, with the counters and cover points of the Coverage
-section, and each of their runs serves both targets. The other testbenches
-are built without counters. The counters and cover points only count, so
-every run is judged as in ``make test``, with the same assertions and time
-limit. The step prints the ``make test`` results, ending in ``N passed, N
-failed``, then the coverage summary, and fails if either fails.
-
-The mutants and the proofs get a third of the cores each, rounded up
+ends: ``test``, ``mutants-ci``, ``formal``, ``lint`` and ``elab``. The
+mutants and the proofs get a third of the jobs each, rounded up
 (``MUTANT_JOBS`` and ``FORMAL_JOBS``), and lint and elab run at ``nice`` 10
 because they have no time limit. In ``make ci`` the mutant runner skips its
 own baseline build (``--no-baseline``). The test step runs the same tests
@@ -111,6 +102,28 @@ on the same tree and fails ``make ci`` if one of them fails, so the runner
 takes every test as passing without the fault except one listed in
 ``dv/known_failing.txt``. ``make mutants-ci`` and ``make mutants`` on their
 own still build and run the baseline.
+
+``make ci`` does not run ``make coverage``. The counters add a quarter to
+nearly a half to the CPU time of the builds and runs they reach (``ni_init``
+in the Coverage section, and ``router`` with 110 s against 76 s for its
+build and ten runs under ``/usr/bin/time``, ``TESTS=router`` with and
+without ``COVERAGE=1``), and on two cores that time decides whether a CI
+run ends within its limit. Run
+``make coverage``, or ``make test-coverage`` for both targets in one run,
+before a release and after a change to the RTL or a test list.
+
+``JOBS`` is the number of cores or one job per 2 GB of ``MemAvailable``,
+whichever is lower, so that a machine shared with a layout run does not
+run out of memory. Every compile goes through ccache (``OBJCACHE``), with
+the cache in ``build/ccache``. Verilator writes the same C++ for every
+module that a fault does not touch, so a mutant's build takes most of its
+objects from the cache, filled by the test step's build of the same
+testbench or by an earlier mutant. On the router testbench a mutant's
+build took 33 s of CPU time with the cache warm against 70 s without it,
+with 10 of its 13 compiles taken from the cache (``MUTANTS=M10 make
+mutants-ci`` after ``TESTS=router/router_stream make test``, under
+``/usr/bin/time``, build and run together). The runner stops at once
+if ``OBJCACHE`` names a program that is not on ``PATH``.
 
 Note that Verilator's hierarchical blocks (``hier_block``) are not used.
 With the installed Verilator the top level elaborates the block again
@@ -123,9 +136,11 @@ CI run time
 
 ``.ci/run`` was timed on a clean clone with an empty ``HOME`` and
 ``CI=true``, under ``/usr/bin/time -v``. The two-core runs were pinned to
-two cores of the shared 8-core development machine (``taskset -c 6,7``)
-with their own ``MESH_LOCK``, while other work loaded the other six cores
-and shared the memory and disk, so their times are upper bounds.
+two cores of the shared 8-core development machine (``taskset -c 6,7``),
+while other work loaded the other six cores and shared the memory and
+disk, so their times are upper bounds. The last run took the shared
+``/tmp/bn_mesh444.lock`` and never waited for it. The earlier two-core runs
+had a ``MESH_LOCK`` of their own.
 
 .. list-table::
    :header-rows: 1
@@ -162,11 +177,58 @@ and shared the memory and disk, so their times are upper bounds.
        1.89 cores busy on average. The test builds took 5,727 s of it, the
        test runs 1,823 s, the mutant builds 2,448 s and the mutant baseline
        784 s. 5.5 GB at most over all processes and 4.0 GB in one.
+   * - Commit dc23653: coverage out of CI, shared runtime objects, mutant
+       baseline from the test step, locked builds in a lane of their own,
+       ccache, jobs capped by free memory
+     - 2
+     - 62 min 6 s
+     - Passed: 281 test runs (280 passed, 1 known failing), 30 mutant
+       rows, seven proofs, lint and elab. Formal ended after 8 min 31 s,
+       lint after 13 min 52 s, elab after 14 min 42 s, the mutants after
+       53 min 37 s and the test step after 62 min 2 s. 7,132 s of CPU time,
+       with 1.91 cores busy on average. The test builds took 4,385 s of it
+       and the test runs 1,092 s. 7.0 GB at most over all processes
+       (sampled every 15 s) and 4.2 GB in one.
 
-The last row was measured before the runtime objects were shared, the fast
-header was skipped, the mutant baseline was taken from the test step and
-the locked builds got a lane of their own. ``make ci`` has not been timed
-on two cores since, nor on eight cores since the shared builds.
+The long pole of the last run is the lane of locked builds, which builds
+the 4x4x4 mesh (1,414 s, 984 s of CPU time), ``noc_elab`` (2,034 s, 1,722 s)
+and ``noc_elab_full`` (240 s, 328 s) one after another, 61 minutes in all.
+For the last 8 minutes only the lane and its own runs were left. ``noc_elab_full`` verilates a tile
+library of its own, because ``tile.f`` of the 4x4x4 mesh also binds the
+saturation monitor into the tile, so the two file lists differ. Proofs and
+testbenches added later lengthen the run by their own CPU time divided by
+about two.
+
+Each step was also timed alone on the same two cores, one after another, on
+the tree before coverage left CI and before ccache (commit 3ee5ddf). The
+test and coverage step was not timed alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 16
+
+   * - Command
+     - Wall time
+     - CPU time
+     - Largest process
+   * - ``make lint``
+     - 1 min 54 s
+     - 114 s
+     - 1.0 GB
+   * - ``make elab``
+     - 1 min 50 s
+     - 119 s
+     - 2.2 GB
+   * - ``make formal`` (three proofs at a time)
+     - 3 min 1 s
+     - 325 s
+     - 1.2 GB
+   * - ``make mutants-ci MUTANT_JOBS=1 MUTANT_FLAGS=--no-baseline``
+     - 16 min 16 s
+     - 1,262 s
+     - 0.8 GB
+
+``make ci`` has not been timed on eight cores since coverage left CI.
 
 ``make formal`` took 2 minutes 35 seconds within ``.ci/run`` on the idle
 8-core machine, and 26 minutes 27 seconds with two proofs at a time on the
@@ -245,9 +307,9 @@ known-issues list. It is then reported as a known miss and does not fail
 the target.
 
 Coverage builds go to ``build/coverage``, and ``make test`` on its own
-keeps its builds without counters in ``build/test``. In ``make ci`` the
-two targets are one run, so these 16 testbenches are built and run once,
-with counters (see Builds and CI). The counters cost little. On
+keeps its builds without counters in ``build/test``. In ``make
+test-coverage`` the two targets are one run, so these 16 testbenches are
+built and run once, with counters. The counters cost little. On
 ``ni_init`` (17 runs, ``/usr/bin/time``) the coverage build took 68 s
 against 48 s, and build and runs together took 91.5 s of CPU time against
 72.5 s.
@@ -255,14 +317,15 @@ against 48 s, and build and runs together took 91.5 s of CPU time against
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` step of one ``make ci``
-run: the coverage builds of the 15 unit testbenches and ``mesh_small``, run
-on their ``tests.txt`` lines (156 unit runs and 57 mesh runs), merged with ``verilator_coverage --write`` and judged by
-``scripts/coverage_report.py`` with the exclusions in place. The four runs
-listed as known failing stop on their failure and write no coverage file,
-so 209 files were merged. A unit groups
-its own files (``bn_ni_init`` takes every ``bn_ni_init_*`` file, ``bn_pwr``
-takes ``bn_link_iso``). Both figures meet the 90 % target in every unit.
+The figures below come from ``make coverage`` on the tree of commit
+dc23653, the first tree whose CI leaves coverage out: the coverage builds
+of the 15 unit testbenches and ``mesh_small``, run on their ``tests.txt``
+lines (250 runs), merged with ``verilator_coverage --write`` and judged by
+``scripts/coverage_report.py`` with the exclusions in place. The one run
+listed as known failing (``vlink/loop_drift``) stops on its failure and
+writes no coverage file, so 249 files were merged. A unit groups its own
+files (``bn_ni_init`` takes every ``bn_ni_init_*`` file, ``bn_pwr`` takes
+``bn_link_iso``). Both figures meet the 90 % target in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -274,10 +337,10 @@ takes ``bn_link_iso``). Both figures meet the 90 % target in every unit.
      - Branches
      - Branch %
    * - bn_alloc
-     - 65/65
+     - 98/98
      - 100.0
-     - 33/34
-     - 97.1
+     - 18/18
+     - 100.0
    * - bn_cost
      - 118/128
      - 92.2
@@ -294,14 +357,14 @@ takes ``bn_link_iso``). Both figures meet the 90 % target in every unit.
      - 60/60
      - 100.0
    * - bn_ni_init
-     - 186/188
-     - 98.9
-     - 144/144
+     - 164/164
+     - 100.0
+     - 142/142
      - 100.0
    * - bn_ni_tgt
-     - 110/112
-     - 98.2
-     - 98/98
+     - 114/114
+     - 100.0
+     - 96/96
      - 100.0
    * - bn_pwr
      - 47/47
@@ -329,14 +392,14 @@ takes ``bn_link_iso``). Both figures meet the 90 % target in every unit.
      - 8/8
      - 100.0
    * - bn_tile
-     - 38/38
+     - 35/35
      - 100.0
-     - 10/10
+     - 8/8
      - 100.0
    * - bn_vlink
      - 123/123
      - 100.0
-     - 74/74
+     - 76/76
      - 100.0
    * - bn_xbar_out
      - 27/27
@@ -344,25 +407,23 @@ takes ``bn_link_iso``). Both figures meet the 90 % target in every unit.
      - 18/18
      - 100.0
    * - rtl/lib wrappers
-     - 14/14
+     - 15/15
      - 100.0
-     - 28/28
+     - 26/26
      - 100.0
    * - Total
-     - 946/960
-     - 98.5
-     - 656/662
-     - 99.1
+     - 959/969
+     - 99.0
+     - 635/640
+     - 99.2
 
-Every cover property of the bound checkers was hit. Of the test plan's cover
-points, every one but ``CP-LK-05`` was hit, the least often the poisoned
-write-request tail of ``CP-LK-03`` (39 times). ``CP-LK-05`` then asked for a
-full vertical crossing FIFO, which no run reached. It now asks for 6 entries,
-the largest occupancy the link pair proofs find (section FIFO occupancy), and
-the final ``.ci/run`` of this tree hit it once, with every other point hit,
-98.9 % of lines (926 of 936) and 99.2 % of branches (651 of 656).
+Every cover property of the bound checkers and every one of the test
+plan's 20 cover points was hit. ``CP-LK-05`` asks for 6 entries in the
+vertical crossing FIFO, the largest occupancy the link pair proofs find
+(section FIFO occupancy), and was hit once. An earlier version of the
+point, which asked for a full FIFO, was never hit.
 
-The 14 lines and 6 branches still uncovered are listed below. None is
+The 10 lines and 5 branches still uncovered are listed below. None is
 excluded.
 
 .. list-table::
@@ -380,25 +441,20 @@ excluded.
    * - ``bn_cost``, ``mesh_mask`` (4 lines)
      - A constant function that sets the localparam ``IN_MESH``. It runs at
        elaboration only and is a candidate for an exclusion.
-   * - ``bn_ni_init``, ``decerr_owed`` above ``DECERR_OWED_MAX`` (2 lines)
-     - More DECERR answers owed at once than the counter holds. No test
-       sends that many unmapped requests back to back.
-   * - ``bn_ni_tgt_req``, a stray tail dropped in ``WR_HEAD`` (2 lines)
-     - A poisoned tail reaching the target NI without its head. No run
-       cuts a write request at that point.
    * - ``bn_pwr``, the saturated idle count (1 branch)
      - The 24-bit idle counter saturates after 2^24 - 1 idle cycles, and
        no run stays idle that long.
-   * - ``bn_alloc_rr``, the implicit else of the mask update (1 branch)
-     - The mask clock runs only when reset or an advance applies, so the
-       else arm is never taken.
 
 Run times were measured only on the shared 8-core machine while other
-work kept it loaded, so they are upper bounds. Split into two parallel runs
+work kept it loaded, so they are upper bounds. ``make coverage`` on the
+tree of commit dc23653 took 63 minutes 9 seconds with ``JOBS=3`` on six
+cores at a load average of about 30, with 3,101 s of CPU time and 2.5 GB in
+the largest process (``/usr/bin/time -v``). Split into two parallel runs
 at a load average of about 13, the coverage runs took 21 minutes (the unit
 testbenches 13 minutes 10 seconds, and ``mesh_small`` with ``JOBS=3`` 21
-minutes 3 seconds, of which 546 seconds to build). Within ``make ci`` at a
-load average of 25 to 38, the coverage step took 3,236 seconds (54
+minutes 3 seconds, of which 546 seconds to build). Within ``make ci``,
+when CI still ran coverage, at a load average of 25 to 38, the coverage
+step took 3,236 seconds (54
 minutes), of which 1,669 seconds were the ``mesh_small`` build, against
 1,449 seconds for the build of the same testbench without counters that
 ``make test`` ran at the same time. On an idle machine the ``mesh_small``
@@ -813,8 +869,9 @@ than the library was built for. The tier and testbench are built around
 the wrapper with ``-fno-inline``. The ``mesh`` build holds the lock
 ``/tmp/bn_mesh444.lock`` from the library to the link, so that only one
 4x4x4 build runs on a machine at a time. ``noc_elab_full`` lists the same
-tile, and whichever of the two builds second in a run links the library
-that the first built. The ``mesh_small`` build takes 3
+tile but not the saturation monitor that ``mesh`` binds into it, so it
+verilates a library of its own. The runner would share one library between
+builds whose ``tile.f`` lists the same sources. The ``mesh_small`` build takes 3
 minutes 10 seconds (1.4 GB peak), against 28 minutes when it was built as
 a whole.
 

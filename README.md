@@ -87,33 +87,37 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | 2,516 requests at 114 release points on the 2x2x4 mesh, all OKAY with their data; the three 4x4x4 runs were not run on this tree | `make test`, mesh_small/reset_skew_* |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
-| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh, in the final `.ci/run` of this tree | `make coverage` (in `make ci` as `make test-coverage`) |
-| Test plan cover points | every one hit | 20 of 20 hit. CP-LK-05 now asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
+| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
+| Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0, at half a cycle and with a bond skewed by half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` (seven proofs) took 3 min 0 s within the final `.ci/run` of this tree (26 min 27 s on an earlier tree with two proofs at a time at load 40, 1.19 GB) | `make formal`, `make formal-full` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0, at half a cycle and with a bond skewed by half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` (seven proofs) took 3 min 0 s within an 8-core `.ci/run` and 8 min 31 s, one proof at a time, within the two-core `.ci/run` of commit dc23653 (26 min 27 s on an earlier tree with two proofs at a time at load 40, 1.19 GB) | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone of this tree with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Formal ended after 3 min 0 s, elab after 8 min 21 s, lint after 8 min 59 s, the mutants after 19 min 47 s and the test and coverage step after 37 min 26 s. An earlier tree took 34 min 60 s with nothing else running | `.ci/run` under `/usr/bin/time -v`; `make ci` |
-| CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 107 min 20 s with every step passing (12,207 s of CPU time, 5.5 GB at most over all processes), measured before the runtime objects were shared, the fast header was skipped, the mutant baseline was taken from the test step and the locked builds got a lane of their own, and not timed since. Before the shared builds, the run was stopped after 26 min 40 s, when three proofs had run past their 1,200 s limit and about 90 processes held 7.4 GB | `.ci/run` on a clean clone under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
+| CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Measured while CI still ran coverage and before ccache, and not timed since | `.ci/run` under `/usr/bin/time -v`; `make ci` |
+| CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 62 min 6 s for `.ci/run` on a clean clone of commit dc23653 with an empty HOME, every step passing: 281 test runs (280 passed, 1 known failing), 30 mutants, seven proofs, lint and elab. 7,132 s of CPU time, 7.0 GB at most over all processes and 4.2 GB in one, no wait for the mesh lock. The test step ended last, after the serial builds of the 4x4x4 mesh, `noc_elab` and `noc_elab_full` (Verification Plan, section CI run time). With coverage in CI the run took 107 min 20 s | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 
 ## Using it
 
-You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys and Yices on PATH. The test command is:
+You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys, Yices and ccache on PATH. The test command is:
 
 ```
 make ci
 ```
 
-It runs the CI steps side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. In `make ci` the test and coverage targets are one step (`make test-coverage`), so those builds and runs serve both, and every test is judged as in `make test`. The formal target runs bounded SymbiYosys proofs of credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and on a vertical link pair at two phases, and the largest FIFO occupancy of the link pair. It needs sby, yosys-smtbmc, yosys-abc and yices-smt2 on PATH.
+It runs five steps side by side: `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci` (the 30 rows of dv/mutants/mutants.tsv), `make formal`, `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds) and `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net). The formal target runs the bounded SymbiYosys proofs of dv/formal/proofs.txt: credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and on a vertical link pair at two phases, and the largest FIFO occupancy of the link pair. It needs sby, yosys-smtbmc, yosys-abc and yices-smt2 on PATH. Tests in dv/known_failing.txt are run and reported but do not fail the target. CI calls `make ci` through `.ci/run`, which installs the packages it needs first and stops if a tool is missing.
 
-The parallel jobs follow the core count (`nproc`): `JOBS` builds and `JOBS` test runs at a time, and in `make ci` a third of the cores each for the mutants and the proofs. Builds, lint and elab run at a lower priority than the test runs and proofs, whose time limits are in wall time. On two cores, `.ci/run` took 107 min 20 s with every step passing. Before the test and coverage builds were shared, the same measurement was stopped after 26 min 40 s, when three proofs had already failed on their time limit. Both runs used a clean clone under `/usr/bin/time -v`, pinned with `taskset` to two cores of the 8-core development machine while other work loaded the rest. The savings made after the 107-minute run have not been timed (see the Verification Plan, section CI run time). The test runner holds `/tmp/bn_mesh444.lock` while it builds the 4x4x4 mesh, `noc_elab_full` or `noc_elab`, so that only one of these builds runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes, and `noc_elab_full` links the library that the 4x4x4 mesh built in the same run. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
+CI no longer runs `make coverage`, so that `.ci/run` fits a two-core machine. Run it yourself before a release and after you change the RTL or a test list. It builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. `make test-coverage` runs `make test` and `make coverage` as one run, so that the unit and 2x2x4 mesh builds serve both. The coverage figures in the results table name the run they come from.
+
+The parallel jobs follow the core count (`nproc`) and the free memory, whichever allows fewer: one job per core and per 2 GB of available memory. `JOBS` builds and `JOBS` test runs go at a time, and in `make ci` the mutants and the proofs get a third of the jobs each. Builds, lint and elab run at a lower priority than the test runs and proofs, whose time limits are in wall time. Every build compiles through ccache, with its cache in `build/ccache`, so a mutant's build takes the objects of every compile unit that its fault leaves unchanged from the test step or an earlier mutant. Set `OBJCACHE=` on the make command line to compile without it. The test runner holds `/tmp/bn_mesh444.lock` while it builds the 4x4x4 mesh, `noc_elab_full` or `noc_elab`, so that only one of these builds runs on a machine at a time, and the `built` line of each says how long it waited for the lock. The 4x4x4 and 2x2x4 mesh testbenches and `noc_elab_full` verilate `bn_tile` once as a library for all their nodes. `noc_elab_full` builds its own, because the 4x4x4 mesh binds the saturation monitor into its library. The CI run times are in the results table and in the Verification Plan, section CI run time.
 
 Other targets, outside CI:
 
 | Target | What it does |
 | --- | --- |
+| `make coverage` | Line, branch and cover-point coverage of the unit testbenches and the 2x2x4 mesh, judged against 90% and the test plan's cover points |
+| `make test-coverage` | `make test` and `make coverage` in one run, with the unit and 2x2x4 mesh builds shared |
 | `make test-full` | Adds the longer 4x4x4 runs, the 4x4x4 power runs and the other slow lists (dv/**/tests_full.txt) |
 | `make synth` | Synthesizes the tile for ASAP7 and times it with OpenSTA, times the tier logic with the tiles as timing models, writes the unit port budgets, then counts the mesh as 64 tiles |
 | `make pnr` | Stock OpenROAD flow on each unit of the tile at full size, smallest first, from syn/config.mk and syn/bn_tile.sdc (the tile is too large to lay out whole), with one table of results; `UNITS=bn_alloc` lays out one unit |

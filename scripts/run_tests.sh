@@ -9,12 +9,12 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
+. scripts/common.sh
 build_root=${BUILD_DIR:-build}
 run_list=$build_root/test/runs.txt
 cores=$(nproc)
 jobs=${JOBS:-$cores}
 test_timeout=${TEST_TIMEOUT:-600}
-known_file=dv/known_failing.txt
 mesh_lock=${MESH_LOCK:-/tmp/bn_mesh444.lock}
 verilator_flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal -j 2 rtl/lint/waivers.vlt)
 
@@ -174,7 +174,7 @@ share_runtime() {
 
 # Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name work top obj log start status compile_jobs=2 groups=2 list tb_objs tb_rules headers
+  local dir=$1 name work top obj log start status waited compile_jobs=2 groups=2 list tb_objs tb_rules headers
   name=$(basename "$dir")
   work=$(tb_dir "$name")
   top=tb_$name
@@ -203,6 +203,7 @@ build_one() {
       renice -n 5 -p "$BASHPID" >/dev/null
       echo "wait for $mesh_lock"
       flock 9
+      echo "took the mesh lock after $((SECONDS - start)) s"
     else
       renice -n 10 -p "$BASHPID" >/dev/null
     fi
@@ -247,8 +248,9 @@ build_one() {
     make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?
+  waited=$(sed -n 's/^took the mesh lock after \([0-9]*\) s$/, \1 s of it waiting for the lock/p' "$log")
   if [ "$status" -eq 0 ] && [ -x "$work/sim" ]; then
-    echo "built  $name in $((SECONDS - start)) s, $(child_cpu) s of CPU"
+    echo "built  $name in $((SECONDS - start)) s$waited, $(child_cpu) s of CPU"
   else
     rm -f "$work/sim"
     echo "build FAILED $name after $((SECONDS - start)) s, exit $status (see $log)"
@@ -304,16 +306,16 @@ case "${1:-}" in
   --run) set -f; set -- $2; run_one "$@"; exit 0 ;;
 esac
 
-# Select testbenches and tests
-selected() {
-  local key=$1 name=${1%%/*} pattern
-  [ -z "${TESTS:-}" ] && return 0
-  for pattern in $TESTS; do
-    [ "$pattern" = "$key" ] || [ "$pattern" = "$name" ] && return 0
-  done
-  return 1
-}
+# Stop at once if a tool is missing
+for tool in verilator ${OBJCACHE:-}; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "ERROR: $tool is not on PATH; the tests cannot run without it"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
+# Select testbenches and tests
 test_lists=${TEST_LISTS:-tests.txt}
 find_args=()
 for list in $test_lists; do
@@ -351,17 +353,7 @@ if [ "${#runs[@]}" -eq 0 ]; then
 fi
 
 # Read the known-failing list
-declare -A known
-if [ -f "$known_file" ]; then
-  while read -r key reason; do
-    case "$key" in ''|'#'*) continue ;; esac
-    if [ -z "$reason" ]; then
-      echo "ERROR: $known_file entry $key has no reason"
-      exit 2
-    fi
-    known[$key]=$reason
-  done <"$known_file"
-fi
+read_known || exit 2
 
 # Build the locked testbenches one at a time and the others JOBS at a time, largest first, and
 # run JOBS tests at a time, each as soon as its testbench is built. Clear old verdicts first, so

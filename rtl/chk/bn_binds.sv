@@ -240,7 +240,7 @@ bind bn_inport bn_credit_chk #(
 ) u_bn_credit_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .credit    (credit_o),
+    .credit    (credit_link),
     .write     (vc_write),
     .restart   (restart_i),
     .count     (count_q),

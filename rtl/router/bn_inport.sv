@@ -62,6 +62,7 @@ module bn_inport
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] count_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q;
   logic       [NUM_VCS-1:0]                  credit_q;
+  logic       [NUM_VCS-1:0]                  credit_link;
 
   // Front flit of each VC
   logic       [NUM_VCS-1:0]                  front_head_q;
@@ -310,12 +311,13 @@ module bn_inport
     logic may_send;
     logic due_owed;
 
-    assign restart_due = restart_i[v] && ((owed_q[v] != CREDIT_W'(DEPTH)) || due_owed);
+    assign restart_due = CREDIT_REG && restart_i[v]
+        && ((owed_q[v] != CREDIT_W'(DEPTH)) || due_owed);
 
     bn_clk_gate u_cg (
         .clk(clk),
-        .en     (!rst_n || vc_write[v] || vc_read[v] || (may_send && (owed_q[v] != '0))
-            || credit_q[v] || restart_due),
+        .en     (!rst_n || vc_write[v] || vc_read[v] || (may_send && (owed_q[v] != '0)) || credit_q[v]
+            || restart_due),
         .test_en(1'b0),
         .gclk(vc_clk)
     );
@@ -344,30 +346,31 @@ module bn_inport
       end
     end
 
-    // Return one credit a cycle while the sender may take it
-    // A sender that is down has lost its credits, so every slot is owed again. The input is
-    // empty by then, because the sender went down only with all its credits home.
-    // A sender that asks to sleep still gets the credits of flits it sent here (due), so a drain
-    // that was aborted can finish its packets. Slots it was never lent wait until it is awake,
-    // because it may commit with the output toward this input not counted as up.
     logic send;
 
     assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
-    assign may_send = advertise_i[v] || (repay_i[v] && due_owed);
-    assign send = may_send && (owed_total != '0);
-
-    bn_due_count #(
-        .WIDTH(CREDIT_W)
-    ) u_due (
-        .clk      (vc_clk),
-        .clear_i  (!rst_n || restart_i[v]),
-        .advance_i(1'b1),
-        .arrive_i (vc_write[v]),
-        .repay_i  (send),
-        .owed_o   (due_owed)
-    );
 
     if (CREDIT_REG) begin : g_credit_reg
+      // Return one credit a cycle while the sender may take it
+      // A sender that is down has lost its credits, so every slot is owed again. The input is
+      // empty by then, because the sender went down only with all its credits home.
+      // A sender that asks to sleep still gets the credits of flits it sent here (due), so a
+      // drain that was aborted can finish its packets. Slots it was never lent wait until it is
+      // awake, because it may commit with the output toward this input not counted as up.
+      assign may_send = advertise_i[v] || (repay_i[v] && due_owed);
+      assign send     = may_send && (owed_total != '0);
+
+      bn_due_count #(
+          .WIDTH(CREDIT_W)
+      ) u_due (
+          .clk      (vc_clk),
+          .clear_i  (!rst_n || restart_i[v]),
+          .advance_i(1'b1),
+          .arrive_i (vc_write[v]),
+          .repay_i  (send),
+          .owed_o   (due_owed)
+      );
+
       always_ff @(posedge vc_clk) begin
         if (!rst_n || restart_i[v]) begin
           owed_r   <= CREDIT_W'(DEPTH);
@@ -378,21 +381,36 @@ module bn_inport
         end
       end
 
-      assign credit_o[v] = credit_q[v];
-    end else begin : g_credit_comb
-      // Pass the credit out in the S1 cycle that frees the slot. The vertical link's gray
-      // credit counter is the only register on this return, which keeps its loop within the
-      // eight-flit buffer.
+      assign credit_link[v] = credit_q[v];
+      assign credit_o[v]    = credit_q[v];
+    end else begin : g_credit_owed
+      // Return a credit for every slot at once, as the vertical link does its own lending
+      // The port drives only the registered owed flag, and the router adds the read strobe from
+      // the allocator, so the credit leaves S1 without passing logic of this unit. The flag
+      // clears in reset, so the first credit follows the first cycle after it.
+      logic owed_nz_r;
+
+      assign may_send = 1'b1;
+      assign send     = owed_nz_r || vc_read[v];
+      assign due_owed = 1'b0;
+
       always_ff @(posedge vc_clk) begin
-        if (!rst_n || restart_i[v]) begin
-          owed_r <= CREDIT_W'(DEPTH);
+        if (!rst_n) begin
+          owed_r    <= CREDIT_W'(DEPTH);
+          owed_nz_r <= 1'b0;
         end else begin
-          owed_r <= owed_total - CREDIT_W'(send);
+          owed_r    <= owed_total - CREDIT_W'(send);
+          owed_nz_r <= (owed_total - CREDIT_W'(send)) != '0;
         end
       end
 
-      assign credit_r = 1'b0;
-      assign credit_o[v] = rst_n && send;
+      assign credit_r       = 1'b0;
+      assign credit_link[v] = rst_n && send;
+      assign credit_o[v]    = owed_nz_r;
+
+      // Sender state is the link's business here
+      logic unused_flags;
+      assign unused_flags = advertise_i[v] ^ repay_i[v] ^ restart_i[v];
     end
 
     // Keep the front flit's fields in flops
@@ -517,11 +535,15 @@ module bn_inport
 
   assign flit_valid_o = s2_valid_q;
 
+  // The credit as the sender sees it is read by the bound checker only
+  logic unused_credit_link;
+  assign unused_credit_link = ^credit_link;
+
   // Port idle
   always_comb begin
     idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0);
     for (int v = 0; v < NUM_VCS; v++) begin
-      idle_o = idle_o && (count_q[v] == '0) && ((owed_q[v] == '0) || restart_i[v]);
+      idle_o = idle_o && (count_q[v] == '0) && ((owed_q[v] == '0) || (CREDIT_REG && restart_i[v]));
     end
   end
 

@@ -42,6 +42,8 @@ module bn_router
   logic       [NUM_PORTS-1:0][   VC_W-1:0] rx_vc;
   flit_t      [NUM_PORTS-1:0]              rx_flit;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rx_credit;
+  logic       [  NUM_VCS-1:0]              up_credit;
+  logic       [  NUM_VCS-1:0]              down_credit;
   port_mask_t                              tx_valid;
   logic       [NUM_PORTS-1:0][   VC_W-1:0] tx_vc;
   flit_t      [NUM_PORTS-1:0]              tx_flit;
@@ -79,8 +81,8 @@ module bn_router
   assign in_west.credit       = rx_credit[PORT_WEST];
   assign in_north.credit      = rx_credit[PORT_NORTH];
   assign in_south.credit      = rx_credit[PORT_SOUTH];
-  assign in_up.credit         = rx_credit[PORT_UP];
-  assign in_down.credit       = rx_credit[PORT_DOWN];
+  assign in_up.credit         = up_credit;
+  assign in_down.credit       = down_credit;
 
   // Link status after reset
   logic up_q;
@@ -406,6 +408,22 @@ module bn_router
           .wake_o      (port_wake[p]),
           .idle_o      (port_idle[p])
       );
+    end
+  end
+
+  // Complete the vertical inputs' credits
+  // Such an input drives only its registered owed flags, and the slot that S1 frees is added
+  // here from the allocator's grant, so the vertical link's lending is the only logic after it.
+  always_comb begin
+    up_credit   = rx_credit[PORT_UP];
+    down_credit = rx_credit[PORT_DOWN];
+    if (VERT_CREDIT_UNREG) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        up_credit[v] = rst_n && (rx_credit[PORT_UP][v]
+            || (in_grant[PORT_UP] && (in_grant_vc[PORT_UP] == VC_W'(v))));
+        down_credit[v] = rst_n && (rx_credit[PORT_DOWN][v]
+            || (in_grant[PORT_DOWN] && (in_grant_vc[PORT_DOWN] == VC_W'(v))));
+      end
     end
   end
 

@@ -155,14 +155,18 @@ module bn_vlink_rx
   // Count credits and lend them across the bond
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     lent_t unlent;
+    logic  may_lend;
 
     assign flit_to_router[v] = to_router.valid && (to_router.vc == v);
     assign flit_from_bond[v] = flit_to_router[v] && bond_flit;
 
     // Lend a credit in the cycle it comes back from the router. A far router that asks to sleep
     // gets back only as many as it sent flits in this session (due).
-    assign unlent = lent_t'(own[v]) - lent[v] + lent_t'(to_router.credit[v]);
-    assign lend[v] = up_i && (!far_sleep_i || due_nz[v]) && !cut[v] && !hold_lend && (unlent > 0);
+    // The router's credit arrives late in the cycle, from its allocator, so everything else is
+    // settled from flops before it and the credit only passes the last gate.
+    assign unlent = lent_t'(own[v]) - lent[v];
+    assign may_lend = up_i && (!far_sleep_i || due_nz[v]) && !cut[v] && !hold_lend;
+    assign lend[v] = may_lend && ((unlent > 0) || ((unlent == 0) && to_router.credit[v]));
 
     bn_due_count #(
         .WIDTH(CREDIT_W)

@@ -3,9 +3,7 @@
 module bn_xbar_out_chk
   import bn_pkg::*;
   import bn_router_pkg::*;
-#(
-    parameter bit VERT_CREDIT_BYPASS = 1'b1
-) (
+(
     input logic                                             clk,
     input logic                                             rst_n,
     input logic  [NUM_PORTS-1:0]                            grant_i,
@@ -49,7 +47,7 @@ module bn_xbar_out_chk
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     localparam int unsigned DEPTH = out_depth(port_e'(o));
-    localparam bit BYPASS = VERT_CREDIT_BYPASS && ((o == PORT_UP) || (o == PORT_DOWN));
+    localparam bit BYPASS = (o == PORT_UP) || (o == PORT_DOWN);
 
     // The S1 tail flag matches the flit read in S2
     a_tail_matches :
@@ -100,9 +98,7 @@ module bn_xbar_out_chk
 
 endmodule
 
-bind bn_xbar_out bn_xbar_out_chk #(
-    .VERT_CREDIT_BYPASS(VERT_CREDIT_BYPASS)
-) u_bn_xbar_out_chk (
+bind bn_xbar_out bn_xbar_out_chk u_bn_xbar_out_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .grant_i     (grant_i),

@@ -427,6 +427,20 @@ module bn_router
     end
   end
 
+  // Let a vertical credit be spent in the cycle it arrives
+  // The vertical link derives it from its synchronized credit count, and the cycle saved here
+  // keeps the vertical loop within eight cycles even with the tier clocks aligned. It reaches
+  // the allocator beside the output stage, which counts it like any other credit.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit;
+
+  always_comb begin
+    alloc_credit = out_credit_nz;
+    if (VERT_CREDIT_UNREG) begin
+      alloc_credit[PORT_UP]   = out_credit_nz[PORT_UP] | tx_credit[PORT_UP];
+      alloc_credit[PORT_DOWN] = out_credit_nz[PORT_DOWN] | tx_credit[PORT_DOWN];
+    end
+  end
+
   // Find heads that wait for a closed output
   port_mask_t head_waits;
   port_mask_t wait_wake_q;
@@ -474,7 +488,7 @@ module bn_router
       .req_tail_i      (req_tail),
       .req_out_i       (req_out),
       .out_free_i      (out_open),
-      .out_credit_i    (out_credit_nz),
+      .out_credit_i    (alloc_credit),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),
@@ -495,8 +509,7 @@ module bn_router
 
   // Crossbar and outputs
   bn_xbar_out #(
-      .VERT_OUT_UNREG    (VERT_OUT_UNREG),
-      .VERT_CREDIT_BYPASS(VERT_CREDIT_UNREG)
+      .VERT_OUT_UNREG(VERT_OUT_UNREG)
   ) u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -4,8 +4,7 @@ module bn_xbar_out
   import bn_pkg::*;
   import bn_router_pkg::*;
 #(
-    parameter bit VERT_OUT_UNREG     = 1'b1,
-    parameter bit VERT_CREDIT_BYPASS = 1'b1
+    parameter bit VERT_OUT_UNREG = 1'b1
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -83,14 +82,7 @@ module bn_xbar_out
         end
       end
 
-      // Let a vertical credit be spent in the cycle it arrives
-      // The vertical link's synchronized credit count already registers it, and the cycle saved
-      // here keeps the vertical loop within eight cycles even with the tier clocks aligned.
-      if (VERT_CREDIT_BYPASS && ((o == PORT_UP) || (o == PORT_DOWN))) begin : g_bypass
-        assign credit_nz_o[o][v] = (count_q[o][v] != '0) || credit_i[o][v];
-      end else begin : g_counted
-        assign credit_nz_o[o][v] = count_q[o][v] != '0;
-      end
+      assign credit_nz_o[o][v] = count_q[o][v] != '0;
     end
   end
 

@@ -150,9 +150,10 @@ module bn_vlink_tx
 
     // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
-    // The sign of the owe count is kept in flops because this path runs on into the router's
-    // allocator in the same cycle. Credits kept for a router that was powered off are repaid
-    // first, and they do not change the owe count because the far end already backs them.
+    // This path runs on into the router's allocator in the same cycle, so it starts only at
+    // flops of this unit (the sign of the owe count is kept in flops) and never at the router's
+    // flit. Credits kept for a router that was powered off are repaid first, and they do not
+    // change the owe count because the far end already backs them.
     assign refund_nz[v] = refund[v] != '0;
 
     always_comb begin
@@ -165,7 +166,7 @@ module bn_vlink_tx
       end else if (up_i) begin
         pulse[v] = owe_positive[v] || (owe_zero[v] && arrival[v]);
       end else begin
-        pulse[v] = edge_i && ((held[v] != count_t'(DEPTH_VERT)) || flit_here);
+        pulse[v] = edge_i && (held[v] != count_t'(DEPTH_VERT));
       end
     end
 

@@ -248,9 +248,7 @@ bind bn_inport bn_credit_chk #(
     .credit_reg(credit_q)
 );
 
-bind bn_xbar_out bn_credit_out_chk #(
-    .VERT_OUT_UNREG(VERT_OUT_UNREG)
-) u_bn_credit_out_chk (
+bind bn_xbar_out bn_credit_out_chk u_bn_credit_out_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .ready    (ready_i),

@@ -2,9 +2,7 @@
 
 module bn_credit_out_chk
   import bn_pkg::*;
-#(
-    parameter bit VERT_OUT_UNREG = 1'b1
-) (
+(
     input logic                                             clk,
     input logic                                             rst_n,
     input logic  [NUM_PORTS-1:0]                            ready,
@@ -21,8 +19,6 @@ module bn_credit_out_chk
   localparam int unsigned LEDGER_W = 6;
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-    localparam bit REGISTERED = !(VERT_OUT_UNREG && (o == PORT_UP || o == PORT_DOWN));
-
     logic seen_ready_q;
     logic dropped_q;
 
@@ -52,7 +48,7 @@ module bn_credit_out_chk
       end
 
       assign held = int'(count[o][v]) + int'(s2_valid[o] && s2_vc[o] == VC_W'(v))
-          + int'(REGISTERED && reg_valid[o] && reg_vc[o] == VC_W'(v));
+          + int'(reg_valid[o] && reg_vc[o] == VC_W'(v));
 
       // The counter and the flits granted but not yet on the link make up the link's credits
       a_credit_count :

@@ -6,7 +6,6 @@ module bn_router
     parameter int unsigned MESH_X = MESH_X_DEFAULT,
     parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
     parameter int unsigned MESH_Z = MESH_Z_DEFAULT,
-    parameter bit VERT_OUT_UNREG = 1'b1,
     parameter bit VERT_CREDIT_UNREG = 1'b1
 ) (
     input  logic                        clk,
@@ -508,9 +507,7 @@ module bn_router
   end
 
   // Crossbar and outputs
-  bn_xbar_out #(
-      .VERT_OUT_UNREG(VERT_OUT_UNREG)
-  ) u_xbar_out (
+  bn_xbar_out u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_i     (out_grant),

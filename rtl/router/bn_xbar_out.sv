@@ -3,9 +3,7 @@
 module bn_xbar_out
   import bn_pkg::*;
   import bn_router_pkg::*;
-#(
-    parameter bit VERT_OUT_UNREG = 1'b1
-) (
+(
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  logic  [NUM_PORTS-1:0]                            grant_i,
@@ -95,18 +93,9 @@ module bn_xbar_out
   flit_t [NUM_PORTS-1:0]           s2_flit;
 
   // Output registers
-  // The vertical outputs skip the register because the vertical link's crossing FIFO captures
-  // them at the clock edge.
   logic  [NUM_PORTS-1:0]           out_valid_q;
   logic  [NUM_PORTS-1:0][VC_W-1:0] out_vc_q;
   flit_t [NUM_PORTS-1:0]           out_flit_q;
-  logic  [NUM_PORTS-1:0]           registered;
-
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      registered[o] = !(VERT_OUT_UNREG && ((port_e'(o) == PORT_UP) || (port_e'(o) == PORT_DOWN)));
-    end
-  end
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     logic s2_clk;
@@ -159,31 +148,25 @@ module bn_xbar_out
       if (!rst_n) begin
         out_valid <= 1'b0;
       end else begin
-        out_valid <= s2_valid && registered[o];
+        out_valid <= s2_valid;
       end
     end
 
     always_ff @(posedge out_clk) begin
-      if (s2_valid && registered[o]) begin
+      if (s2_valid) begin
         out_vc   <= s2_vc;
         out_flit <= s2_flit[o];
       end
     end
   end
 
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      if (registered[o]) begin
-        out_valid_o[o] = out_valid_q[o];
-        out_vc_o[o]    = out_vc_q[o];
-        out_flit_o[o]  = out_flit_q[o];
-      end else begin
-        out_valid_o[o] = s2_valid_q[o];
-        out_vc_o[o]    = s2_vc_q[o];
-        out_flit_o[o]  = s2_flit[o];
-      end
-    end
-  end
+  assign out_valid_o = out_valid_q;
+  assign out_vc_o    = out_vc_q;
+  assign out_flit_o  = out_flit_q;
+
+  // The S2 VC is read by the bound checkers only
+  logic unused_s2_vc;
+  assign unused_s2_vc = ^s2_vc_q;
 
   // Nothing allocated or on its way out, per output
   always_comb begin

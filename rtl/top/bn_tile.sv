@@ -407,10 +407,9 @@ module bn_tile
 
   // Router
   bn_router #(
-      .MESH_X        (MESH_X),
-      .MESH_Y        (MESH_Y),
-      .MESH_Z        (MESH_Z),
-      .VERT_OUT_UNREG(1'b1)
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .MESH_Z(MESH_Z)
   ) u_router (
       .clk         (router_clk),
       .rst_n       (router_rst_n),

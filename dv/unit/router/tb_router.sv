@@ -88,7 +88,6 @@ module tb_router;
   bn_link_if out_if[NUM_LINKS] ();
 
   bn_router #(
-      .VERT_OUT_UNREG   (1'b1),
       .VERT_CREDIT_UNREG(1'b1)
   ) dut (
       .clk         (clk),
@@ -266,7 +265,7 @@ module tb_router;
 
   // Output credits the router holds during cycle t, rebuilt from the link wires
   // A credit counts from the cycle after its pulse, and a flit from the cycle after it won S1,
-  // which is two cycles before it shows on a registered output and one before a vertical one.
+  // which is two cycles before it shows on the output.
   function automatic longint hist_key(input int port, input int vc, input longint at);
     return (longint'(port * NUM_VCS + vc) << 32) | (at & 64'hffff_ffff);
   endfunction
@@ -275,7 +274,7 @@ module tb_router;
     int     returned;
     int     spent;
     longint sent_by;
-    sent_by = (port == PORT_UP || port == PORT_DOWN) ? t : t + 1;
+    sent_by = t + 1;
     returned = credit_hist.exists(hist_key(port, vc, t - 1)) ?
         credit_hist[hist_key(port, vc, t-1)] : 0;
     spent = sent_hist.exists(hist_key(port, vc, sent_by)) ? sent_hist[hist_key(port, vc, sent_by)] :
@@ -928,7 +927,7 @@ module tb_router;
     latency_case(1, VC_RSP0, west, "local to west", 3);
     latency_case(3, VC_REQ1, node, "west to local", 3);
     latency_case(2, VC_RSP1, node, "east to local", 3);
-    latency_case(7, VC_REQ1, up, "down to up (unregistered output)", 2);
+    latency_case(7, VC_REQ1, up, "down to up", 3);
   endtask
 
   // One VC streaming at full rate

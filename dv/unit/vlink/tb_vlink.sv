@@ -46,6 +46,7 @@ module tb_vlink;
   int unsigned loop_mode;
   int unsigned credit_early;
   int unsigned credit_bypass;
+  int unsigned out_reg;
   int unsigned advert_delay;
   int unsigned slow_vc0;
   int unsigned max_cycles;
@@ -77,6 +78,7 @@ module tb_vlink;
     loop_mode = plusarg_uint("loop", 0);
     credit_early = plusarg_uint("credit_early", 1);
     credit_bypass = plusarg_uint("credit_bypass", 1);
+    out_reg = plusarg_uint("out_reg", 1);
     advert_delay = plusarg_uint("advert_delay", 0);
     slow_vc0 = plusarg_uint("slow_vc0", 0);
     max_cycles = plusarg_uint("max_cycles", 200000);
@@ -396,7 +398,10 @@ module tb_vlink;
     int unsigned credits_skipped[NUM_VCS];
     longint loop_sent[NUM_VCS][$];
 
-    // Sender stage 2 registers, driven straight onto the link
+    // Sender stage 2, and the output register that a router puts in front of the link
+    logic sel_valid;
+    logic [VC_W-1:0] sel_vc;
+    flit_t sel_flit;
     logic s2_valid;
     logic [VC_W-1:0] s2_vc;
     flit_t s2_flit;
@@ -487,8 +492,9 @@ module tb_vlink;
     // Sender: log what was presented, then allocate with the credits of the last cycle
     always @(posedge clk[s]) begin
       if (!rst_n[s]) begin
-        s2_valid <= 1'b0;
-        s2_cost  <= '0;
+        sel_valid <= 1'b0;
+        s2_valid  <= 1'b0;
+        s2_cost   <= '0;
         foreach (packet_left[v]) begin
           packet_left[v] = 0;
           packet_index[v] = 0;
@@ -501,12 +507,15 @@ module tb_vlink;
         int candidates[$];
         int unsigned chosen;
         bit link_ok;
+        bit next_valid;
+        logic [VC_W-1:0] next_vc;
+        flit_t next_flit;
 
         candidates.delete();
         link_ok = link_up[0] && link_up[1];
 
         // An output that bypasses its credit counter spends a credit in the cycle it arrives
-        if (credit_bypass != 0) take_credits(1);
+        if (credit_bypass != 0) take_credits(1 + out_reg);
 
         // Count the streaming rate over the second half of a loop run
         if (loop_mode != 0 && s == 0 && traffic_on && measure_on) begin
@@ -563,17 +572,32 @@ module tb_vlink;
         end
 
         // Send one flit, optionally only every few cycles
+        next_valid = 1'b0;
+        next_vc = '0;
+        next_flit = '0;
         if (candidates.size() != 0 && cycle_count[s] % send_every == 0) begin
           chosen = candidates[rng.range(0, candidates.size()-1)];
           next_id++;
-          s2_valid <= 1'b1;
-          s2_vc <= VC_W'(chosen);
-          s2_flit <= make_flit(chosen);
+          next_valid = 1'b1;
+          next_vc = VC_W'(chosen);
+          next_flit = make_flit(chosen);
           tx_credit[s][chosen]--;
           packet_left[chosen]--;
           packet_index[chosen]++;
+        end
+
+        // Present it on the link through the output register, or straight from stage 2
+        if (out_reg != 0) begin
+          s2_valid  <= sel_valid;
+          s2_vc     <= sel_vc;
+          s2_flit   <= sel_flit;
+          sel_valid <= next_valid;
+          sel_vc    <= next_vc;
+          sel_flit  <= next_flit;
         end else begin
-          s2_valid <= 1'b0;
+          s2_valid <= next_valid;
+          s2_vc    <= next_vc;
+          s2_flit  <= next_flit;
         end
 
         // Attach a cost message now and then
@@ -587,7 +611,7 @@ module tb_vlink;
         end
 
         // Add the credits returned in the last cycle
-        if (credit_bypass == 0) take_credits(2);
+        if (credit_bypass == 0) take_credits(2 + out_reg);
 
         tx_open[s] = 0;
         foreach (packet_left[v]) if (packet_left[v] != 0) tx_open[s]++;

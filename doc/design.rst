@@ -60,8 +60,8 @@ A tile looks like this:
                                       bn_ni_tgt  <-> AXI4 SRAM slice (m_*)
 
 The vertical links sit in ``bn_tile`` beside the router, not inside it. The
-router's Up and Down outputs leave S2 without an output register, and the
-crossing FIFO in ``bn_vlink`` captures them at the clock edge in its place.
+router's Up and Down outputs are registered like the others, and ``bn_vlink``
+writes its crossing FIFO from that register.
 
 .. list-table::
    :header-rows: 1
@@ -251,22 +251,43 @@ enables decoded from the grants. Four choices keep it inside the period:
 * The cost unit spreads its minimum, add and compare over four stages, and
   its rank lookups read stored compares only.
 
-A vertical credit reaches allocation in the cycle it arrives, and the tier
-straps (``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit
-and ready. The straps change only while the tile is in reset, so the
-constraints time them as false paths. The vertical credit return, from the
-isolation clamps through ``bn_vlink``, the ``bn_xbar_out`` credit bypass
-and both allocator levels back to the Up link's credit count, is then the
-longest path that crosses units, although the flat tile meets it. The
-measured figures and the constraints are in ``syn/README.rst``.
+The tile is laid out unit by unit, so a path between units should start at
+a flop of the sending unit or end at flops of the receiving unit, with at
+most an isolation clamp or a strap mask between them. The vertical ports are
+arranged for this:
+
+* Every output is registered, the Up and Down outputs too. A flit read from
+  an input array crosses only the crossbar before a flop, and ``bn_vlink``
+  writes its crossing FIFO from the output register.
+* A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) returns the credit
+  of every freed slot at once, because ``bn_vlink`` does its own lending. It
+  drives only its registered owed flags, and ``bn_router`` adds the slot
+  that S1 frees from the allocator's grant. The receiver side of
+  ``bn_vlink`` settles its lending rules from its own flops, so the grant
+  passes only its last gates before its gray credit count.
+* A vertical output spends a credit in the cycle it arrives. The sender side
+  of ``bn_vlink`` derives the credit from its synchronized gray count, its
+  delivered count and its owe flags, and never from the router's flit.
+  ``bn_router`` ORs it into the allocator's credit flag beside
+  ``bn_xbar_out``, which adds it to its count without a bypass.
+
+The vertical credit return is then the one path that crosses three units in
+a cycle. It starts at flops of the sender side of ``bn_vlink`` and passes a
+4-bit compare and a multiplexer there, both allocator levels, and the last
+gates of the receiver side. Taking it from a flop instead costs a cycle of
+the vertical credit loop (section Vertical links). The tier straps
+(``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit and
+ready. They change only while the tile is in reset, so the constraints time
+them as false paths. The constraints are in ``syn/README.rst``.
 
 Vertical links
 --------------
 
 A vertical link joins a tile's Up port to the Down port of the tile above.
 The sender keeps the crossing FIFO (eight entries of ``vlink_entry_t``, in
-flops on its own clock) and writes it at the end of S2. Its gray-coded write
-pointer reaches the far receiver through a two-flop synchronizer. The
+flops on its own clock) and writes it from the router's output register,
+one cycle after S2. Its gray-coded write pointer reaches the far receiver
+through a two-flop synchronizer. The
 receiver's read pointer crosses back and selects the entry, which has been
 stable since before the write pointer was synchronized, and the receiver
 writes one entry a cycle into its Up or Down input port. Credits return as
@@ -279,6 +300,31 @@ measured 3 cycles in the fixed-phase and drift runs and at most 4 with
 skewed bond bits under drift, against a design target of 5. Every flop of
 a die runs on that die's clock, and the only crossings in the design are
 these FIFOs, the ``bond_tier_t`` status and the reset synchronizers.
+
+A flit's credit comes back around this loop:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Step
+     - Cycles
+   * - Sender S1, S2 and output register, then the FIFO write
+     - 3
+   * - Write pointer through the receiver's synchronizer
+     - 1 + *p*
+   * - Receiver LT and S1, where the freed slot is lent
+     - 2
+   * - Credit count through the sender's synchronizer
+     - 2 − *p*
+
+Here *p* is the part of a cycle by which the receiving clock lags the
+sending one (0 < *p* < 1). The loop is 8 cycles, which the eight flits per VC
+cover, at every phase except exact alignment. There the receiver's
+synchronizer misses the edge on which the write pointer changes, the
+pointer takes 2 cycles to cross and the loop takes 9 (``vlink/loop_0``, a
+known issue). Only a FIFO written straight from the crossbar would take that
+cycle back, and it would sit in the router's power domain.
 
 ``bn_vlink`` hides link sessions from the router. Toward the router it is a
 receiver and sender that are up whenever the tier is out of link reset, so

@@ -34,6 +34,18 @@ Missed targets
 
    * - Item
      - Reason and effect
+   * - Vertical credit loop at aligned tier clocks
+     - 9 cycles when the two tier clocks are exactly aligned (target 8). One
+       VC then streams 2,666 flits in 2,999 cycles, 8 in every 9
+       (``vlink/loop_0``). At every other fixed phase the loop is 8 cycles and
+       one VC streams at full rate (``vlink/loop_half``, 2,999 flits in 2,999
+       cycles). The Up and Down outputs are registered so that the flit path
+       meets the unit budgets, which adds a cycle to the loop, and at
+       alignment the receiver's synchronizer misses the edge on which the
+       write pointer changes (Design Guide, section Vertical links). Writing the crossing FIFO straight from the crossbar
+       would take the cycle back, but the FIFO would then sit in the
+       router's power domain, with its bond outputs behind new isolation
+       clamps. ``vlink/loop_0`` is listed as known failing.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
@@ -118,6 +130,17 @@ Missed targets
        Only an RTL change that registers the vertical credit return at a
        unit boundary, at the cost of a cycle in the vertical credit loop or
        a credit delivered a cycle earlier, can make those units meet.
+       These figures are of the RTL of commit 3848406. The RTL since then
+       registers the Up and Down outputs, takes a vertical input's credit
+       from its registered owed flags and the allocator's grant, and ORs the
+       vertical credit into allocation beside ``bn_xbar_out`` rather than
+       inside it (Design Guide, section Timing). That removes the
+       ``in_flit_i`` to ``out_flit_o`` feedthrough of ``bn_xbar_out``, the
+       credit feedthroughs of ``bn_xbar_out`` and ``bn_inport_vert`` and the
+       ``restart_i`` to ``idle_o`` path. The credit return still crosses the
+       sender side of ``bn_vlink``, ``bn_alloc`` and the receiver side of
+       ``bn_vlink`` in one cycle, and ``make synth`` has not been run on
+       this RTL.
    * - Tile port budgets between tiles
      - The tile keeps its own budget of 750 ps at every port, as ``make
        synth`` and the unit budgets assume. An output delay of 750 ps lets a

@@ -427,8 +427,8 @@ module bn_router
   end
 
   // Let a vertical credit be spent in the cycle it arrives
-  // The vertical link derives it from its synchronized credit count, and the cycle saved here
-  // keeps the vertical loop within eight cycles even with the tier clocks aligned. It reaches
+  // The vertical link derives it from its synchronized credit count, and spending it at once
+  // keeps the vertical credit loop at eight cycles away from exact clock alignment. It reaches
   // the allocator beside the output stage, which counts it like any other credit.
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit;
 

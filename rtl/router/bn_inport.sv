@@ -386,8 +386,8 @@ module bn_inport
     end else begin : g_credit_owed
       // Return a credit for every slot at once, as the vertical link does its own lending
       // The port drives only the registered owed flag, and the router adds the read strobe from
-      // the allocator, so the credit leaves S1 without passing logic of this unit. The flag
-      // clears in reset, so the first credit follows the first cycle after it.
+      // the allocator, so the credit leaves S1 without passing logic of this unit. The flag is
+      // set in reset, because every slot is owed then, and the router masks it until reset ends.
       logic owed_nz_r;
 
       assign may_send = 1'b1;
@@ -397,7 +397,7 @@ module bn_inport
       always_ff @(posedge vc_clk) begin
         if (!rst_n) begin
           owed_r    <= CREDIT_W'(DEPTH);
-          owed_nz_r <= 1'b0;
+          owed_nz_r <= 1'b1;
         end else begin
           owed_r    <= owed_total - CREDIT_W'(send);
           owed_nz_r <= (owed_total - CREDIT_W'(send)) != '0;

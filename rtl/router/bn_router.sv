@@ -6,7 +6,6 @@ module bn_router
     parameter int unsigned MESH_X = MESH_X_DEFAULT,
     parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
     parameter int unsigned MESH_Z = MESH_Z_DEFAULT,
-    parameter bit VERT_OUT_UNREG = 1'b1,
     parameter bit VERT_CREDIT_UNREG = 1'b1
 ) (
     input  logic                        clk,
@@ -42,6 +41,8 @@ module bn_router
   logic       [NUM_PORTS-1:0][   VC_W-1:0] rx_vc;
   flit_t      [NUM_PORTS-1:0]              rx_flit;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rx_credit;
+  logic       [  NUM_VCS-1:0]              up_credit;
+  logic       [  NUM_VCS-1:0]              down_credit;
   port_mask_t                              tx_valid;
   logic       [NUM_PORTS-1:0][   VC_W-1:0] tx_vc;
   flit_t      [NUM_PORTS-1:0]              tx_flit;
@@ -79,8 +80,8 @@ module bn_router
   assign in_west.credit       = rx_credit[PORT_WEST];
   assign in_north.credit      = rx_credit[PORT_NORTH];
   assign in_south.credit      = rx_credit[PORT_SOUTH];
-  assign in_up.credit         = rx_credit[PORT_UP];
-  assign in_down.credit       = rx_credit[PORT_DOWN];
+  assign in_up.credit         = up_credit;
+  assign in_down.credit       = down_credit;
 
   // Link status after reset
   logic up_q;
@@ -409,6 +410,36 @@ module bn_router
     end
   end
 
+  // Complete the vertical inputs' credits
+  // Such an input drives only its registered owed flags, and the slot that S1 frees is added
+  // here from the allocator's grant, so the vertical link's lending is the only logic after it.
+  always_comb begin
+    up_credit   = rx_credit[PORT_UP];
+    down_credit = rx_credit[PORT_DOWN];
+    if (VERT_CREDIT_UNREG) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        up_credit[v] = rst_n && (rx_credit[PORT_UP][v]
+            || (in_grant[PORT_UP] && (in_grant_vc[PORT_UP] == VC_W'(v))));
+        down_credit[v] = rst_n && (rx_credit[PORT_DOWN][v]
+            || (in_grant[PORT_DOWN] && (in_grant_vc[PORT_DOWN] == VC_W'(v))));
+      end
+    end
+  end
+
+  // Let a vertical credit be spent in the cycle it arrives
+  // The vertical link derives it from its synchronized credit count, and spending it at once
+  // keeps the vertical credit loop at eight cycles away from exact clock alignment. It reaches
+  // the allocator beside the output stage, which counts it like any other credit.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit;
+
+  always_comb begin
+    alloc_credit = out_credit_nz;
+    if (VERT_CREDIT_UNREG) begin
+      alloc_credit[PORT_UP]   = out_credit_nz[PORT_UP] | tx_credit[PORT_UP];
+      alloc_credit[PORT_DOWN] = out_credit_nz[PORT_DOWN] | tx_credit[PORT_DOWN];
+    end
+  end
+
   // Find heads that wait for a closed output
   port_mask_t head_waits;
   port_mask_t wait_wake_q;
@@ -456,7 +487,7 @@ module bn_router
       .req_tail_i      (req_tail),
       .req_out_i       (req_out),
       .out_free_i      (out_open),
-      .out_credit_i    (out_credit_nz),
+      .out_credit_i    (alloc_credit),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),
@@ -476,10 +507,7 @@ module bn_router
   end
 
   // Crossbar and outputs
-  bn_xbar_out #(
-      .VERT_OUT_UNREG    (VERT_OUT_UNREG),
-      .VERT_CREDIT_BYPASS(VERT_CREDIT_UNREG)
-  ) u_xbar_out (
+  bn_xbar_out u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_i     (out_grant),

@@ -12,7 +12,7 @@ export TMPDIR=/tmp
 
 # Require SymbiYosys, Yosys and every solver the proofs use
 missing=0
-for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
     echo "ERROR: $tool is not on PATH; the proofs cannot run without it"
     missing=1

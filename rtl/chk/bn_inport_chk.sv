@@ -5,41 +5,54 @@ module bn_inport_chk
 #(
     parameter  int unsigned DEPTH       = DEPTH_HORIZ,
     parameter  bit          SPLIT       = 1'b0,
+    parameter  bit          CREDIT_REG  = 1'b1,
     localparam int unsigned HALVES      = SPLIT ? 2 : 1,
-    localparam int unsigned ARRAY_DEPTH = NUM_VCS / HALVES * DEPTH,
+    localparam int unsigned HALF_VCS    = NUM_VCS / HALVES,
+    localparam int unsigned ARRAY_DEPTH = HALF_VCS * DEPTH,
     localparam int unsigned ADDR_W      = $clog2(ARRAY_DEPTH)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [NUM_VCS-1:0]               vc_write,
-    input logic [NUM_VCS-1:0]               vc_read,
-    input logic [NUM_VCS-1:0][CREDIT_W-1:0] count_q,
-    input logic [NUM_VCS-1:0][CREDIT_W-1:0] owed_q,
-    input logic [NUM_VCS-1:0][  ADDR_W-1:0] wr_ptr_q,
-    input logic [NUM_VCS-1:0][  ADDR_W-1:0] rd_ptr_q,
-    input logic [NUM_VCS-1:0]               req_valid_o,
-    input logic [NUM_VCS-1:0]               req_head_o,
-    input logic [NUM_VCS-1:0]               req_tail_o,
-    input logic                             grant_i,
-    input logic [   VC_W-1:0]               grant_vc_i,
-    input logic [ HALVES-1:0]               link_valid_i,
-    input logic [ HALVES-1:0][    VC_W-1:0] link_vc_i
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic  [NUM_VCS-1:0]                  vc_write,
+    input logic  [NUM_VCS-1:0]                  vc_read,
+    input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] count_q,
+    input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q,
+    input logic  [NUM_VCS-1:0]                  credit_q,
+    input logic  [NUM_VCS-1:0]                  front_head_q,
+    input logic  [NUM_VCS-1:0]                  front_tail_q,
+    input logic  [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_head_q,
+    input logic  [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_tail_q,
+    input logic  [NUM_VCS-1:0][     ADDR_W-1:0] wr_ptr_q,
+    input logic  [NUM_VCS-1:0][     ADDR_W-1:0] rd_ptr_q,
+    input logic  [NUM_VCS-1:0]                  req_valid_o,
+    input logic  [NUM_VCS-1:0]                  req_head_o,
+    input logic  [NUM_VCS-1:0]                  req_tail_o,
+    input logic                                 grant_i,
+    input logic  [   VC_W-1:0]                  grant_vc_i,
+    input logic  [ HALVES-1:0]                  link_valid_i,
+    input logic  [ HALVES-1:0][       VC_W-1:0] link_vc_i,
+    input flit_t [ HALVES-1:0]                  link_flit_i
 );
 
-  // Half inputs matter only when split
-  logic unused;
-  assign unused = ^{link_valid_i, link_vc_i};
+  typedef logic [ADDR_W-1:0] addr_t;
 
-  // Read-side packet state per VC
+  // Read-side and write-side packet state per VC
   logic [NUM_VCS-1:0] read_open_q;
+  logic [NUM_VCS-1:0] write_open_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_open_q <= '0;
+      read_open_q  <= '0;
+      write_open_q <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (vc_read[v]) begin
           read_open_q[v] <= !req_tail_o[v];
+        end
+      end
+      for (int h = 0; h < HALVES; h++) begin
+        if (link_valid_i[h]) begin
+          write_open_q[link_vc_i[h]] <= !link_flit_i[h].tail;
         end
       end
     end
@@ -94,6 +107,28 @@ module bn_inport_chk
           count_q[v]
       );
 
+    // Keep both pointers inside the VC's own slots
+    localparam addr_t BASE = addr_t'((v % HALF_VCS) * DEPTH);
+    localparam addr_t LAST = BASE + addr_t'(DEPTH - 1);
+
+    a_pointer_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wr_ptr_q[v] >= BASE) && (wr_ptr_q[v] <= LAST) && (rd_ptr_q[v] >= BASE)
+        && (rd_ptr_q[v] <= LAST))
+    else $error("bn_inport_chk %m: VC %0d pointer outside its slots", v);
+
+    // Count every slot once: occupied, owed or on its way back
+    a_slot_total :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (32'(count_q[v]) + 32'(owed_q[v]) + (CREDIT_REG ? 32'(credit_q[v]) : 0)) <= DEPTH)
+    else $error("bn_inport_chk %m: VC %0d holds more slots than its depth", v);
+
+    // An empty VC lies between packets on both sides
+    a_empty_between_packets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[v] == '0) |-> (read_open_q[v] == write_open_q[v]))
+    else $error("bn_inport_chk %m: VC %0d empty inside a packet", v);
+
     // Flits leave packet by packet
     a_read_head_first :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,11 +136,52 @@ module bn_inport_chk
     else $error("bn_inport_chk %m: VC %0d read breaks packet order", v);
   end
 
+  // Stored flags form whole packets and the front registers copy the oldest slot
+  for (genvar h = 0; h < HALVES; h++) begin : g_slot_half
+    for (genvar s = 0; s < ARRAY_DEPTH; s++) begin : g_slot
+      localparam int unsigned V = h * HALF_VCS + s / DEPTH;
+      localparam int unsigned REL = s % DEPTH;
+      localparam int unsigned NEXT = (s / DEPTH) * DEPTH + (REL + 1) % DEPTH;
+
+      int unsigned rd_rel;
+      int unsigned offset;
+      logic        occupied;
+
+      assign rd_rel   = 32'(rd_ptr_q[V]) - (s / DEPTH) * DEPTH;
+      assign offset   = (REL >= rd_rel) ? REL - rd_rel : REL + DEPTH - rd_rel;
+      assign occupied = offset < 32'(count_q[V]);
+
+      a_oldest_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (occupied && (offset == 0)) |-> (slot_head_q[h][s] == !read_open_q[V]))
+      else $error("bn_inport_chk %m: VC %0d oldest slot %0d breaks its packet", V, s);
+
+      a_front_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (occupied && (offset == 0)) |->
+          ((front_head_q[V] == slot_head_q[h][s]) && (front_tail_q[V] == slot_tail_q[h][s])))
+      else $error("bn_inport_chk %m: VC %0d front flags differ from slot %0d", V, s);
+
+      a_newest_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (occupied && (offset + 1 == 32'(count_q[V]))) |->
+          (slot_tail_q[h][s] == !write_open_q[V]))
+      else $error("bn_inport_chk %m: VC %0d newest slot %0d breaks its packet", V, s);
+
+      a_slot_chain :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (occupied && (offset + 1 != 32'(count_q[V]))) |->
+          (slot_tail_q[h][s] == slot_head_q[h][NEXT]))
+      else $error("bn_inport_chk %m: VC %0d slots %0d and %0d break a packet", V, s, NEXT);
+    end
+  end
+
 endmodule
 
 bind bn_inport bn_inport_chk #(
-    .DEPTH(DEPTH),
-    .SPLIT(SPLIT)
+    .DEPTH     (DEPTH),
+    .SPLIT     (SPLIT),
+    .CREDIT_REG(CREDIT_REG)
 ) u_bn_inport_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -113,6 +189,11 @@ bind bn_inport bn_inport_chk #(
     .vc_read     (vc_read),
     .count_q     (count_q),
     .owed_q      (owed_q),
+    .credit_q    (credit_q),
+    .front_head_q(front_head_q),
+    .front_tail_q(front_tail_q),
+    .slot_head_q (slot_head_q),
+    .slot_tail_q (slot_tail_q),
     .wr_ptr_q    (wr_ptr_q),
     .rd_ptr_q    (rd_ptr_q),
     .req_valid_o (req_valid_o),
@@ -121,5 +202,6 @@ bind bn_inport bn_inport_chk #(
     .grant_i     (grant_i),
     .grant_vc_i  (grant_vc_i),
     .link_valid_i(link_write),
-    .link_vc_i   (link_vc_i)
+    .link_vc_i   (link_vc_i),
+    .link_flit_i (link_flit_i)
 );

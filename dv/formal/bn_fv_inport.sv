@@ -1,0 +1,372 @@
+// Formal harness around one input port
+
+module bn_fv_inport
+  import bn_pkg::*;
+#(
+    parameter int unsigned DEPTH      = DEPTH_HORIZ,
+    parameter bit          SPLIT      = 1'b0,
+    parameter bit          CREDIT_REG = 1'b1
+);
+
+  localparam int unsigned HALVES = SPLIT ? 2 : 1;
+  localparam int unsigned HALF_VCS = NUM_VCS / HALVES;
+  localparam int unsigned ARRAY_DEPTH = HALF_VCS * DEPTH;
+  localparam int unsigned ADDR_W = $clog2(ARRAY_DEPTH);
+  localparam int unsigned COUNT_W = CREDIT_W + 1;
+
+  // Payload bit that marks the followed flit (hdr.tag[0] on a head)
+  localparam int unsigned MARK_BIT = 25;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Generate the clock and a reset of two cycles
+  logic clk;
+  logic [1:0] reset_count;
+  logic rst_n;
+
+  initial reset_count = '0;
+
+  bn_fv_clock u_clock (.clk(clk));
+
+  always_ff @(posedge clk) begin
+    if (reset_count != 2'd2) reset_count <= reset_count + 1'b1;
+  end
+
+  assign rst_n = reset_count == 2'd2;
+
+  // Free inputs
+  logic [7:0][63:0] free;
+  logic [63:0] fixed;
+
+  for (genvar k = 0; k < 8; k++) begin : g_free
+    bn_fv_anyseq u_free (.value(free[k]));
+  end
+
+  bn_fv_anyconst u_fixed (.value(fixed));
+
+  logic        [  NUM_VCS-1:0]                            advertise;
+  logic        [  NUM_VCS-1:0]                            repay;
+  logic        [  NUM_VCS-1:0]                            restart;
+  node_t                                                  node;
+  route_mode_e                                            mode;
+  sel_mode_e                                              sel;
+  logic        [   HALVES-1:0]                            link_valid;
+  logic        [   HALVES-1:0][   VC_W-1:0]               link_vc;
+  flit_t       [   HALVES-1:0]                            link_flit;
+  logic        [   HALVES-1:0]                            mark_wish;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_count;
+  logic        [   HALVES-1:0][ RANK_W-1:0]               rank;
+  logic                                                   grant;
+  logic        [     VC_W-1:0]                            grant_vc;
+
+  assign advertise = free[0][3:0];
+  assign repay     = free[0][7:4];
+  assign restart   = free[0][11:8];
+  assign grant     = free[0][12];
+  assign grant_vc  = free[0][14:13];
+  assign out_count = {free[2][47:0], free[1]};
+  assign node      = node_t'(fixed[5:0]);
+  assign mode      = route_mode_e'(fixed[7:6]);
+  assign sel       = sel_mode_e'(fixed[8]);
+
+  // Choose the VC whose flit is followed
+  logic [VC_W-1:0] chosen_vc;
+
+  assign chosen_vc = fixed[10:9];
+
+  // Sender model per VC: credits held, open packet, flits stored in the port
+  count_t [NUM_VCS-1:0] sender_q;
+  count_t [NUM_VCS-1:0] stored_q;
+  count_t [NUM_VCS-1:0] debt_q;
+  logic [NUM_VCS-1:0] write_open_q;
+  logic [NUM_VCS-1:0] read_open_q;
+
+  // Links: a head exactly when no packet is open on the VC, the mark on the chosen flit only
+  logic mark_done_q;
+  logic [HALVES-1:0] mark_send;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_link
+    flit_t raw;
+
+    assign raw = {free[4+2*h][FLIT_W-64-1:0], free[3+2*h]};
+    assign link_valid[h] = free[0][16+h];
+    assign link_vc[h] = SPLIT ? {1'(h), free[0][18+h]} : free[0][19:18];
+    assign mark_wish[h] = free[0][20+h];
+    assign rank[h] = free[0][22+RANK_W*h+:RANK_W];
+    assign mark_send[h]  = link_valid[h] && (link_vc[h] == chosen_vc) && !mark_done_q
+        && mark_wish[h];
+
+    always_comb begin
+      link_flit[h]                   = raw;
+      link_flit[h].head              = !write_open_q[link_vc[h]];
+      link_flit[h].payload[MARK_BIT] = mark_send[h];
+    end
+  end
+
+  logic  [NUM_VCS-1:0] credit;
+  logic                flit_valid;
+  flit_t               flit;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bn_inport #(
+      .DEPTH     (DEPTH),
+      .SPLIT     (SPLIT),
+      .CREDIT_REG(CREDIT_REG)
+  ) u_inport (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advertise_i (advertise),
+      .repay_i     (repay),
+      .restart_i   (restart),
+      .node_i      (node),
+      .mode_i      (mode),
+      .sel_i       (sel),
+      .link_valid_i(link_valid),
+      .link_vc_i   (link_vc),
+      .link_flit_i (link_flit),
+      .credit_o    (credit),
+      .out_count_i (out_count),
+      .rank_dst_o  (),
+      .rank_i      (rank),
+      .req_valid_o (),
+      .req_head_o  (),
+      .req_tail_o  (),
+      .req_out_o   (),
+      .grant_i     (grant),
+      .grant_vc_i  (grant_vc),
+      .flit_valid_o(flit_valid),
+      .flit_o      (flit),
+      .wake_o      (),
+      .idle_o      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Writes and reads per VC as the environment sees them
+  logic [NUM_VCS-1:0] write;
+  logic [NUM_VCS-1:0] read;
+  logic [NUM_VCS-1:0] write_tail;
+  logic               write_mark;
+
+  always_comb begin
+    write = '0;
+    write_tail = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      if (link_valid[h]) begin
+        write[link_vc[h]] = 1'b1;
+        write_tail[link_vc[h]] = link_flit[h].tail;
+      end
+    end
+    write_mark = mark_send != '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      read[v] = grant && (grant_vc == VC_W'(v));
+    end
+  end
+
+  // Environment rules
+  // A sender sends only with a credit, goes down only with the port empty and between packets,
+  // and a down sender gets no credit. The allocator grants only a VC with a flit.
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      if (link_valid[h]) begin
+        assume (sender_q[link_vc[h]] != '0);
+        assume (!restart[link_vc[h]]);
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (restart[v]) begin
+        assume ((stored_q[v] == '0) && !write_open_q[v] && !read_open_q[v]);
+        assume (!advertise[v] && !repay[v]);
+      end
+    end
+    if (grant) assume (u_inport.req_valid_o[grant_vc]);
+    if (!rst_n) assume (link_valid == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (!rst_n || restart[v]) begin
+        sender_q[v] <= '0;
+        debt_q[v]   <= count_t'(DEPTH);
+      end else begin
+        sender_q[v] <= sender_q[v] + count_t'(credit[v]) - count_t'(write[v]);
+        debt_q[v]   <= debt_q[v] + count_t'(read[v]) - count_t'(credit[v]);
+      end
+
+      if (!rst_n) begin
+        stored_q[v] <= '0;
+        write_open_q[v] <= 1'b0;
+        read_open_q[v] <= 1'b0;
+      end else begin
+        stored_q[v] <= stored_q[v] + count_t'(write[v]) - count_t'(read[v]);
+        if (write[v]) write_open_q[v] <= !write_tail[v];
+        if (read[v]) read_open_q[v] <= !u_inport.req_tail_o[v];
+      end
+    end
+  end
+
+  // Follow the marked flit: the flits of its VC ahead of it, then its exit at S2
+  logic   tracked_q;
+  count_t ahead_q;
+  count_t ahead_at_mark_q;
+  logic   mark_head_q;
+  logic   mark_tail_q;
+  logic   exit_valid_q;
+  logic   exit_mark_q;
+  logic   exit_head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_done_q <= 1'b0;
+      tracked_q <= 1'b0;
+      ahead_q <= '0;
+    end else if (write_mark) begin
+      mark_done_q <= 1'b1;
+      tracked_q <= 1'b1;
+      ahead_q <= stored_q[chosen_vc] - count_t'(read[chosen_vc]);
+      ahead_at_mark_q <= stored_q[chosen_vc] - count_t'(read[chosen_vc]);
+      mark_head_q <= !write_open_q[chosen_vc];
+      mark_tail_q <= write_tail[chosen_vc];
+    end else if (tracked_q && read[chosen_vc]) begin
+      if (ahead_q == '0) tracked_q <= 1'b0;
+      else ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exit_valid_q <= 1'b0;
+    end else begin
+      exit_valid_q <= grant;
+    end
+    exit_mark_q <= tracked_q && read[chosen_vc] && (ahead_q == '0);
+    exit_head_q <= u_inport.req_head_o[grant_vc];
+  end
+
+  // Slot of a VC at a distance from its read pointer
+  function automatic addr_t vc_base(input int unsigned vc);
+    return addr_t'((vc % HALF_VCS) * DEPTH);
+  endfunction
+
+  function automatic int unsigned half_of(input int unsigned vc);
+    return SPLIT ? vc / HALF_VCS : 0;
+  endfunction
+
+  // Per-VC invariants
+  logic [NUM_VCS-1:0] slots_conserved;
+  logic [NUM_VCS-1:0] credits_match_reads;
+  logic [NUM_VCS-1:0] stored_match;
+  logic [NUM_VCS-1:0] pointers_in_range;
+  logic [NUM_VCS-1:0] pointers_apart;
+  logic [NUM_VCS-1:0] empty_between_packets;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    localparam addr_t BASE = vc_base(v);
+    localparam addr_t LAST = BASE + addr_t'(DEPTH - 1);
+
+    count_t in_flight;
+    count_t count;
+    count_t owed;
+    count_t distance;
+    addr_t  wr_ptr;
+    addr_t  rd_ptr;
+
+    assign count = count_t'(u_inport.count_q[v]);
+    assign owed = count_t'(u_inport.owed_q[v]);
+    assign in_flight = CREDIT_REG ? count_t'(u_inport.credit_q[v]) : '0;
+    assign wr_ptr = u_inport.wr_ptr_q[v];
+    assign rd_ptr = u_inport.rd_ptr_q[v];
+    assign distance  = (wr_ptr >= rd_ptr) ? count_t'(wr_ptr - rd_ptr)
+        : count_t'(wr_ptr + addr_t'(DEPTH) - rd_ptr);
+
+    assign slots_conserved[v] = (32'(sender_q[v]) + 32'(count) + 32'(owed) + 32'(in_flight)
+        == DEPTH) && (sender_q[v] <= count_t'(DEPTH)) && (owed <= count_t'(DEPTH));
+    assign credits_match_reads[v] = (32'(debt_q[v]) == 32'(owed) + 32'(in_flight))
+        && (!credit[v] || (debt_q[v] != '0) || read[v]);
+    assign stored_match[v] = stored_q[v] == count;
+    assign pointers_in_range[v] = (wr_ptr >= BASE) && (wr_ptr <= LAST) && (rd_ptr >= BASE)
+        && (rd_ptr <= LAST);
+    assign pointers_apart[v] = (count <= count_t'(DEPTH))
+        && (distance == ((count == count_t'(DEPTH)) ? '0 : count));
+    assign empty_between_packets[v] = (count != '0) || (read_open_q[v] == write_open_q[v]);
+  end
+
+  // Per-slot invariants
+  logic [HALVES-1:0][ARRAY_DEPTH-1:0] mark_only_tracked;
+  logic [HALVES-1:0][ARRAY_DEPTH-1:0] tracked_in_slot;
+  logic [HALVES-1:0][ARRAY_DEPTH-1:0] flags_match;
+  logic [HALVES-1:0][ARRAY_DEPTH-1:0] packets_whole;
+  logic [HALVES-1:0][ARRAY_DEPTH-1:0] front_matches;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar s = 0; s < ARRAY_DEPTH; s++) begin : g_slot
+      localparam int unsigned V = h * HALF_VCS + s / DEPTH;
+      localparam int unsigned REL = s % DEPTH;
+      localparam addr_t NEXT = addr_t'((s / DEPTH) * DEPTH + (REL + 1) % DEPTH);
+
+      flit_t  stored;
+      count_t rd_rel;
+      count_t offset;
+      count_t count;
+      logic   occupied;
+      logic   is_tracked;
+      logic   head;
+      logic   tail;
+
+      assign stored = u_inport.g_ram[h].u_ram.g_flops.mem[s];
+      assign head = u_inport.slot_head_q[h][s];
+      assign tail = u_inport.slot_tail_q[h][s];
+      assign count = count_t'(u_inport.count_q[V]);
+      assign rd_rel = count_t'(u_inport.rd_ptr_q[V] - vc_base(V));
+      assign offset     = (count_t'(REL) >= rd_rel) ? count_t'(REL) - rd_rel
+          : count_t'(REL) + count_t'(DEPTH) - rd_rel;
+      assign occupied = offset < count;
+      assign is_tracked = tracked_q && (chosen_vc == VC_W'(V)) && (offset == ahead_q);
+
+      assign mark_only_tracked[h][s] = !occupied || !stored.payload[MARK_BIT] || is_tracked;
+      assign tracked_in_slot[h][s] = !is_tracked || (occupied && stored.payload[MARK_BIT]
+          && (stored.head == mark_head_q) && (stored.tail == mark_tail_q));
+      assign flags_match[h][s] = !occupied || ((stored.head == head) && (stored.tail == tail));
+      assign packets_whole[h][s] = !occupied
+          || ((offset != '0) || (head == !read_open_q[V]))
+          && ((offset + 1'b1 != count) || (tail == !write_open_q[V]))
+          && ((offset + 1'b1 == count) || (tail == u_inport.slot_head_q[h][NEXT]));
+      assign front_matches[h][s] = !occupied || (offset != '0)
+          || ((u_inport.front_head_q[V] == head) && (u_inport.front_tail_q[V] == tail));
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      inport_slots_conserved : assert (&slots_conserved);
+      inport_credits_match_reads : assert (&credits_match_reads);
+      inport_stored_match : assert (&stored_match);
+      inport_pointers_in_range : assert (&pointers_in_range);
+      inport_pointers_apart : assert (&pointers_apart);
+      inport_empty_between_packets : assert (&empty_between_packets);
+      inport_mark_only_tracked : assert (&mark_only_tracked);
+      inport_tracked_in_slot : assert (&tracked_in_slot);
+      inport_flags_match : assert (&flags_match);
+      inport_packets_whole : assert (&packets_whole);
+      inport_front_matches : assert (&front_matches);
+      inport_tracked_ahead : assert (!tracked_q || (ahead_q < stored_q[chosen_vc]));
+      inport_mark_once : assert (!tracked_q || mark_done_q);
+
+      // Every grant leaves at S2 with its own head flag, the marked flit exactly once in order
+      inport_exit : assert (flit_valid == exit_valid_q);
+      inport_exit_mark : assert (!flit_valid || (flit.payload[MARK_BIT] == exit_mark_q));
+      inport_exit_head : assert (!flit_valid || (flit.head == exit_head_q));
+      inport_exit_tracked :
+      assert (!flit_valid || !exit_mark_q
+          || ((flit.head == mark_head_q) && (flit.tail == mark_tail_q)));
+      inport_read_order :
+      assert (!grant || (u_inport.req_head_o[grant_vc] == !read_open_q[grant_vc]));
+
+      inport_cover_exit_behind : cover (flit_valid && exit_mark_q && (ahead_at_mark_q >= 2));
+      inport_cover_full : cover (u_inport.count_q[chosen_vc] == CREDIT_W'(DEPTH));
+      inport_cover_restart : cover (restart[chosen_vc] && mark_done_q && !tracked_q);
+    end
+  end
+
+endmodule

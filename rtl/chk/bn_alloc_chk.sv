@@ -3,26 +3,32 @@
 module bn_alloc_chk
   import bn_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] req_valid_i,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] req_head_i,
-    input port_e [NUM_PORTS-1:0][    NUM_VCS-1:0] req_out_i,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] out_free_i,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] out_credit_i,
-    input logic  [NUM_PORTS-1:0]                  in_grant_o,
-    input logic  [NUM_PORTS-1:0][       VC_W-1:0] in_grant_vc_o,
-    input logic  [NUM_PORTS-1:0]                  out_grant_o,
-    input port_e [NUM_PORTS-1:0]                  out_grant_in_o,
-    input logic  [NUM_PORTS-1:0][       VC_W-1:0] out_grant_vc_o,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] out_alloc_o,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] active_q,
-    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0] sa_pick,
-    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0] sa_out_pick,
-    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0] va_grant_write,
-    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0] va_grant_read,
-    input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0] va_grant_rsp
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           req_valid_i,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           req_head_i,
+    input port_e [NUM_PORTS-1:0][    NUM_VCS-1:0]           req_out_i,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           out_free_i,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           out_credit_i,
+    input logic  [NUM_PORTS-1:0]                            in_grant_o,
+    input logic  [NUM_PORTS-1:0][       VC_W-1:0]           in_grant_vc_o,
+    input logic  [NUM_PORTS-1:0]                            out_grant_o,
+    input port_e [NUM_PORTS-1:0]                            out_grant_in_o,
+    input logic  [NUM_PORTS-1:0][       VC_W-1:0]           out_grant_vc_o,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           out_alloc_o,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           active_q,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0][VC_W-1:0] out_vc_q,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           sa_pick,
+    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           sa_out_pick,
+    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           va_grant_write,
+    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           va_grant_read,
+    input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           va_grant_rsp,
+    input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           va_req_rsp,
+    input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           rsp_mask_q
 );
+
+  localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
+  localparam int unsigned WAIT_W = 4;
 
   // Outputs granted to each input
   logic [NUM_PORTS-1:0][3:0] grants_per_input;
@@ -56,6 +62,12 @@ module bn_alloc_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           (req_valid_i[i][v] && !req_head_i[i][v]) |-> active_q[i][v])
       else $error("bn_alloc_chk %m: input %0d VC %0d body flit without an output VC", i, v);
+
+      // An owned output VC is of the input VC's own kind, and a request VC keeps its number
+      a_owned_class :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          active_q[i][v] |-> ((v >= VC_RSP0) ? out_vc_q[i][v][1] : (out_vc_q[i][v] == VC_W'(v))))
+      else $error("bn_alloc_chk %m: input %0d VC %0d owns output VC %0d", i, v, out_vc_q[i][v]);
     end
   end
 
@@ -142,26 +154,88 @@ module bn_alloc_chk
     end
   end
 
+  // Response VC allocation wait
+  // Each response VC arbiter advances past its winner in every cycle with a request, so a
+  // response VC that keeps asking one output loses at most once to each requester ranked ahead
+  // of it. Its run of lost cycles plus its rank therefore stays below the 14 requesters.
+  for (genvar r = 0; r < RSP_REQS; r++) begin : g_rsp_wait
+    logic [NUM_PORTS-1:0] asks;
+    logic [NUM_PORTS-1:0] wins;
+    logic [NUM_PORTS-1:0][WAIT_W-1:0] rank;
+    logic [WAIT_W-1:0] wait_q;
+    logic [PORT_W-1:0] wait_out_q;
+
+    always_comb begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        asks[o] = va_req_rsp[o][r];
+        wins[o] = va_grant_rsp[o][r];
+        rank[o] = '0;
+        for (int a = 0; a < RSP_REQS; a++) begin
+          if ((a != r) && ((rsp_mask_q[o][a] && !rsp_mask_q[o][r])
+              || ((rsp_mask_q[o][a] == rsp_mask_q[o][r]) && (a < r)))) begin
+            rank[o] = rank[o] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+        wait_out_q <= '0;
+      end else if ((asks != '0) && (wins == '0)) begin
+        if (!asks[wait_out_q] || (wait_q == '0)) begin
+          wait_q <= WAIT_W'(1);
+        end else if (wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+        wait_out_q <= req_out_i[r/2][2+r%2];
+      end else begin
+        wait_q <= '0;
+      end
+    end
+
+    a_rsp_wait_ranked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wait_q != '0) |-> ((32'(wait_q) + 32'(rank[wait_out_q])) <= RSP_REQS - 1))
+    else $error("bn_alloc_chk %m: response requester %0d waited %0d cycles", r, wait_q);
+
+    a_rsp_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= RSP_REQS - 1)
+    else $error("bn_alloc_chk %m: response requester %0d waited %0d cycles", r, wait_q);
+  end
+
 endmodule
 
 bind bn_alloc bn_alloc_chk u_bn_alloc_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .req_valid_i   (req_valid_i),
-    .req_head_i    (req_head_i),
-    .req_out_i     (req_out_i),
-    .out_free_i    (out_free_i),
-    .out_credit_i  (out_credit_i),
-    .in_grant_o    (in_grant_o),
-    .in_grant_vc_o (in_grant_vc_o),
-    .out_grant_o   (out_grant_o),
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid_i(req_valid_i),
+    .req_head_i(req_head_i),
+    .req_out_i(req_out_i),
+    .out_free_i(out_free_i),
+    .out_credit_i(out_credit_i),
+    .in_grant_o(in_grant_o),
+    .in_grant_vc_o(in_grant_vc_o),
+    .out_grant_o(out_grant_o),
     .out_grant_in_o(out_grant_in_o),
     .out_grant_vc_o(out_grant_vc_o),
-    .out_alloc_o   (out_alloc_o),
-    .active_q      (active_q),
-    .sa_pick       (sa_pick),
-    .sa_out_pick   (sa_out_pick),
+    .out_alloc_o(out_alloc_o),
+    .active_q(active_q),
+    .out_vc_q(out_vc_q),
+    .sa_pick(sa_pick),
+    .sa_out_pick(sa_out_pick),
     .va_grant_write(va_grant_write),
-    .va_grant_read (va_grant_read),
-    .va_grant_rsp  (va_grant_rsp)
+    .va_grant_read(va_grant_read),
+    .va_grant_rsp(va_grant_rsp),
+    .va_req_rsp(va_req_rsp),
+    .rsp_mask_q({
+      g_va[6].u_rsp.mask_q,
+      g_va[5].u_rsp.mask_q,
+      g_va[4].u_rsp.mask_q,
+      g_va[3].u_rsp.mask_q,
+      g_va[2].u_rsp.mask_q,
+      g_va[1].u_rsp.mask_q,
+      g_va[0].u_rsp.mask_q
+    })
 );

@@ -163,6 +163,22 @@ module bn_fv_inport
     end
   end
 
+  // Credits and restarts as the sender sees them
+  // The vertical form drives only its owed flags, and the router adds the slot that S1 frees. It
+  // ignores restart, because the vertical link lends the slots to the far sender itself.
+  logic [NUM_VCS-1:0] credit_seen;
+  logic [NUM_VCS-1:0] restart_seen;
+
+  assign credit_seen  = CREDIT_REG ? credit : ({NUM_VCS{rst_n}} & (credit | read));
+  assign restart_seen = CREDIT_REG ? restart : '0;
+
+  // Mark the cycles after the first one out of reset, when the owed flags have settled
+  logic settled_q;
+
+  always_ff @(posedge clk) begin
+    settled_q <= rst_n;
+  end
+
   // Environment rules
   // A sender sends only with a credit, goes down only with the port empty and between packets,
   // and a down sender gets no credit. The allocator grants only a VC with a flit.
@@ -170,11 +186,11 @@ module bn_fv_inport
     for (int h = 0; h < HALVES; h++) begin
       if (link_valid[h]) begin
         assume (sender_q[link_vc[h]] != '0);
-        assume (!restart[link_vc[h]]);
+        assume (!restart_seen[link_vc[h]]);
       end
     end
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (restart[v]) begin
+      if (restart_seen[v]) begin
         assume ((stored_q[v] == '0) && !write_open_q[v] && !read_open_q[v]);
         assume (!advertise[v] && !repay[v]);
       end
@@ -185,12 +201,12 @@ module bn_fv_inport
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (!rst_n || restart[v]) begin
+      if (!rst_n || restart_seen[v]) begin
         sender_q[v] <= '0;
         debt_q[v]   <= count_t'(DEPTH);
       end else begin
-        sender_q[v] <= sender_q[v] + count_t'(credit[v]) - count_t'(write[v]);
-        debt_q[v]   <= debt_q[v] + count_t'(read[v]) - count_t'(credit[v]);
+        sender_q[v] <= sender_q[v] + count_t'(credit_seen[v]) - count_t'(write[v]);
+        debt_q[v]   <= debt_q[v] + count_t'(read[v]) - count_t'(credit_seen[v]);
       end
 
       if (!rst_n) begin
@@ -259,6 +275,7 @@ module bn_fv_inport
   logic [NUM_VCS-1:0] pointers_in_range;
   logic [NUM_VCS-1:0] pointers_apart;
   logic [NUM_VCS-1:0] empty_between_packets;
+  logic [NUM_VCS-1:0] owed_flag;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     localparam addr_t BASE = vc_base(v);
@@ -282,12 +299,13 @@ module bn_fv_inport
     assign slots_conserved[v] = (32'(sender_q[v]) + 32'(count) + 32'(owed) + 32'(in_flight)
         == DEPTH) && (sender_q[v] <= count_t'(DEPTH)) && (owed <= count_t'(DEPTH));
     assign credits_match_reads[v] = (32'(debt_q[v]) == 32'(owed) + 32'(in_flight))
-        && (!credit[v] || (debt_q[v] != '0) || read[v]);
+        && (!credit_seen[v] || (debt_q[v] != '0) || read[v]);
     assign stored_match[v] = stored_q[v] == count;
     assign pointers_in_range[v] = (wr_ptr >= BASE) && (wr_ptr <= LAST) && (rd_ptr >= BASE)
         && (rd_ptr <= LAST);
     assign pointers_apart[v] = (count <= count_t'(DEPTH))
         && (distance == ((count == count_t'(DEPTH)) ? '0 : count));
+    assign owed_flag[v] = CREDIT_REG || !settled_q || (credit[v] == (owed != '0));
     assign empty_between_packets[v] = (count != '0) || (read_open_q[v] == write_open_q[v]);
   end
 
@@ -345,6 +363,7 @@ module bn_fv_inport
       inport_pointers_in_range : assert (&pointers_in_range);
       inport_pointers_apart : assert (&pointers_apart);
       inport_empty_between_packets : assert (&empty_between_packets);
+      inport_owed_flag : assert (&owed_flag);
       inport_mark_only_tracked : assert (&mark_only_tracked);
       inport_tracked_in_slot : assert (&tracked_in_slot);
       inport_flags_match : assert (&flags_match);
@@ -365,7 +384,8 @@ module bn_fv_inport
 
       inport_cover_exit_behind : cover (flit_valid && exit_mark_q && (ahead_at_mark_q >= 2));
       inport_cover_full : cover (u_inport.count_q[chosen_vc] == CREDIT_W'(DEPTH));
-      inport_cover_restart : cover (restart[chosen_vc] && mark_done_q && !tracked_q);
+      inport_cover_restart :
+      cover ((!CREDIT_REG || restart[chosen_vc]) && mark_done_q && !tracked_q);
     end
   end
 

@@ -73,63 +73,54 @@ module bn_fv_alloc
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  // Choose one response VC of one input to follow
+  // Choose one response VC of one input, and one output it may ask, to follow
   logic [63:0] chosen_free;
   logic [PORT_W-1:0] chosen_in;
   logic [VC_W-1:0] chosen_vc;
   logic [$clog2(RSP_REQS)-1:0] chosen_index;
+  logic [PORT_W-1:0] chosen_out;
 
   bn_fv_anyconst u_chosen (.value(chosen_free));
 
   assign chosen_in    = chosen_free[2:0];
   assign chosen_vc    = {1'b1, chosen_free[3]};
   assign chosen_index = {chosen_in, chosen_free[3]};
+  assign chosen_out   = chosen_free[6:4];
 
-  // Rank of the chosen VC in each response VC arbiter: the requesters that beat it
-  logic [NUM_PORTS-1:0][WAIT_W-1:0] rank;
+  // Rank of the chosen VC in the chosen output's response VC arbiter: the requesters that beat it
+  logic [NUM_PORTS-1:0][RSP_REQS-1:0] masks;
+  logic [RSP_REQS-1:0] mask;
+  logic [WAIT_W-1:0] rank;
 
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_rank
-    logic [RSP_REQS-1:0] mask;
-
-    assign mask = u_alloc.g_va[o].u_rsp.mask_q;
-
-    always_comb begin
-      rank[o] = '0;
-      for (int a = 0; a < RSP_REQS; a++) begin
-        if ((a != chosen_index) && ((mask[a] && !mask[chosen_index])
-            || ((mask[a] == mask[chosen_index]) && (a < chosen_index)))) begin
-          rank[o] = rank[o] + 1'b1;
-        end
-      end
-    end
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_mask
+    assign masks[o] = u_alloc.g_va[o].u_rsp.mask_q;
   end
 
-  // Count the cycles the chosen VC asks one output for a VC and loses
-  logic [NUM_PORTS-1:0] asks;
-  logic [NUM_PORTS-1:0] wins;
-  logic [WAIT_W-1:0] wait_q;
-  logic [PORT_W-1:0] wait_out_q;
+  assign mask = masks[chosen_out];
 
   always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      asks[o] = u_alloc.va_req_rsp[o][chosen_index];
-      wins[o] = u_alloc.va_grant_rsp[o][chosen_index];
+    rank = '0;
+    for (int a = 0; a < RSP_REQS; a++) begin
+      if ((a != chosen_index) && ((mask[a] && !mask[chosen_index])
+          || ((mask[a] == mask[chosen_index]) && (a < chosen_index)))) begin
+        rank = rank + 1'b1;
+      end
     end
   end
 
+  // Count the cycles in a row that the chosen VC asks the chosen output for a VC and loses
+  logic asks;
+  logic wins;
+  logic [WAIT_W-1:0] wait_q;
+
+  assign asks = u_alloc.va_req_rsp[chosen_out][chosen_index];
+  assign wins = u_alloc.va_grant_rsp[chosen_out][chosen_index];
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !asks || wins) begin
       wait_q <= '0;
-      wait_out_q <= '0;
-    end else if ((asks != '0) && (wins == '0)) begin
-      if (!asks[wait_out_q] || (wait_q == '0)) begin
-        wait_q <= WAIT_W'(1);
-      end else if (wait_q != '1) begin
-        wait_q <= wait_q + 1'b1;
-      end
-      wait_out_q <= req_out[chosen_in][chosen_vc];
-    end else begin
-      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
     end
   end
 
@@ -198,11 +189,11 @@ module bn_fv_alloc
 
   logic wait_ranked;
 
-  assign wait_ranked = (wait_q == '0)
-      || ((32'(wait_q) + 32'(rank[wait_out_q]) <= RSP_REQS - 1) && (wait_out_q < NUM_PORTS));
+  assign wait_ranked = (wait_q == '0) || (32'(wait_q) + 32'(rank) <= RSP_REQS - 1);
 
   always_comb begin
     assume (chosen_in < NUM_PORTS);
+    assume (chosen_out < NUM_PORTS);
 
     if (rst_n) begin
       alloc_one_grant_per_input : assert (&one_grant_per_input);
@@ -218,7 +209,7 @@ module bn_fv_alloc
       alloc_rsp_wait_ranked : assert (wait_ranked);
       alloc_rsp_wait_bound : assert (wait_q <= RSP_REQS - 1);
 
-      alloc_cover_rsp_won_late : cover ((wins != '0) && (wait_q >= 3));
+      alloc_cover_rsp_won_late : cover (wins && (wait_q >= 3));
       alloc_cover_rsp_moved :
       cover (in_grant[chosen_in] && (in_grant_vc[chosen_in] == chosen_vc)
           && u_alloc.active_q[chosen_in][chosen_vc]);

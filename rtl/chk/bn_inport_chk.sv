@@ -18,6 +18,7 @@ module bn_inport_chk
     input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] count_q,
     input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q,
     input logic  [NUM_VCS-1:0]                  credit_q,
+    input logic  [NUM_VCS-1:0]                  credit_o,
     input logic  [NUM_VCS-1:0]                  front_head_q,
     input logic  [NUM_VCS-1:0]                  front_tail_q,
     input logic  [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_head_q,
@@ -34,7 +35,16 @@ module bn_inport_chk
     input flit_t [ HALVES-1:0]                  link_flit_i
 );
 
-  typedef logic [ADDR_W-1:0] addr_t;
+  // Mark the cycles after the first one out of reset
+  logic settled_q;
+
+  always_ff @(posedge clk) begin
+    settled_q <= rst_n;
+  end
+
+  // Only the vertical form reads its credit output
+  logic unused_credit;
+  assign unused_credit = CREDIT_REG && ^{credit_o, settled_q};
 
   // Read-side and write-side packet state per VC
   logic [NUM_VCS-1:0] read_open_q;
@@ -108,13 +118,12 @@ module bn_inport_chk
       );
 
     // Keep both pointers inside the VC's own slots
-    localparam addr_t BASE = addr_t'((v % HALF_VCS) * DEPTH);
-    localparam addr_t LAST = BASE + addr_t'(DEPTH - 1);
+    // The offsets are unsigned, so a pointer below the VC's base also lands past its depth.
+    localparam int unsigned BASE = (v % HALF_VCS) * DEPTH;
 
     a_pointer_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (wr_ptr_q[v] >= BASE) && (wr_ptr_q[v] <= LAST) && (rd_ptr_q[v] >= BASE)
-        && (rd_ptr_q[v] <= LAST))
+        ((32'(wr_ptr_q[v]) - BASE) < DEPTH) && ((32'(rd_ptr_q[v]) - BASE) < DEPTH))
     else $error("bn_inport_chk %m: VC %0d pointer outside its slots", v);
 
     // Count every slot once: occupied, owed or on its way back
@@ -122,6 +131,14 @@ module bn_inport_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         (32'(count_q[v]) + 32'(owed_q[v]) + (CREDIT_REG ? 32'(credit_q[v]) : 0)) <= DEPTH)
     else $error("bn_inport_chk %m: VC %0d holds more slots than its depth", v);
+
+    // The vertical form's credit output flags owed slots from the second cycle after reset
+    if (!CREDIT_REG) begin : g_owed_flag
+      a_owed_flag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          settled_q |-> (credit_o[v] == (owed_q[v] != '0)))
+      else $error("bn_inport_chk %m: VC %0d owed flag disagrees with %0d owed", v, owed_q[v]);
+    end
 
     // An empty VC lies between packets on both sides
     a_empty_between_packets :
@@ -190,6 +207,7 @@ bind bn_inport bn_inport_chk #(
     .count_q     (count_q),
     .owed_q      (owed_q),
     .credit_q    (credit_q),
+    .credit_o    (credit_o),
     .front_head_q(front_head_q),
     .front_tail_q(front_tail_q),
     .slot_head_q (slot_head_q),

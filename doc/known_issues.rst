@@ -240,7 +240,9 @@ Weaknesses found and not yet fixed
    * - Item
      - Reason and effect
    * - Depth of the formal proofs
-     - Every proof is bounded. ``abc pdr`` did not close the FIFO
+     - The unit proofs of the input port, the allocator and the route
+       function are unbounded (Verification Plan, section Unit proofs).
+       Every other proof is bounded. ``abc pdr`` did not close the FIFO
        occupancy on the link pair in 20 minutes (it reached frame 49) and
        stalled at frame 3 on the router, and no strengthening invariant set
        was found for k-induction. The router proof (any of the eight nodes)
@@ -253,6 +255,19 @@ Weaknesses found and not yet fixed
        flits that enter in the first cycles of traffic. A fault that needs
        fuller buffers, longer packets or more cycles is outside every
        depth.
+   * - Switch allocation wait in the allocator proof
+     - The allocator unit proof bounds the wait of a response VC for an
+       output VC at 14 cycles, but not the wait from that VC grant to the
+       switch grant, which depends on the credits and routes of the other
+       input VCs. Only the bounded router proof and the simulation check
+       ``rsp_progress`` cover that stage.
+   * - Scope of the input port proofs
+     - The proofs leave out the route fields that the port writes into a
+       head (``adm`` and ``pick``) and its choice of output. They take a
+       sender restart only while the VC is empty and between packets, which
+       is the sender's rule and is not proved here. The array is the flop
+       model behind ``bn_ram_1r1w``, not the macros used under
+       ``BN_ASAP7``.
    * - Response progress across the mesh
      - The per-hop progress bounds assume that the receiver returns each
        response credit in the next cycle. A router input returns it only

@@ -2730,13 +2730,13 @@ Formal proofs
 ``make formal-full`` runs the longer list in ``dv/formal/proofs_full.txt``
 the same way, outside CI. Each prints one line per proof as it starts and
 ends, then a result line per proof (``PASS`` with its depth, or
-``unbounded`` for a proof by ``abc pdr``, and its run time, ``FAILED``
+``unbounded`` for a proof in ``prove`` mode, and its run time, ``FAILED``
 with the first failed assertion, or ``KNOWN`` for a proof listed in
 ``dv/known_failing.txt``), and ends with ``N passed, N failed``. A failed
 assertion, an unreached cover statement, an error, an undecided result and
 a time-out all fail the target. It stops at once if ``sby``, ``yosys``,
-``yosys-smtbmc``, ``yosys-abc`` or ``yices-smt2`` is missing. ``make ci``
-runs ``make formal`` beside the other targets.
+``yosys-smtbmc``, ``yosys-abc``, ``yices-smt2`` or ``bitwuzla`` is
+missing. ``make ci`` runs ``make formal`` beside the other targets.
 
 Harnesses
 ~~~~~~~~~
@@ -3150,6 +3150,335 @@ not run to a useful depth, because the drifting harness takes minutes per
 step past step 50. The largest occupancy found is therefore 6 entries, and
 cover point CP-LK-05 asks for it. The FIFO keeps its eight entries, for
 the reasons given in the Design Document (section Cost network).
+
+Unit proofs
+~~~~~~~~~~~
+
+The input port, the allocator and the route function are each proved alone
+and without a depth bound, in SymbiYosys ``prove`` mode (k-induction). A
+unit's neighbors are replaced by free inputs restricted to the rules that
+those neighbors keep at the unit's ports. Every strengthening invariant that
+the induction needs is itself an assertion of the proof, so it holds from
+reset on like any other property. An invariant over the unit's own state is
+also a concurrent assertion in the unit's bound checker
+(``rtl/chk/bn_inport_chk.sv``, ``rtl/chk/bn_alloc_chk.sv``) and runs in every
+simulation that contains the unit. The formal forms are immediate
+assertions of one expression each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Harness
+     - File and tasks
+     - Design under proof
+   * - ``bn_fv_inport``
+     - ``inport.sby``: ``horiz_prove``, ``vert_prove``, ``local_prove`` and
+       a ``_cover`` task for each
+     - One ``bn_inport`` in each of its three tile forms: horizontal
+       (``DEPTH`` 5), vertical (``DEPTH`` 8, ``CREDIT_REG`` 0) and the split
+       Local input (``SPLIT`` 1)
+   * - ``bn_fv_alloc``
+     - ``alloc.sby``: ``prove``, ``cover``
+     - One ``bn_alloc`` with every input free in every step
+   * - ``bn_fv_route``
+     - ``route.sby``: ``prove``
+     - ``bn_route`` against a routing model written from the Interface
+       Specification (section Routing)
+
+Clock gates
+^^^^^^^^^^^
+
+The input port and allocator proofs run with ``multiclock on`` and the
+library's own clock gate (``rtl/lib/bn_clk_gate.sv``), as the router and
+link pair proofs do, and no formal model of the gate is used. The clock
+toggles in every solver step, so a cycle takes two steps. Yosys turns the
+gate's latch into a register that follows the enable while the clock is low
+and holds while it is high. The gated clock therefore rises exactly at a
+rising edge of the clock whose low phase ended with the enable high, and a
+gated register then samples the values of that same low phase, as the
+silicon does. Because the proof runs the gate's own RTL rather than a
+model, an enable that misses a needed edge fails a property instead of
+being abstracted away. The cost is twice the steps for the same number of
+cycles.
+Free inputs may change in every step, but every register samples only the
+values of the step before a rising edge.
+
+Input port
+^^^^^^^^^^
+
+The harness stands in for the sender and the allocator:
+
+* The sender keeps its credits per VC (credits received less flits sent)
+  and sends on a VC only with a credit. A flit is a head exactly when no
+  packet is open on its VC. Tails are free, so packets have any length.
+* On the split Local input each half carries only the VCs of its own
+  class.
+* ``restart_i`` (sender down) is raised only while the VC is empty and
+  between packets on both sides, never together with ``advertise_i`` or
+  ``repay_i`` and never with a flit on that VC. The sender then loses its
+  credits.
+* The vertical form drives only a flag per VC that slots are owed, and the
+  router adds the slot that S1 frees (Design Guide). Its sender
+  therefore receives a credit in every cycle with the flag set or a read of
+  that VC, and the form ignores ``restart_i``, ``advertise_i`` and
+  ``repay_i``.
+* The allocator grants only a VC that has a flit.
+* ``advertise_i`` and ``repay_i`` are otherwise free. The node, routing
+  mode and selection mode are free constants, and the output credit counts
+  and ranks are free in every step. They steer only the output that is
+  chosen, and no property below depends on it.
+* One flit on one VC (both free) carries a mark in payload bit 25
+  (``hdr.tag[0]`` on a head). The harness counts the flits of that VC
+  ahead of it and records its head and tail bits. Because the choice is
+  free, a property of the marked flit holds for every flit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Property
+     - Rule
+     - Concurrent SVA in simulation
+   * - ``inport_slots_conserved``
+     - Per VC, the sender's credits, the occupied slots, the owed slots and
+       a credit in the return register add up to the depth, and neither the
+       sender's credits nor the owed slots exceed it.
+     - ``a_slot_total`` and ``a_count_max`` (``bn_inport_chk``), and
+       ``a_credit_conserved`` (``bn_credit_chk``) with the real sender
+   * - ``inport_credits_match_reads``
+     - Since reset or the last restart, the depth plus the flits read less
+       the credits returned equals the owed slots plus a credit in the
+       return register, and no credit leaves while none is owed.
+     - ``a_credit_conserved``
+   * - ``inport_owed_flag``
+     - In the vertical form, from the second cycle after reset, the credit
+       output of a VC is set exactly while slots are owed.
+     - ``a_owed_flag``
+   * - ``inport_stored_match``
+     - The occupied count equals the flits written less the flits read.
+     - ``a_no_overflow``, ``a_no_underflow``
+   * - ``inport_pointers_in_range``, ``inport_pointers_apart``
+     - Both pointers stay within the VC's own slots, and their distance is
+       the occupied count.
+     - ``a_pointer_range``, ``a_pointer_distance``
+   * - ``inport_empty_between_packets``
+     - An empty VC has the same packet state on its write and read sides.
+     - ``a_empty_between_packets``
+   * - ``inport_packets_whole``, ``inport_front_matches``
+     - The head and tail flags of the occupied slots form whole packets in
+       write order, and the front registers copy the oldest slot.
+     - ``a_oldest_head``, ``a_newest_tail``, ``a_slot_chain``,
+       ``a_front_copy``
+   * - ``inport_flags_match``
+     - The head and tail bits stored in the array equal the slot flags.
+     - None (storage behind the wrapper)
+   * - ``inport_mark_only_tracked``, ``inport_tracked_in_slot``,
+       ``inport_tracked_ahead``, ``inport_mark_once``
+     - Only the marked flit's slot holds the mark, at the recorded distance
+       from the read pointer, with its own head and tail bits.
+     - None (the mark exists only in the harness)
+   * - ``inport_exit``
+     - A flit leaves at S2 exactly one cycle after every grant.
+     - None
+   * - ``inport_exit_mark``, ``inport_exit_tracked``
+     - The leaving flit carries the mark exactly when the marked flit's VC is
+       granted with no flit ahead of it, and then has its own head and tail
+       bits. The flit is therefore never lost, duplicated or passed by a
+       later flit of its VC.
+     - None
+   * - ``inport_exit_head``, ``inport_read_order``
+     - A leaving flit has the head bit that the allocator saw, and a VC
+       starts a packet only after the last one ended. With the order above,
+       no packet is interleaved with another on its VC.
+     - ``a_read_head_first``
+
+The invariants on the array contents are in the harness only, because the
+checker cannot see behind the storage wrapper (a macro under
+``BN_ASAP7``). The lookahead route fields (``adm`` and ``pick`` of a head)
+and the output selection are not part of these proofs.
+
+Allocator
+^^^^^^^^^
+
+Every request, route, free flag and credit of the allocator is free in every
+step, so the proof holds for any behavior of the input ports and output
+units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Property
+     - Rule
+     - Concurrent SVA in simulation
+   * - ``alloc_input_onehot``, ``alloc_output_onehot``
+     - The input and output switch arbiters grant one-hot or zero.
+     - ``a_switch_onehot``
+   * - ``alloc_vc_onehot``, ``alloc_vc_column_onehot``
+     - Each VC arbiter grants one-hot or zero, and at most one output grants
+       each input VC.
+     - ``a_vc_onehot``, ``a_vc_column_onehot``
+   * - ``alloc_one_grant_per_input``, ``alloc_grant_has_flit``
+     - An input is granted by at most one output, exactly when it is told so,
+       and only for a VC with a flit.
+     - ``a_one_per_input``, ``a_grant_has_flit``
+   * - ``alloc_grant_credit``
+     - A flit is granted only with a credit on its output VC.
+     - ``a_grant_credit``
+   * - ``alloc_class_isolation``
+     - A request flit leaves on the request VC of its own number and a
+       response flit on a response VC.
+     - ``a_vc_kind``
+   * - ``alloc_vc_class``
+     - An output's REQ0 or REQ1 is allocated only to a write or read
+       request, a response VC only to a response, one at a time, and only
+       while free with a credit.
+     - ``a_alloc_free``
+   * - ``alloc_owned_class``
+     - An input VC that owns an output VC owns one of its own kind, and a
+       request VC one of its own number.
+     - ``a_owned_class``
+   * - ``alloc_rsp_wait_ranked``, ``alloc_rsp_wait_bound``
+     - The response bound below.
+     - ``a_rsp_wait_ranked``, ``a_rsp_wait_bound``
+
+A response VC asks for an output VC when it holds a head, owns no VC, and
+the output it chose has a response VC that is free and holds a credit. A
+response VC that asks one output in 14 cycles in a row is granted an output
+VC in one of them. Each output's response VC arbiter has 14 requesters (two
+per input) and moves its priority past its winner in every cycle with a
+request. The rank of a requester is the number of requesters that its
+arbiter puts ahead of it. Each cycle that the chosen VC loses, the winner was
+ahead of it, so its rank falls by at least one. Its run of lost cycles plus
+its rank therefore never exceeds 13, which is the invariant that the
+induction proves. The harness follows one response VC of one input and one
+output (all three free), and the checker follows every response VC at
+every output. The VC grant holds
+when the switch bid of the same cycle fails, so the flit then bids at the
+high priority level. The wait from the VC grant to the switch grant depends
+on the other inputs and outputs and is not part of this proof (see the
+known-issues list).
+
+Route function
+^^^^^^^^^^^^^^
+
+The node, destination, input port and mode are free constants, so one
+combinational proof covers every combination. The 2-bit coordinates span the
+4x4x4 mesh. A minimal route never leaves the box spanned by its source and
+destination, so the result also holds in every smaller mesh. The model in
+``bn_fv_route`` is written from the specification and shares no code with
+the RTL:
+
+* A direction is minimal when it reduces the distance to the destination,
+  and Local is minimal only at the destination.
+* A turn is legal when no rule forbids it, taken as input port to output
+  port from the table of turn rules (rules 1 and 2, or 4 and 5 in the even
+  planes of balanced mode, and rule 3 in every plane).
+* An arrival is live when the destination can still be reached over minimal
+  legal hops. Ten rounds of relaxation over the 64 nodes and 7 input ports
+  find every live arrival, because a minimal path has at most 9 hops.
+* The expected set is {Local} at the destination, the dimension-order
+  direction in XYZ mode, and otherwise every minimal direction whose turn is
+  legal and whose next router is live.
+
+The proof domain is every arrival that routing can produce: from Local, or
+over a minimal hop into a live router.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Rule
+   * - ``route_minimal``, ``route_legal``
+     - Every member of the admissible set is minimal and, outside XYZ mode,
+       a legal turn, for every input including those outside the domain.
+   * - ``route_pick``
+     - The pick is the lowest-numbered member of a non-empty set.
+   * - ``route_xyz``
+     - In XYZ mode the set is exactly the dimension-order direction.
+   * - ``route_injection_live``
+     - A minimal legal path exists from every node to every destination for
+       a packet injected from Local.
+   * - ``route_nonempty``, ``route_exact``
+     - In the domain the set is never empty and equals the expected set, the
+       largest set of minimal legal directions with no dead end.
+
+Each hop in the set leads to an arrival in the domain, so by induction on
+the distance every packet stays in the domain, every hop is minimal and
+legal and no choice leads to a dead end. The route testbench
+(``dv/unit/route``) checks the same by enumeration against the routing
+model in ``dv/model``.
+
+Results
+^^^^^^^
+
+The unit proofs run in ``make formal``. The times below are the wall times
+of one ``make formal`` run of these nine proofs alone, two at a time, on the
+8-core machine at a load average of about 38. A proof in ``prove`` mode
+holds at every depth. The depth given for it is the induction window, in
+solver steps. A cover task passes only when every cover statement is
+reached within its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 24 24
+
+   * - Task
+     - Mode and engine
+     - Depth
+     - Result
+   * - ``route_prove``
+     - ``prove``, ``smtbmc`` Yices
+     - 1 step
+     - PASS (69 s)
+   * - ``alloc_prove``
+     - ``prove``, ``smtbmc`` Yices
+     - 4 steps (2 cycles)
+     - PASS (237 s)
+   * - ``alloc_cover``
+     - ``cover``, ``smtbmc`` Yices
+     - 16 steps (cycles 0 to 7)
+     - PASS (142 s), both reached by step 9
+   * - ``inport_horiz_prove``
+     - ``prove``, ``smtbmc`` Bitwuzla
+     - 4 steps (2 cycles)
+     - PASS (27 s)
+   * - ``inport_vert_prove``
+     - ``prove``, ``smtbmc`` Bitwuzla
+     - 4 steps (2 cycles)
+     - PASS (49 s)
+   * - ``inport_local_prove``
+     - ``prove``, ``smtbmc`` Bitwuzla
+     - 4 steps (2 cycles)
+     - PASS (31 s)
+   * - ``inport_horiz_cover``
+     - ``cover``, ``smtbmc`` Yices
+     - 30 steps (cycles 0 to 14)
+     - PASS (45 s)
+   * - ``inport_vert_cover``
+     - ``cover``, ``smtbmc`` Yices
+     - 30 steps (cycles 0 to 14)
+     - PASS (35 s)
+   * - ``inport_local_cover``
+     - ``cover``, ``smtbmc`` Yices
+     - 30 steps (cycles 0 to 14)
+     - PASS (46 s)
+
+The input port covers reach a marked flit that leaves behind at least two
+flits of its VC, a full VC, and a restart after the marked flit has left
+(in the vertical form, which ignores restarts, only the last). The
+allocator covers reach a response VC granted after losing three cycles in a
+row, and the switch grant of a response VC that owns its output VC.
+
+Before the vertical form's credit output became an owed flag, the input port
+proofs also passed with ``smtbmc`` Yices at a window of 6 steps, but the
+vertical form then took 343 s, against 41 s with Bitwuzla at 4 steps. A copy of the port that loads the front flags from the wrong
+slot, and one that reads the array one slot ahead, each fail
+``inport_horiz_prove`` in the induction step. A copy of the route function
+with the destination column's parity inverted in its test for East fails
+``route_prove`` in the base case.
 
 Composition
 ~~~~~~~~~~~

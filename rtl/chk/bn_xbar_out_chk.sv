@@ -17,13 +17,21 @@ module bn_xbar_out_chk
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               sent,
     input logic  [NUM_PORTS-1:0]                            s2_valid_q,
     input logic  [NUM_PORTS-1:0][   VC_W-1:0]               s2_vc_q,
-    input flit_t [NUM_PORTS-1:0]                            s2_flit
+    input flit_t [NUM_PORTS-1:0]                            s2_flit,
+    input logic  [NUM_PORTS-1:0]                            out_valid_o,
+    input logic  [NUM_PORTS-1:0][   VC_W-1:0]               out_vc_o,
+    input flit_t [NUM_PORTS-1:0]                            out_flit_o
 );
 
-  // Packet open on each output VC, as seen in S1 and in S2
+  // Packet open on each output VC, as seen in S1, in S2 and on the link
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] open_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] s2_open_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] s2_sent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] link_open_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] on_link;
+
+  // Allocated and waiting for its head
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] fresh_q;
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -33,15 +41,28 @@ module bn_xbar_out_chk
     end
   end
 
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        on_link[o][v] = out_valid_o[o] && (out_vc_o[o] == VC_W'(v));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q    <= '0;
-      s2_open_q <= '0;
+      open_q      <= '0;
+      s2_open_q   <= '0;
+      link_open_q <= '0;
+      fresh_q     <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           if (sent[o][v]) open_q[o][v] <= !grant_tail_i[o];
           if (s2_sent[o][v]) s2_open_q[o][v] <= !s2_flit[o].tail;
+          if (on_link[o][v]) link_open_q[o][v] <= !out_flit_o[o].tail;
+          if (sent[o][v]) fresh_q[o][v] <= 1'b0;
+          else if (alloc_i[o][v]) fresh_q[o][v] <= 1'b1;
         end
       end
     end
@@ -85,6 +106,20 @@ module bn_xbar_out_chk
       assert property (@(posedge clk) disable iff (!rst_n) open_q[o][v] |-> busy_q[o][v])
       else $error("bn_xbar_out_chk %m: output %0d VC %0d freed inside a packet", o, v);
 
+      // Busy exactly from the allocation to the tail's grant, and held by one packet
+      a_busy_owned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          busy_q[o][v] == (fresh_q[o][v] || open_q[o][v]))
+      else $error("bn_xbar_out_chk %m: output %0d VC %0d busy flag differs from its packets", o, v);
+
+      a_owner_single :
+      assert property (@(posedge clk) disable iff (!rst_n) !(fresh_q[o][v] && open_q[o][v]))
+      else $error("bn_xbar_out_chk %m: output %0d VC %0d allocated inside a packet", o, v);
+
+      a_count_within_depth :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[o][v]) <= DEPTH)
+      else $error("bn_xbar_out_chk %m: output %0d VC %0d holds more than %0d credits", o, v, DEPTH);
+
       // Packets contiguous on each output VC
       a_head_outside_packet :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,6 +130,16 @@ module bn_xbar_out_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           (s2_sent[o][v] && !s2_flit[o].head) |-> s2_open_q[o][v])
       else $error("bn_xbar_out_chk %m: output %0d VC %0d body flit outside a packet", o, v);
+
+      a_link_head_outside :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (on_link[o][v] && out_flit_o[o].head) |-> !link_open_q[o][v])
+      else $error("bn_xbar_out_chk %m: output %0d VC %0d head inside a packet on the link", o, v);
+
+      a_link_body_inside :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (on_link[o][v] && !out_flit_o[o].head) |-> link_open_q[o][v])
+      else $error("bn_xbar_out_chk %m: output %0d VC %0d body outside a packet on the link", o, v);
     end
   end
 
@@ -114,5 +159,8 @@ bind bn_xbar_out bn_xbar_out_chk #(
     .sent        (sent),
     .s2_valid_q  (s2_valid_q),
     .s2_vc_q     (s2_vc_q),
-    .s2_flit     (s2_flit)
+    .s2_flit     (s2_flit),
+    .out_valid_o (out_valid_o),
+    .out_vc_o    (out_vc_o),
+    .out_flit_o  (out_flit_o)
 );

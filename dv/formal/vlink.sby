@@ -11,6 +11,9 @@ fill_skew_phase0 fill fskew0
 fill_skew_half fill fskewhalf
 fill_drift fill fdrift
 fill_reached_skew fcover fskewhalf
+prove_phase0 prove i0
+prove_half prove ihalf
+cover_induct_phase0 cover i0
 
 [options]
 bmc: mode bmc
@@ -21,6 +24,8 @@ fill: mode bmc
 fill: depth 80
 fcover: mode cover
 fcover: depth 80
+prove: mode prove
+prove: depth 16
 multiclock on
 
 [engines]
@@ -28,6 +33,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 fill: abc bmc3
 fcover: smtbmc yices
+prove: smtbmc yices
 
 [script]
 read_verilog -formal dv/formal/bn_fv_clocks.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v dv/formal/bn_fv_delay.v
@@ -39,6 +45,8 @@ f0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 
 fhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G FILL_MAX=5
 fskew0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G SKEW=1 -G FILL_MAX=5
 fskewhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G SKEW=1
+i0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G INDUCT=1 -G FILL_MAX=5
+ihalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G INDUCT=1 -G FILL_MAX=5
 fdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1 -G FILL_ONLY=1
 prep -top bn_fv_vlink
 memory_map
@@ -47,6 +55,7 @@ opt_clean
 fill: chformal -assert -remove c:* c:*fifo_fill %d
 cover: chformal -cover -remove c:*fifo_fill_reached
 fcover: chformal -cover -remove c:* c:*fifo_fill_reached %d
+prove: chformal -assert -remove c:*u_in_mon.* c:*u_out_mon.* c:*u_progress.*
 stat
 
 [files]

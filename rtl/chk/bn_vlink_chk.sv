@@ -4,38 +4,42 @@ module bn_vlink_chk
   import bn_pkg::*;
   import bn_chk_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 rst_link_n,
-    input logic                                 link_up,
-    input logic                                 clear,
-    input logic                                 alive,
-    input logic                                 entry_write,
-    input logic [VLINK_PTR_W-1:0]               wptr,
-    input logic [VLINK_PTR_W-1:0]               wptr_gray,
-    input logic [VLINK_PTR_W-1:0]               rptr_sync,
-    input logic                                 entry_read,
-    input logic [VLINK_PTR_W-1:0]               rptr,
-    input logic [VLINK_PTR_W-1:0]               rptr_gray,
-    input logic [VLINK_PTR_W-1:0]               wptr_sync,
-    input logic [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray,
-    input logic [   CREDIT_W-1:0]               held       [NUM_VCS],
-    input logic [   CREDIT_W-1:0]               own        [NUM_VCS],
-    input logic [    NUM_VCS-1:0]               rx_open,
-    input logic [    NUM_VCS-1:0]               rx_cut,
-    input logic [    NUM_VCS-1:0]               rx_lend,
-    input logic [    NUM_VCS-1:0]               rx_due,
-    input logic                                 hold_lend,
-    input logic                                 tx_valid,
-    input logic [       VC_W-1:0]               tx_vc,
-    input logic                                 rx_valid,
-    input logic                                 rx_bond,
-    input logic [       VC_W-1:0]               rx_vc,
-    input logic                                 rx_head,
-    input logic                                 rx_tail,
-    input logic                                 rx_poison,
-    input logic                                 far_sleep,
-    input logic                                 hold
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        rst_link_n,
+    input logic                                        link_up,
+    input logic                                        clear,
+    input logic                                        alive,
+    input logic                                        entry_write,
+    input logic        [VLINK_PTR_W-1:0]               wptr,
+    input logic        [VLINK_PTR_W-1:0]               wptr_gray,
+    input logic        [VLINK_PTR_W-1:0]               rptr_sync,
+    input logic                                        entry_read,
+    input logic        [VLINK_PTR_W-1:0]               rptr,
+    input logic        [VLINK_PTR_W-1:0]               rptr_gray,
+    input logic        [VLINK_PTR_W-1:0]               wptr_sync,
+    input logic        [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray,
+    input logic        [   CREDIT_W-1:0]               held        [NUM_VCS],
+    input logic        [   CREDIT_W-1:0]               own         [NUM_VCS],
+    input logic        [    NUM_VCS-1:0]               rx_open,
+    input logic        [    NUM_VCS-1:0]               rx_cut,
+    input logic        [    NUM_VCS-1:0]               rx_lend,
+    input logic        [    NUM_VCS-1:0]               rx_due,
+    input logic                                        hold_lend,
+    input logic                                        tx_valid,
+    input logic        [       VC_W-1:0]               tx_vc,
+    input logic                                        rx_valid,
+    input logic                                        rx_bond,
+    input logic        [       VC_W-1:0]               rx_vc,
+    input logic                                        rx_head,
+    input logic                                        rx_tail,
+    input logic                                        rx_poison,
+    input logic                                        far_sleep,
+    input logic                                        hold,
+    input logic signed [            5:0]               owe         [NUM_VCS],
+    input logic        [    NUM_VCS-1:0]               owe_positive,
+    input logic        [    NUM_VCS-1:0]               owe_zero,
+    input logic        [            1:0]               link_state
 );
 
   // Occupancy as each end sees it
@@ -109,7 +113,17 @@ module bn_vlink_chk
     a_own_bound :
     assert property (@(posedge clk) disable iff (!rst_n) own[v] <= CREDIT_W'(DEPTH_VERT))
     else $error("bn_vlink: %0d free input slots on VC %0d", own[v], v);
+
+    // The flopped sign of the owe count follows the count
+    a_owe_sign :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owe_positive[v] == (owe[v] > 0) && owe_zero[v] == (owe[v] == 0))
+    else $error("bn_vlink: owe count %0d on VC %0d and its sign flags disagree", owe[v], v);
   end
+
+  a_link_state :
+  assert property (@(posedge clk) disable iff (!rst_n) link_state != 2'd3)
+  else $error("bn_vlink: link state machine in an unused state");
 
   // The router sends only with a credit, and the link writes the router input only into a
   // slot the input has credited
@@ -193,36 +207,40 @@ module bn_vlink_chk
 endmodule
 
 bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rst_link_n (rst_link_n),
-    .link_up    (link_up),
-    .clear      (clear),
-    .alive      (alive),
-    .entry_write(u_tx.entry_write),
-    .wptr       (u_tx.wptr),
-    .wptr_gray  (u_tx.wptr_gray),
-    .rptr_sync  (u_tx.rptr_sync),
-    .entry_read (u_rx.entry_read),
-    .rptr       (u_rx.rptr),
-    .rptr_gray  (u_rx.rptr_gray),
-    .wptr_sync  (u_rx.wptr_sync),
-    .credit_gray(bwd_o.credit_gray),
-    .held       (u_tx.held),
-    .own        (u_rx.own),
-    .rx_open    (u_rx.open_packet),
-    .rx_cut     (u_rx.cut),
-    .rx_lend    (u_rx.lend),
-    .rx_due     (u_rx.due_nz),
-    .hold_lend  (u_rx.hold_lend),
-    .tx_valid   (from_router.valid),
-    .tx_vc      (from_router.vc),
-    .rx_valid   (to_router.valid),
-    .rx_bond    (u_rx.bond_flit),
-    .rx_vc      (to_router.vc),
-    .rx_head    (to_router.flit.head),
-    .rx_tail    (to_router.flit.tail),
-    .rx_poison  (to_router.flit.poison),
-    .far_sleep  (far_sleep),
-    .hold       (hold_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rst_link_n  (rst_link_n),
+    .link_up     (link_up),
+    .clear       (clear),
+    .alive       (alive),
+    .entry_write (u_tx.entry_write),
+    .wptr        (u_tx.wptr),
+    .wptr_gray   (u_tx.wptr_gray),
+    .rptr_sync   (u_tx.rptr_sync),
+    .entry_read  (u_rx.entry_read),
+    .rptr        (u_rx.rptr),
+    .rptr_gray   (u_rx.rptr_gray),
+    .wptr_sync   (u_rx.wptr_sync),
+    .credit_gray (bwd_o.credit_gray),
+    .held        (u_tx.held),
+    .own         (u_rx.own),
+    .rx_open     (u_rx.open_packet),
+    .rx_cut      (u_rx.cut),
+    .rx_lend     (u_rx.lend),
+    .rx_due      (u_rx.due_nz),
+    .hold_lend   (u_rx.hold_lend),
+    .tx_valid    (from_router.valid),
+    .tx_vc       (from_router.vc),
+    .rx_valid    (to_router.valid),
+    .rx_bond     (u_rx.bond_flit),
+    .rx_vc       (to_router.vc),
+    .rx_head     (to_router.flit.head),
+    .rx_tail     (to_router.flit.tail),
+    .rx_poison   (to_router.flit.poison),
+    .far_sleep   (far_sleep),
+    .hold        (hold_q),
+    .owe         (u_tx.owe),
+    .owe_positive(u_tx.owe_positive),
+    .owe_zero    (u_tx.owe_zero),
+    .link_state  (u_ctrl.state)
 );

@@ -36,17 +36,17 @@ module bn_fv_xbar_out
   bn_fv_anyseq u_free_flit (.value(free_flit));
   bn_fv_anyconst u_free_live (.value(free_live));
 
-  logic  [NUM_PORTS-1:0]                            grant;
-  port_e [NUM_PORTS-1:0]                            grant_in;
-  logic  [NUM_PORTS-1:0][   VC_W-1:0]               grant_vc;
-  logic  [NUM_PORTS-1:0]                            grant_head;
-  logic  [NUM_PORTS-1:0]                            grant_tail;
-  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               alloc;
-  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit;
-  logic  [NUM_PORTS-1:0][        1:0]               in_mark;
-  flit_t [NUM_PORTS-1:0]                            in_flit;
-  logic  [NUM_PORTS-1:0]                            live;
-  logic  [NUM_PORTS-1:0]                            ready;
+  logic  [NUM_PORTS-1:0]              grant;
+  port_e [NUM_PORTS-1:0]              grant_in;
+  logic  [NUM_PORTS-1:0][   VC_W-1:0] grant_vc;
+  logic  [NUM_PORTS-1:0]              grant_head;
+  logic  [NUM_PORTS-1:0]              grant_tail;
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] alloc;
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] credit;
+  logic  [NUM_PORTS-1:0][        1:0] in_mark;
+  flit_t [NUM_PORTS-1:0]              in_flit;
+  logic  [NUM_PORTS-1:0]              live;
+  logic  [NUM_PORTS-1:0]              ready;
 
   always_ff @(posedge clk) begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -200,10 +200,12 @@ module bn_fv_xbar_out
         alloc_free : assume ((alloc[o] & ~(free[o] & credit_nz[o])) == '0);
         grant_input : assume (!grant[o] || grant_in[o] < NUM_PORTS);
         grant_credit : assume (!grant[o] || credit_nz[o][grant_vc[o]]);
-        grant_owned : assume (!grant[o] || fresh_q[o][grant_vc[o]] || open_q[o][grant_vc[o]]
+        grant_owned :
+        assume (!grant[o] || fresh_q[o][grant_vc[o]] || open_q[o][grant_vc[o]]
                               || alloc[o][grant_vc[o]]);
         grant_whole : assume (!grant[o] || grant_head[o] == !open_q[o][grant_vc[o]]);
-        read_matches : assume (!s2_valid_q[o] || (in_flit[s2_in_q[o]].head == s2_head_q[o]
+        read_matches :
+        assume (!s2_valid_q[o] || (in_flit[s2_in_q[o]].head == s2_head_q[o]
                                && in_flit[s2_in_q[o]].tail == s2_tail_q[o]));
       end
     end
@@ -219,8 +221,12 @@ module bn_fv_xbar_out
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       always_comb begin
         if (rst_n) begin
-          credit_held : assume (!credit[o][v] || (live[o]
-                                && $signed(ledger_q[o][v]) < $signed(LEDGER_W'(DEPTH))));
+          credit_held :
+          assume (!credit[o][v] || (live[o] && $signed(
+              ledger_q[o][v]
+          ) < $signed(
+              LEDGER_W'(DEPTH)
+          )));
         end
       end
     end
@@ -268,8 +274,8 @@ module bn_fv_xbar_out
       always_comb begin
         if (rst_n) begin
           credit_bound : assert (count[o][v] <= DEPTH);
-          credit_spend : assert (!on_link[o][v]
-                                 || $signed(ledger_q[o][v]) + $signed({5'b0, credit[o][v]}) > 0);
+          credit_spend :
+          assert (!on_link[o][v] || $signed(ledger_q[o][v]) + $signed({5'b0, credit[o][v]}) > 0);
           packet_head : assert (!on_link[o][v] || link_open_q[o][v] || out_flit[o].head);
           packet_body : assert (!on_link[o][v] || !link_open_q[o][v] || !out_flit[o].head);
           vc_owned : assert (free[o][v] == !(fresh_q[o][v] || open_q[o][v]));
@@ -287,10 +293,10 @@ module bn_fv_xbar_out
   // Show a packet crossing an output
   always_comb begin
     if (rst_n) begin
-      tail_leaves : cover (out_valid[PORT_EAST] && out_flit[PORT_EAST].tail
-                           && !out_flit[PORT_EAST].head);
-      vertical_tail_leaves : cover (out_valid[PORT_UP] && out_flit[PORT_UP].tail
-                                    && !out_flit[PORT_UP].head);
+      tail_leaves :
+      cover (out_valid[PORT_EAST] && out_flit[PORT_EAST].tail && !out_flit[PORT_EAST].head);
+      vertical_tail_leaves :
+      cover (out_valid[PORT_UP] && out_flit[PORT_UP].tail && !out_flit[PORT_UP].head);
     end
   end
 

@@ -4,8 +4,11 @@ rtl/bn_pkg.sv
 rtl/router/bn_router_pkg.sv
 rtl/if/bn_link_if.sv
 rtl/lib/bn_ram_1r1w.sv
+rtl/lib/bn_ram_macros.sv
 rtl/lib/bn_clk_gate.sv
 rtl/lib/bn_sync2.sv
+rtl/lib/bn_due_count.sv
+rtl/lib/bn_sticky_hold.sv
 rtl/router/bn_route.sv
 rtl/router/bn_alloc_rr.sv
 rtl/router/bn_alloc.sv

@@ -395,4 +395,11 @@ module bn_fv_router
       .leave_seq_i(leave_any_seq)
   );
 
+  // Show the ninth flit of a chosen response leaving
+  always_comb begin
+    if (rst_n) begin
+      chosen_ninth_leaves : cover (chosen_rsp_q && leave_any && leave_any_seq == SEQ_W'(8));
+    end
+  end
+
 endmodule

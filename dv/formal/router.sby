@@ -1,25 +1,37 @@
 [tasks]
 rsp_any bmc any
 cover_any cover any
+full_any full any
+full_node0 full n0
+cover_ninth_node0 ninth n0
 
 [options]
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
 cover: depth 12
+full: mode bmc
+full: depth 30
+ninth: mode cover
+ninth: depth 30
 multiclock on
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+full: abc bmc3
+ninth: smtbmc yices
 
 [script]
 read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 any: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64
+n0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
 prep -top bn_fv_router
 memory_map
 opt -fast
 opt_clean
+cover: chformal -cover -remove c:*chosen_ninth_leaves
+ninth: chformal -cover -remove c:* c:*chosen_ninth_leaves %d
 stat
 
 [files]

@@ -207,7 +207,6 @@ module bn_fv_router
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_conserve
     localparam int unsigned IN_DEPTH = in_depth(port_e'(p));
     localparam int unsigned OUT_DEPTH = out_depth(port_e'(p));
-    localparam bit REGISTERED = !(p == PORT_UP || p == PORT_DOWN);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       localparam bit RSP_HALF = (p == PORT_LOCAL) && v[1];
@@ -241,7 +240,7 @@ module bn_fv_router
 
       assign sender_out = u_router.u_xbar_out.count_q[p][v]
           + (u_router.u_xbar_out.s2_valid_q[p] && u_router.u_xbar_out.s2_vc_q[p] == v)
-          + (REGISTERED && u_router.u_xbar_out.out_valid_q[p]
+          + (u_router.u_xbar_out.out_valid_q[p]
              && u_router.u_xbar_out.out_vc_q[p] == v);
 
       always_comb begin

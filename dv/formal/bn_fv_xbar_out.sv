@@ -4,8 +4,8 @@ module bn_fv_xbar_out
   import bn_pkg::*;
   import bn_router_pkg::*;
 #(
-    parameter bit VERT_OUT_UNREG     = 1'b1,
-    parameter bit VERT_CREDIT_BYPASS = 1'b1
+    // Let a credit on Up or Down be spent in the cycle it arrives, as the router's allocator does
+    parameter bit VERT_CREDIT_UNREG = 1'b1
 );
 
   localparam int unsigned LEDGER_W = 6;
@@ -81,10 +81,7 @@ module bn_fv_xbar_out
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_nz;
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count;
 
-  bn_xbar_out #(
-      .VERT_OUT_UNREG    (VERT_OUT_UNREG),
-      .VERT_CREDIT_BYPASS(VERT_CREDIT_BYPASS)
-  ) u_xbar_out (
+  bn_xbar_out u_xbar_out (
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_i     (grant),
@@ -194,12 +191,17 @@ module bn_fv_xbar_out
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_contract
     localparam int unsigned DEPTH = out_depth(port_e'(o));
+    localparam bit BYPASS = VERT_CREDIT_UNREG && (o == PORT_UP || o == PORT_DOWN);
+
+    logic [NUM_VCS-1:0] usable_credit;
+
+    assign usable_credit = credit_nz[o] | (BYPASS ? credit[o] : '0);
 
     always_comb begin
       if (rst_n) begin
-        alloc_free : assume ((alloc[o] & ~(free[o] & credit_nz[o])) == '0);
+        alloc_free : assume ((alloc[o] & ~(free[o] & usable_credit)) == '0);
         grant_input : assume (!grant[o] || grant_in[o] < NUM_PORTS);
-        grant_credit : assume (!grant[o] || credit_nz[o][grant_vc[o]]);
+        grant_credit : assume (!grant[o] || usable_credit[grant_vc[o]]);
         grant_owned :
         assume (!grant[o] || fresh_q[o][grant_vc[o]] || open_q[o][grant_vc[o]]
                               || alloc[o][grant_vc[o]]);
@@ -235,7 +237,6 @@ module bn_fv_xbar_out
   // Prove the credit, ownership and packet rules, with the invariants that carry them
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check
     localparam int unsigned DEPTH = out_depth(port_e'(o));
-    localparam bit REGISTERED = !(VERT_OUT_UNREG && (o == PORT_UP || o == PORT_DOWN));
 
     logic s2_dut_valid;
     logic [VC_W-1:0] s2_dut_vc;
@@ -247,7 +248,7 @@ module bn_fv_xbar_out
     assign s2_dut_valid = u_xbar_out.s2_valid_q[o];
     assign s2_dut_vc = u_xbar_out.s2_vc_q[o];
     assign s2_dut_in = u_xbar_out.g_out[o].s2_in;
-    assign reg_valid = REGISTERED && u_xbar_out.out_valid_q[o];
+    assign reg_valid = u_xbar_out.out_valid_q[o];
     assign reg_vc = u_xbar_out.out_vc_q[o];
     assign reg_flit = u_xbar_out.out_flit_q[o];
 

@@ -3,7 +3,9 @@ rsp_any bmc any
 cover_any cover any
 full_any full any
 full_node0 full n0
+full_node0_eager full n0e
 cover_ninth_node0 ninth n0
+cover_ninth_node0_eager ninth n0e
 
 [options]
 bmc: mode bmc
@@ -26,6 +28,7 @@ ninth: smtbmc yices
 read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 any: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64
 n0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
+n0e: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G EAGER_ALL=1
 prep -top bn_fv_router
 memory_map
 opt -fast

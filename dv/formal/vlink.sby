@@ -56,6 +56,8 @@ fill: chformal -assert -remove c:* c:*fifo_fill %d
 cover: chformal -cover -remove c:*fifo_fill_reached
 fcover: chformal -cover -remove c:* c:*fifo_fill_reached %d
 prove: chformal -assert -remove c:*u_in_mon.* c:*u_out_mon.* c:*u_progress.*
+p0: chformal -assert -remove c:*_bond c:*fifo_no_overwrite
+phalf: chformal -assert -remove c:*_bond c:*fifo_no_overwrite
 stat
 
 [files]

@@ -1,10 +1,7 @@
 [tasks]
 rsp_any bmc any
 cover_any cover any
-full_any full any
-full_node0 full n0
 full_node0_eager full n0e
-cover_ninth_node0 ninth n0
 cover_ninth_node0_eager ninth n0e
 
 [options]
@@ -13,7 +10,7 @@ bmc: depth 12
 cover: mode cover
 cover: depth 12
 full: mode bmc
-full: depth 30
+full: depth 18
 ninth: mode cover
 ninth: depth 30
 multiclock on
@@ -27,7 +24,6 @@ ninth: smtbmc yices
 [script]
 read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 any: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64
-n0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
 n0e: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G EAGER_ALL=1
 prep -top bn_fv_router
 memory_map

@@ -2,6 +2,7 @@
 rsp_phase0 bmc p0
 rsp_half bmc phalf
 rsp_skew bmc pskew
+bond_skew bmc pskewb
 rsp_drift bmc pdrift
 cover_phase0 cover p0
 cover_half cover phalf
@@ -40,6 +41,7 @@ read_verilog -formal dv/formal/bn_fv_clocks.v dv/formal/bn_fv_anyseq.v dv/formal
 p0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0
 phalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1
 pskew: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G SKEW=1
+pskewb: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G SKEW=1
 pdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1
 f0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G FILL_MAX=5
 fhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G FILL_MAX=5
@@ -58,6 +60,7 @@ fcover: chformal -cover -remove c:* c:*fifo_fill_reached %d
 prove: chformal -assert -remove c:*u_in_mon.* c:*u_out_mon.* c:*u_progress.*
 p0: chformal -assert -remove c:*_bond c:*fifo_no_overwrite
 phalf: chformal -assert -remove c:*_bond c:*fifo_no_overwrite
+pskew: chformal -assert -remove c:*_bond c:*fifo_no_overwrite
 stat
 
 [files]

@@ -6,7 +6,7 @@ cover_ninth_node0_eager ninth n0e
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 14
 cover: mode cover
 cover: depth 12
 full: mode bmc

@@ -16,14 +16,17 @@ Features not yet built
      - Reason and effect
    * - Formal proof on the 2x2x2 mesh
      - Checked only by bounded model checking, to 16 solver steps (cycle 7),
-       with ``smtbmc`` and Yices. That covers reset and the first flits through
-       the routers, far short of the depth at which a 9-flit packet crosses the
-       diameter and its response comes back (about 140 steps, with the vertical
-       links up in about cycle 19). A first attempt with ``abc bmc3`` was
-       stopped when building its model passed the 5 GB memory limit after 59
-       minutes. The second built its model in 32 minutes and checked 16 steps
-       in 27 minutes before it was stopped. ``mesh.sby`` task ``bmc`` keeps
-       depth 16, so ``make formal-full`` repeats that check.
+       on an earlier tree. That covers reset and the first flits through the
+       routers, far short of the depth at which a 9-flit packet crosses the
+       diameter and its response comes back (about 140 steps, with the
+       vertical links up in about cycle 19). On this tree ``mesh_bmc`` no
+       longer elaborated, because ``dv/formal/mesh.f`` missed three library
+       files added since. With the list fixed, a run on this tree was
+       stopped during its model build to leave the machine to the router
+       and link pair proofs, so the mesh is not checked on this tree.
+       ``mesh.sby`` task ``bmc`` keeps depth 16. The mesh rules rest on the
+       composition of the unit and link proofs instead (Verification Plan,
+       section Composition of the proofs).
 
 Missed targets
 --------------
@@ -228,7 +231,10 @@ Missed targets
        two proofs at a time at a load average of about 40 it took 26 minutes
        27 seconds, because the router proofs spend most of their time
        building the model. Every proof limit is in wall time (see Time
-       limits in wall time).
+       limits in wall time). The list has since grown from seven proofs to
+       twelve, with the output stage and link pair proofs by induction, and
+       ``make formal`` has not been run as a whole on this tree. Each new
+       proof took 25 to 213 s alone at a load average of 20 to 42.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -240,26 +246,33 @@ Weaknesses found and not yet fixed
    * - Item
      - Reason and effect
    * - Depth of the formal proofs
-     - Every proof is bounded. ``abc pdr`` did not close the FIFO
-       occupancy on the link pair in 20 minutes (it reached frame 49) and
-       stalled at frame 3 on the router, and no strengthening invariant set
-       was found for k-induction. The router proof (any of the eight nodes)
-       ends in cycle 5. Flits enter from cycle 3 and the first leaves in
-       cycle 5, so the output side is checked for one cycle and the router's
-       response bound of 6 cycles for no flit at all. A run of the free node to
-       depth 16 was stopped after 27 minutes with 15 steps done, 8 minutes
-       of it on step 13 alone. The link pair proofs end in cycle 31 and the link comes
-       up in about cycle 20, so the link's bound of 9 cycles holds only for
-       flits that enter in the first cycles of traffic. A fault that needs
-       fuller buffers, longer packets or more cycles is outside every
-       depth.
+     - Two units are proved by induction: the output stage
+       (``xbar_out_prove``) and the vertical link pair's credit
+       conservation, flit conservation and FIFO bound at phase 0 and half a
+       cycle (``vlink_prove_phase0``, ``vlink_prove_half``). Every other
+       property is bounded, at these depths. The router's credit, packet,
+       class and chosen-packet rules and ``chosen_progress``: 14 steps
+       (cycle 6) at any of the eight nodes, and 18 steps (cycle 8) at node 0
+       with every receiver draining. Neither depth lets a 9-flit packet
+       enter and leave (about 28 steps) or any flit wait its bound of 6
+       cycles, because ``abc bmc3`` did not finish step 19 in 13 minutes.
+       The link pair's packet, class and chosen-packet rules and its bound
+       of 9 cycles: 64 steps (cycle 31) at phase 0, half a cycle and with a
+       late bond, which reaches the first flits after the link comes up in
+       about cycle 20. With a late bond the bond conservation rules are also
+       bounded at 64 steps, and ``fifo_fill`` at 80 steps (cycle 39). Drift
+       is run for the FIFO occupancy only. The whole mesh is at 16 steps on
+       an earlier tree. A fault that needs fuller buffers, longer packets or
+       more cycles in the router or the mesh is outside these depths.
    * - Response progress across the mesh
-     - The per-hop progress bounds assume that the receiver returns each
-       response credit in the next cycle. A router input returns it only
-       when the flit wins switch allocation, within its own bound of 6
-       cycles, so the mesh bound of 33 cycles in the Verification Plan
-       (section Composition) is derived under that assumption and is not
-       proved.
+     - The mesh bound of 33 cycles (Verification Plan, section Composition
+       of the proofs) is derived, not proved. Each per-hop bound assumes a
+       receiver that returns every response credit in the next cycle and a
+       sender that sends an open response packet's next flit whenever it
+       holds the credit. A router input returns a credit only when the flit
+       wins switch allocation, so neither holds inside the mesh. The
+       per-hop bounds are themselves bounded results, and the initiator's
+       reservation, the stated assumption at the mesh edge, has no proof.
    * - Formal coverage of power, reset and modes
      - Every proof holds power management Active and resets both ends once
        at the start. Sleep, power-off, wake, a link brought up again after a
@@ -268,9 +281,15 @@ Weaknesses found and not yet fixed
        occupancy, in a probe that stopped at step 63 when it found 6
        entries. Its tasks ``rsp_drift`` and ``fill_drift`` in
        ``dv/formal/vlink.sby`` are in no list and have not been run. The
-       link pair models a bond at most half a cycle late. The simulation bond model skews single bits further, and the
-       FIFO occupancy check ``a_fill_max`` of 6 entries rests on the vlink
-       runs for that case.
+       link pair models a bond at most half a cycle late. The simulation
+       bond model skews single bits further, and the FIFO occupancy check
+       ``a_fill_max`` of 6 entries rests on the vlink runs for that case.
+       The link pair proofs by induction cover phase 0 and half a cycle with
+       the bond on time, and a late bond and drift are bounded only. They
+       assume that a vertical router input returns its whole depth after
+       reset, one credit per VC a cycle, and the output stage proof assumes
+       that the S2 read returns the flit granted in S1. No proof discharges
+       either, and only simulation checks the second (``a_tail_matches``).
    * - Counterexample traces of ``abc bmc3``
      - When ``abc bmc3`` finds a failing trace on a harness with free
        inputs, SymbiYosys stops with a witness mismatch on a free input and
@@ -278,12 +297,14 @@ Weaknesses found and not yet fixed
        replayed with ``smtbmc`` to see it.
    * - Depth of the crossing FIFO (cover point ``CP-LK-05``)
      - ``cp_lk_05`` asks for 6 entries as the sender sees it, the largest
-       occupancy that the bounded link pair proofs find (5 at a fixed phase,
-       6 with a late bond or drift), and ``make coverage`` in the final
-       ``.ci/run`` of this tree reached it once. The proofs are bounded and
-       cover no link brought up again after a far reset or a sleep, so the
-       FIFO keeps its 8 entries (Design Description) and 7 or 8 entries are
-       not shown to be unreachable.
+       occupancy that the link pair proofs find, and ``make coverage`` in
+       the final ``.ci/run`` of an earlier tree reached it once. At phase 0
+       and half a cycle with the bond on time, at most 5 entries is proved
+       by induction (``vlink_prove_phase0``, ``vlink_prove_half``). With a
+       late bond or drift, 6 is reached and the bound is checked only to 80
+       steps. No proof covers a link brought up again after a far reset or a
+       sleep, so the FIFO keeps its 8 entries (Design Description) and 7 or
+       8 entries are not shown to be unreachable there.
    * - Time limits in wall time
      - Every test run has a limit of 600 s and every proof the limit in
        ``dv/formal/proofs.txt``, both in wall time, so a slow or busy

@@ -2730,7 +2730,7 @@ Formal proofs
 ``make formal-full`` runs the longer list in ``dv/formal/proofs_full.txt``
 the same way, outside CI. Each prints one line per proof as it starts and
 ends, then a result line per proof (``PASS`` with its depth, or
-``unbounded`` for a proof by ``abc pdr``, and its run time, ``FAILED``
+``unbounded`` for a proof in ``mode prove``, and its run time, ``FAILED``
 with the first failed assertion, or ``KNOWN`` for a proof listed in
 ``dv/known_failing.txt``), and ends with ``N passed, N failed``. A failed
 assertion, an unreached cover statement, an error, an undecided result and
@@ -2761,7 +2761,16 @@ Harnesses
        cycle after it, or drifting. With ``SKEW`` the bond arrives half a
        cycle late in both directions, except the FIFO entry (see Results).
        Link and core reset are released together after 4 cycles of each
-       tier's clock.
+       tier's clock. With ``INDUCT`` (phase 0 or half, no skew, no drift)
+       it adds the invariants of the induction proofs and assumes that each
+       router input returns its whole depth after reset, one credit per VC
+       a cycle.
+   * - ``bn_fv_xbar_out``
+     - One ``bn_xbar_out`` alone. Free inputs stand for the allocator, the
+       input buffers' S2 read and the receivers, each held for a whole cycle
+       and bound by the contract in section Composition of the proofs. Each
+       output is either live or a mesh edge (a free constant), and a live
+       receiver stays ready after reset.
    * - ``bn_fv_mesh``
      - The whole 2x2x2 mesh: eight ``bn_router`` and four ``bn_vlink``
        pairs on one clock, horizontal links wired router to router. Every
@@ -2868,7 +2877,8 @@ breaks it.
    * - ``packet_head``, ``packet_body``
      - A flit on a VC with no open packet is a head, and a flit on a VC with
        an open packet is not.
-     - ``packet_head``, ``packet_body`` (``bn_flow_chk``)
+     - ``packet_head``, ``packet_body`` (``bn_flow_chk``),
+       ``a_link_head_outside``, ``a_link_body_inside`` (``bn_xbar_out_chk``)
    * - ``class_isolation``
      - A head travels on a VC of its own class: requests on REQ0 or REQ1,
        responses on RSP0 or RSP1.
@@ -2901,6 +2911,33 @@ breaks it.
        write pointer less the synchronized read pointer) holds at most
        ``FILL_MAX`` entries (link pair harness).
      - ``a_fill_max`` (``bn_vlink_fill_chk``, on every ``bn_vlink_tx``)
+   * - ``credit_held_out``
+     - At each output of the output stage and each VC: the credit counter
+       and the flits in S2 and in the output register add up to the credits
+       the link has returned less the flits it has carried. Every granted
+       flit therefore leaves exactly once (output stage harness).
+     - ``a_credit_count`` (``bn_credit_out_chk``)
+   * - ``vc_owned``
+     - An output VC reads as busy exactly from its allocation to the grant
+       of its packet's tail, so it is never given to a second packet before
+       that tail (output stage harness).
+     - ``a_busy_owned``, ``a_owner_single`` (``bn_xbar_out_chk``)
+   * - ``credit_conserved_bond``
+     - Per direction and VC of a link pair: the router's credits, the
+       credits the sender owes it, the credits on their way back across the
+       bond, the flits in the crossing FIFO, the credits the receiver has
+       not lent and the router input's occupied, unadvertised and returning
+       slots add up to 8 (link pair harness).
+     - None for the whole sum. ``a_credit_conserved`` (``bn_credit_chk``)
+       checks the far input's part.
+   * - ``flits_conserved_bond``
+     - Per direction and VC: the flits written into the crossing FIFO less
+       the flits read out of it equal the flits in it (link pair harness).
+     - ``a_read_written``, ``a_fifo_overflow`` (``bn_vlink_chk``)
+   * - ``fifo_no_overwrite``
+     - The sender never holds more than 8 unread entries, so no entry is
+       overwritten before the far end reads it (link pair harness).
+     - ``a_fifo_bound`` (``bn_vlink_chk``)
 
 ``bn_flow_chk`` (``rtl/chk/bn_flow_chk.sv``) holds the concurrent SVA forms
 and is bound to every ``bn_router`` by ``rtl/chk/bn_flow_binds.sv``, which
@@ -2996,28 +3033,50 @@ Results
      - Depth
      - What the depth reaches
      - Result
+   * - ``xbar_out_prove`` (``make formal``)
+     - Unbounded. k-induction (``smtbmc`` with Yices), k = 12 steps
+       (6 cycles)
+     - Every cycle after reset, every output and VC.
+     - PASS (32 s)
+   * - ``xbar_out_cover`` (``make formal``)
+     - 24 steps
+     - A packet's tail leaves on Up in step 9 and on East in step 11.
+     - PASS (25 s)
+   * - ``vlink_prove_phase0``, ``vlink_prove_half`` (``make formal``)
+     - Unbounded. k-induction (``smtbmc`` with Yices), k = 16 steps
+       (8 cycles)
+     - Every cycle after reset, both directions and every VC, for
+       ``credit_conserved_bond``, ``flits_conserved_bond``,
+       ``fifo_no_overwrite`` and ``fifo_fill`` at 5 entries.
+     - PASS (173 s, 213 s)
+   * - ``vlink_cover_induct_phase0`` (``make formal``)
+     - 64 steps
+     - A chosen response flit leaves the link pair on each side in step
+       53, under the assumption the induction adds.
+     - PASS (58 s)
    * - ``router_rsp_any`` (``make formal``)
-     - 12 steps (cycles 0 to 5)
+     - 14 steps (cycles 0 to 6)
      - Reset in cycles 0 and 1. Flits enter from cycle 3, and the first
        chosen flit leaves in cycle 5. Any of the eight nodes.
-     - PASS (1,224 s)
+     - PASS (180 s)
    * - ``router_cover_any`` (``make formal``)
      - 12 steps
      - A chosen response flit leaves in step 11.
-     - PASS (1,050 s)
+     - PASS (159 s)
    * - ``vlink_rsp_phase0``, ``vlink_rsp_half`` (``make formal``)
      - 64 steps (cycles 0 to 31)
      - Reset in cycles 0 to 3. The link comes up in about cycle 20, and the
-       first flits cross a few cycles later.
-     - PASS (450 s, 431 s)
+       first flits cross a few cycles later. The bond conservation rules
+       are left to the induction proofs.
+     - PASS (70 s, 123 s)
    * - ``vlink_cover_phase0`` (``make formal``)
      - 64 steps
      - A chosen response flit leaves the link pair on each side.
-     - PASS (430 s)
+     - PASS (52 s)
    * - ``vlink_fill_skew_half`` (``make formal``)
      - 80 steps (cycles 0 to 39)
      - ``fifo_fill`` at 6 entries, late bond, half-cycle phase.
-     - PASS (32 s)
+     - PASS (19 s)
    * - ``vlink_fill_phase0``, ``vlink_fill_half``, ``vlink_fill_skew_phase0``
        (``make formal-full``)
      - 80 steps
@@ -3030,48 +3089,67 @@ Results
    * - ``vlink_rsp_skew`` (``make formal``)
      - 64 steps
      - Flit properties with the late bond at the half-cycle phase.
-     - PASS (35 s)
+     - PASS. The bond conservation rules were then in this task, and it
+       took 351 s. They now run in ``vlink_bond_skew``
+       (``make formal-full``), so this task is back to the flit rules.
+   * - ``router_full_node0_eager`` (``make formal-full``)
+     - 18 steps (cycles 0 to 8)
+     - The router at node 0 with every receiver draining at once
+       (``EAGER_ALL``), so ``chosen_progress`` covers every class. Flits
+       enter from cycle 3, and a flit would first break the bound of 6
+       cycles in about cycle 10, so the bound is not reached. A 9-flit
+       packet, whose ninth flit can leave in about cycle 14 (step 28), does
+       not enter and leave whole within the depth.
+     - PASS (about 7 minutes). Step 19 did not finish in a further 13
+       minutes, and the same wall stopped the free node at step 17 after 21
+       minutes and node 0 with free receivers at step 19 after 16 minutes,
+       both on the tree before the Up and Down outputs were registered.
    * - ``mesh_bmc`` (``make formal-full``)
-     - 16 steps (cycles 0 to 7), second attempt
+     - 16 steps (cycles 0 to 7), second attempt, on an earlier tree
      - Reset in cycles 0 and 1, and flits enter the routers from cycle 3. The
        vertical links come up in about cycle 19, so no flit crosses a tier
        within the depth.
      - No failure in 16 steps, then stopped. The first attempt (``abc bmc3``)
        was stopped when building its model passed the 5 GB memory limit after
        59 minutes. The second (``smtbmc`` with Yices) built its model in 32
-       minutes and checked 16 steps in 27 minutes.
-
-The four tasks with ``SKEW`` were run again after the harness change, one at
-a time through ``scripts/formal.sh`` with a list of those tasks, on the
-shared machine at a load average of about 17. Their times above are from
-that run. A whole ``make formal`` of that tree with ``FORMAL_JOBS=1``, two
-cores shared with test builds, then passed all seven proofs in 205 s
-(``router_rsp_any``), 179 s (``router_cover_any``), 60 s, 90 s, 45 s and
-101 s (``vlink_rsp_phase0``, ``_rsp_half``, ``_rsp_skew``,
-``_cover_phase0``) and 33 s (``vlink_fill_skew_half``). ``make
-formal-full`` was not run, apart from the two ``SKEW`` tasks in its list.
+       minutes and checked 16 steps in 27 minutes. Not run on this tree
+       (Known Issues).
 
 Each clock cycle takes two solver steps, because the proofs run with
-``multiclock on``. The times are from runs of ``scripts/formal.sh`` on
-the 8-core development machine at a load average of about 40, with one or
-two proofs at a time. A whole ``make formal`` with two proofs at a time
-took 26 minutes 27 seconds of wall time and 1.19 GB of peak memory
-(``/usr/bin/time -v``). In that run the link pair tasks still had depths of
-56 and 50 steps, and ``vlink_cover_phase0`` failed because its cover lay
-beyond 50 steps. The three link pair tasks were then run again at 64 steps
-(the times above). The router proofs spend most of their time building the
-model under that load. Within a ``.ci/run`` of the final tree on the idle 8-core machine,
-``make formal`` took 2 minutes 35 seconds with three proofs at a time: 110
-and 117 seconds for the router proofs, 34, 49 and 72 seconds for the link
-pair proofs and 17 seconds for ``vlink_fill_skew_half``. ``make formal-full`` was not run as one command.
+``multiclock on``. The times above are from this tree, with each proof run
+through ``scripts/formal.sh`` or ``sby`` one or two at a time on the shared
+8-core machine at a load average of 20 to 42, and are in wall time. The
+router and link pair proofs spend most of their time building the model
+under that load. ``make formal`` and ``make formal-full`` were not run as
+whole commands on this tree. ``router_full_node0_eager`` ran before the
+last change to the vertical input's owed flag in reset (``bn_inport``),
+and every other proof ran on the final RTL. The fill tasks and
+``vlink_fill_reached_skew`` keep their times from an earlier tree.
 
-Every proof is bounded. A bounded proof shows that no trace of that many
-steps from reset breaks a property. ``chosen_progress`` is checked only for
-flits that enter early enough for ``BOUND`` cycles to pass within the depth.
-In the router proof no flit can wait its bound: flits enter from cycle 3
-and the depth ends in cycle 5, so the router's bound of 6 cycles is not
-proved. In the link pair proofs it holds for flits that enter in the first
-cycles of traffic.
+The tasks in ``mode prove`` are proofs by k-induction and hold in every
+cycle after reset. The base case checks k steps from reset, and the
+induction step shows that any k consecutive steps in which every assertion
+holds are followed by a step in which they hold too. The output stage
+closes with its own properties and a few invariants that tie the harness's
+view of each output VC to the unit's registers (``s2_tracks``,
+``open_follows``, ``reg_whole``, ``s2_whole``, ``owner_single``). The link
+pair needs more, all written as assertions in ``bn_fv_vlink`` under
+``INDUCT``: each synchronizer stage of the write pointer, the read pointer
+and every credit counter is at most one step behind the one before it, the
+sign flags of the owe count match it, the sender's copy of the router's
+credits matches the router, and the bring-up after reset follows its
+timing (primed after 10 cycles, out of the down state after 12, up after
+16, the edge filter never near its limit). The simulation forms of the
+local ones are ``a_owe_sign`` and ``a_link_state`` (``bn_vlink_chk``) and
+``a_busy_owned``, ``a_owner_single`` and ``a_count_within_depth``
+(``bn_xbar_out_chk``).
+
+Every other proof is bounded. A bounded proof shows that no trace of that
+many steps from reset breaks a property. ``chosen_progress`` is checked
+only for flits that enter early enough for ``BOUND`` cycles to pass within
+the depth. In ``router_rsp_any`` no flit can wait its bound: flits enter
+from cycle 3 and the depth ends in cycle 6. In the link pair proofs it
+holds for flits that enter in the first cycles of traffic.
 
 With ``SKEW`` the link pair harness delays every bond field by half a cycle
 except the FIFO entry. The receiver's read pointer selects the far entry
@@ -3148,34 +3226,162 @@ so drift also reaches 6 entries. A run with ``FILL_MAX`` at 4 at phase 0
 failed in step 50, so 5 is reached there. Whether drift can reach 7 was
 not run to a useful depth, because the drifting harness takes minutes per
 step past step 50. The largest occupancy found is therefore 6 entries, and
-cover point CP-LK-05 asks for it. The FIFO keeps its eight entries, for
+cover point CP-LK-05 asks for it. At phase 0 and half a cycle with the bond
+on time, ``vlink_prove_phase0`` and ``vlink_prove_half`` prove
+``fifo_fill`` at 5 entries by induction, so there the bound holds in every
+cycle, not only to 80 steps. The FIFO keeps its eight entries, for
 the reasons given in the Design Document (section Cost network).
 
-Composition
-~~~~~~~~~~~
+Composition of the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mesh properties are meant to follow from the per-hop proofs. Every
-output of a router and of a link pair is proved to keep the rules that the
-formal sources assume of a sender: it sends only with a credit
-(``credit_spend``), keeps each VC's packets whole (``packet_head``,
-``packet_body``) and keeps the classes apart (``class_isolation``). Every
-input is proved to keep the rules that the formal receivers assume: it
-holds its depth, returns one credit per flit it drains and never returns
-more credits than it has slots (``credit_conserved_in``,
-``credit_bound``). On the flit and credit wires the contract each side
-assumes is therefore the one the other side is proved to keep.
+The mesh rules are proved piece by piece. Each unit or link is proved alone,
+with the rules its neighbors keep at the shared wires taken as assumptions,
+and each such assumption must in turn be a property proved of the
+neighbor. A rule proved by induction holds in every cycle after reset, not
+only to a depth.
 
-The progress bounds need more than that contract. They assume that a
-receiver returns each response credit in the cycle after the flit arrives
-and that a sender sends the next flit of an open response packet in every
-cycle in which it holds the credit. A router input returns a credit only
-when the flit wins switch allocation, which its own progress bound limits
-to 6 cycles but does not make immediate. The per-hop bounds therefore
-compose into a mesh bound only under that assumption. A route in the 2x2x2
-mesh crosses at most four routers and one vertical link pair, so under it a
-response flit leaves the mesh at most 4 x 6 + 9 = 33 cycles after it enters
-the first router. No proof covers the mesh bound itself, and the
-assumption is listed in the known-issues list.
+The table lists every assumption at a boundary, the unit that keeps it and
+the proof that discharges it. The Unit proofs section gives the input
+buffer, allocator and route proofs. An assumption that section does not
+list is not discharged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 18 34
+
+   * - Assumption
+     - Assumed by
+     - Kept by
+     - Discharged by
+   * - An output VC is allocated only while free and holding a credit
+       (``alloc_free``)
+     - ``xbar_out_prove``
+     - ``bn_alloc``
+     - Allocator unit proof. In simulation, ``a_alloc_only_free``.
+   * - A flit is granted on VC v only while the output counts a credit for
+       v, or on Up and Down a credit arrives in that cycle
+       (``grant_credit``)
+     - ``xbar_out_prove``
+     - ``bn_alloc``
+     - Allocator unit proof. In simulation, ``a_no_send_without_credit``.
+   * - A granted flit's output VC is allocated to its packet
+       (``grant_owned``), and the grants on one output VC form whole
+       packets (``grant_whole``)
+     - ``xbar_out_prove``
+     - ``bn_alloc`` with ``bn_inport``
+     - Allocator unit proof. In simulation, ``a_send_owned``,
+       ``a_head_outside_packet`` and ``a_body_inside_packet``.
+   * - An input wins at most one output a cycle (``grant_one_input``)
+     - ``xbar_out_prove``
+     - ``bn_alloc``
+     - Allocator unit proof (one-hot grants).
+   * - The flit read in S2 is the one granted in S1, with its head and tail
+       flags (``read_matches``)
+     - ``xbar_out_prove``
+     - ``bn_inport``
+     - Not discharged by a proof. In simulation, ``a_tail_matches``.
+   * - A receiver returns a credit only while it holds one, so the link's
+       returned credits less its flits never pass the depth
+       (``credit_held``)
+     - ``xbar_out_prove``
+     - ``bn_inport``, ``bn_vlink``, both NIs
+     - Horizontal inputs: input buffer unit proof, and
+       ``credit_conserved_in`` to 14 steps. Up and Down:
+       ``vlink_prove_phase0`` and ``vlink_prove_half``, whose
+       ``credit_conserved_bond`` holds the router's credits to 8. The NIs:
+       not discharged by a proof.
+   * - The router sends on Up or Down only with a credit, and keeps each
+       VC's packets whole (formal source of the link pair)
+     - ``vlink_prove_*``
+     - ``bn_xbar_out``
+     - ``xbar_out_prove`` (``credit_spend``, ``packet_head`` and
+       ``packet_body`` on the vertical outputs).
+   * - The router input holds its depth and returns one credit per flit it
+       drains, never more (formal receiver of the link pair)
+     - ``vlink_prove_*``
+     - ``bn_inport``
+     - Input buffer unit proof, and ``credit_conserved_in`` to 14 steps.
+   * - A vertical router input returns its whole depth after reset, one
+       credit per VC a cycle (``input_advertises``)
+     - ``vlink_prove_*``
+     - ``bn_inport`` (advertising is tied on for Up and Down)
+     - Not discharged by a proof.
+   * - A head carries a destination and route fields that a legal minimal
+       route gives at that input
+     - ``router_*``, ``vlink_*``
+     - ``bn_route`` in the upstream router
+     - Route unit proof, and the exhaustive route testbench.
+   * - The initiator accepts every response flit at once and returns its
+       credit, because it reserved reorder-buffer and read-data space before
+       it issued (response receivers drain)
+     - every ``chosen_progress``
+     - ``bn_ni_init``
+     - Not discharged. It is the stated assumption of the response bound.
+   * - A sender of an open response packet sends its next flit in every
+       cycle in which it holds the credit (response sources are eager)
+     - every ``chosen_progress``
+     - ``bn_ni_tgt`` at injection, the upstream router inside the mesh
+     - Not discharged. ``bn_ni_tgt`` injects only whole packets, but a
+       router holds a flit for up to its own bound.
+
+The proofs also share three limits rather than assumptions: power
+management is held Active, each end is reset once at the start, and the
+link pair proofs by induction cover phase 0 and half a cycle without skew
+or drift.
+
+Credit conservation and no loss, per link and VC
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A horizontal link joins an output of one router to an input of the next.
+``xbar_out_prove`` shows that the output's credit counter plus the flits
+in S2 and in the output register equal the credits the link has returned
+less the flits it has carried, and that this never exceeds the depth. The
+input buffer unit proof shows the receiving side's half of the same sum:
+the occupied slots, the freed slots not yet returned and a credit in the
+return register. Each proof assumes of the other only what the other
+proves (``credit_spend`` one way, ``credit_held`` the other), so the whole
+sum equals the depth in every cycle, as ``credit_conserved_out`` states it.
+The same identity counts flits: every flit granted at the output is in S2,
+in the output register or on the link exactly once, and the input buffer
+proof carries it from there.
+
+A vertical link adds the link pair between the same two proofs. The
+router's credits in ``credit_conserved_bond`` are the output stage's
+counter plus its flits in S2 and in the output register, so
+``xbar_out_prove`` and ``vlink_prove_phase0`` or ``vlink_prove_half`` chain
+at the Up and Down outputs, and the link pair and the input buffer proof
+chain at the far router's input. ``flits_conserved_bond`` and
+``fifo_no_overwrite`` show that each flit written into the crossing FIFO
+is read exactly once and never overwritten first.
+
+Credit conservation and no loss or duplication therefore follow for every
+link and VC of the 2x2x2 mesh from proofs by induction, wherever the Unit
+proofs section discharges the input buffer's and the allocator's rows
+above, and within the limits above. Inside a router, from the input buffer
+to the crossbar, they rest on the input buffer unit proof and on the
+bounded router proof.
+
+Response bound on the 2x2x2 mesh
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A minimal route in the 2x2x2 mesh has at most three hops (the diameter),
+so it crosses at most four routers and at most one vertical link pair. A
+router's bound is measured from the flit on its input link to the flit on
+its output link, which is also the next router's input, so the per-hop
+bounds add with nothing between them. With the router's bound of 6 cycles
+and the link pair's bound of 9 cycles of the receiving tier, a response flit
+leaves the mesh at most 4 x 6 + 9 = 33 cycles after it enters the first
+router.
+
+That sum holds only under the last two assumptions of the table. The
+initiator's reservation keeps the response class draining at the mesh
+edge, and it is the stated assumption of the bound. Inside the mesh each
+per-hop bound also needs a receiver that returns every response credit in
+the next cycle, and a router input returns it only when the flit wins
+switch allocation, within that router's own bound. Neither per-hop bound
+is proved beyond its depth either (section Results). The 33-cycle bound
+is therefore derived, not proved, and the known-issues list carries it.
 
 Cover points
 ------------

@@ -90,7 +90,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh, in the final `.ci/run` of this tree | `make coverage` (in `make ci` as `make test-coverage`) |
 | Test plan cover points | every one hit | 20 of 20 hit. CP-LK-05 now asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0, at half a cycle and with a bond skewed by half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` (seven proofs) took 3 min 0 s within the final `.ci/run` of this tree (26 min 27 s on an earlier tree with two proofs at a time at load 40, 1.19 GB) | `make formal`, `make formal-full` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 32 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and half a cycle (`vlink_prove_phase0`, `vlink_prove_half`, 173 s and 213 s). Per link and VC, conservation and no loss follow from these and the input buffer's unit proof. Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 16 steps on an earlier tree only. The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. Each proof was run alone at a load average of 20 to 42; `make formal` as a whole was not run on this tree | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone of this tree with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Formal ended after 3 min 0 s, elab after 8 min 21 s, lint after 8 min 59 s, the mutants after 19 min 47 s and the test and coverage step after 37 min 26 s. An earlier tree took 34 min 60 s with nothing else running | `.ci/run` under `/usr/bin/time -v`; `make ci` |
@@ -106,7 +106,7 @@ You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys and 
 make ci
 ```
 
-It runs the CI steps side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. In `make ci` the test and coverage targets are one step (`make test-coverage`), so those builds and runs serve both, and every test is judged as in `make test`. The formal target runs bounded SymbiYosys proofs of credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and on a vertical link pair at two phases, and the largest FIFO occupancy of the link pair. It needs sby, yosys-smtbmc, yosys-abc and yices-smt2 on PATH.
+It runs the CI steps side by side: `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds), `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net), `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci`, `make coverage` and `make formal`. The coverage target builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. In `make ci` the test and coverage targets are one step (`make test-coverage`), so those builds and runs serve both, and every test is judged as in `make test`. The formal target proves the output stage and the vertical link pair's credit and flit conservation by induction, and runs bounded SymbiYosys proofs of credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and on a vertical link pair at two phases, and the largest FIFO occupancy of the link pair. It needs sby, yosys-smtbmc, yosys-abc and yices-smt2 on PATH.
 
 The parallel jobs follow the core count (`nproc`): `JOBS` builds and `JOBS` test runs at a time, and in `make ci` a third of the cores each for the mutants and the proofs. Builds, lint and elab run at a lower priority than the test runs and proofs, whose time limits are in wall time. On two cores, `.ci/run` took 107 min 20 s with every step passing. Before the test and coverage builds were shared, the same measurement was stopped after 26 min 40 s, when three proofs had already failed on their time limit. Both runs used a clean clone under `/usr/bin/time -v`, pinned with `taskset` to two cores of the 8-core development machine while other work loaded the rest. The savings made after the 107-minute run have not been timed (see the Verification Plan, section CI run time). The test runner holds `/tmp/bn_mesh444.lock` while it builds the 4x4x4 mesh, `noc_elab_full` or `noc_elab`, so that only one of these builds runs on a machine at a time. The 4x4x4 and 2x2x4 mesh testbenches verilate `bn_tile` once as a library for all their nodes, and `noc_elab_full` links the library that the 4x4x4 mesh built in the same run. CI calls `make ci` through `.ci/run`, which installs the packages it needs first. Tests in dv/known_failing.txt are run and reported but do not fail the target.
 
@@ -123,7 +123,7 @@ Other targets, outside CI:
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
 | `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in balanced and conventional routing, each with cost and with buffer-level selection, and in XYZ, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`). It prints one table of the results and two from a monitor in every router: rank age, the share of heads with a choice, the routed-flit count against the clamp and the cost values, and link use per plane and axis. It prints the saturation load with one row per routing function and selection, one column per pattern and the spread between the two seeds, and fails on a missing or unparsed row. `SAT_SPLIT=1` runs each mode in a process of its own (`JOBS` at a time), `SAT_MODES` picks modes (`balanced/cost,conventional/buffer`), and `SAT_BUILD=0` uses the testbench already built |
 | `make mutants` | Runs every row of the mutant table |
-| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the late-bond flit task fails in 164 s (known failing); the mesh checked 16 steps in 27 min after a 32 min model build (smtbmc with Yices). |
+| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond, the router at node 0 to 18 steps and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the router at node 0 about 7 minutes; the mesh checked 16 steps in 27 min after a 32 min model build (smtbmc with Yices) on an earlier tree. |
 
 ## Layout
 

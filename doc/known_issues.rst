@@ -15,18 +15,15 @@ Features not yet built
    * - Item
      - Reason and effect
    * - Formal proof on the 2x2x2 mesh
-     - Checked only by bounded model checking, to 16 solver steps (cycle 7),
-       on an earlier tree. That covers reset and the first flits through the
-       routers, far short of the depth at which a 9-flit packet crosses the
-       diameter and its response comes back (about 140 steps, with the
-       vertical links up in about cycle 19). On this tree ``mesh_bmc`` no
-       longer elaborated, because ``dv/formal/mesh.f`` missed three library
-       files added since. With the list fixed, a run on this tree was
-       stopped during its model build to leave the machine to the router
-       and link pair proofs, so the mesh is not checked on this tree.
-       ``mesh.sby`` task ``bmc`` keeps depth 16. The mesh rules rest on the
-       composition of the unit and link proofs instead (Verification Plan,
-       section Composition of the proofs).
+     - Checked only by bounded model checking, to 19 solver steps (cycle
+       9). That covers reset and the first flits through the routers, far
+       short of the depth at which a 9-flit packet crosses the diameter and
+       its response comes back (about 140 steps, with the vertical links up
+       in about cycle 19). ``mesh_bmc`` had stopped elaborating, because
+       ``dv/formal/mesh.f`` missed three library files added since, and the
+       list is now fixed. ``mesh.sby`` task ``bmc`` keeps depth 19. The mesh
+       rules rest on the composition of the unit and link proofs instead
+       (Verification Plan, section Composition of the proofs).
 
 Missed targets
 --------------
@@ -253,17 +250,20 @@ Weaknesses found and not yet fixed
        property is bounded, at these depths. The router's credit, packet,
        class and chosen-packet rules and ``chosen_progress``: 14 steps
        (cycle 6) at any of the eight nodes, and 18 steps (cycle 8) at node 0
-       with every receiver draining. Neither depth lets a 9-flit packet
-       enter and leave (about 28 steps) or any flit wait its bound of 6
-       cycles, because ``abc bmc3`` did not finish step 19 in 13 minutes.
+       with every receiver draining, and every rule but ``chosen_progress``
+       22 steps (cycle 10) at node 0. None of these depths lets a 9-flit
+       packet enter and leave (about 28 steps) or any flit wait its bound of
+       6 cycles. With ``chosen_progress``, ``abc bmc3`` did not finish step
+       19 in 13 minutes (Bitwuzla in 4), and the run without it was stopped
+       after 25 minutes while on step 22.
        The link pair's packet, class and chosen-packet rules and its bound
        of 9 cycles: 64 steps (cycle 31) at phase 0, half a cycle and with a
        late bond, which reaches the first flits after the link comes up in
        about cycle 20. With a late bond the bond conservation rules are also
        bounded at 64 steps, and ``fifo_fill`` at 80 steps (cycle 39). Drift
-       is run for the FIFO occupancy only. The whole mesh is at 16 steps on
-       an earlier tree. A fault that needs fuller buffers, longer packets or
-       more cycles in the router or the mesh is outside these depths.
+       is run for the FIFO occupancy only. The whole mesh is at 19 steps.
+       A fault that needs fuller buffers, longer packets or more cycles in
+       the router or the mesh is outside these depths.
    * - Response progress across the mesh
      - The mesh bound of 33 cycles (Verification Plan, section Composition
        of the proofs) is derived, not proved. Each per-hop bound assumes a

@@ -3101,19 +3101,26 @@ Results
        packet, whose ninth flit can leave in about cycle 14 (step 28), does
        not enter and leave whole within the depth.
      - PASS (about 7 minutes). Step 19 did not finish in a further 13
-       minutes, and the same wall stopped the free node at step 17 after 21
-       minutes and node 0 with free receivers at step 19 after 16 minutes,
-       both on the tree before the Up and Down outputs were registered.
+       minutes with ``abc bmc3`` or 4 minutes with Bitwuzla. Step 19 is
+       about the first in which a flit can have waited 6 cycles, so
+       ``chosen_progress`` starts to constrain there, and
+       ``router_safety_node0`` leaves it out to go deeper.
+   * - ``router_safety_node0`` (``make formal-full``)
+     - 22 steps (cycles 0 to 10)
+     - The router at node 0 with free receivers, every property but
+       ``chosen_progress`` (``smtbmc`` with Bitwuzla). A 9-flit packet's
+       ninth flit can leave in about cycle 14 (step 28), so it does not
+       enter and leave whole within the depth.
+     - No failure in 22 steps (about 25 minutes), then stopped.
    * - ``mesh_bmc`` (``make formal-full``)
-     - 16 steps (cycles 0 to 7), second attempt, on an earlier tree
+     - 19 steps (cycles 0 to 9)
      - Reset in cycles 0 and 1, and flits enter the routers from cycle 3. The
        vertical links come up in about cycle 19, so no flit crosses a tier
        within the depth.
-     - No failure in 16 steps, then stopped. The first attempt (``abc bmc3``)
-       was stopped when building its model passed the 5 GB memory limit after
-       59 minutes. The second (``smtbmc`` with Yices) built its model in 32
-       minutes and checked 16 steps in 27 minutes. Not run on this tree
-       (Known Issues).
+     - No failure in 19 steps (about 29 minutes, 7 of them building the
+       model), then stopped. On an earlier tree ``abc bmc3`` passed the
+       5 GB memory limit while building the model, and ``smtbmc`` with
+       Yices reached 16 steps after a 32-minute model build.
 
 Each clock cycle takes two solver steps, because the proofs run with
 ``multiclock on``. The times above are from this tree, with each proof run
@@ -3123,7 +3130,9 @@ router and link pair proofs spend most of their time building the model
 under that load. ``make formal`` and ``make formal-full`` were not run as
 whole commands on this tree. ``router_full_node0_eager`` ran before the
 last change to the vertical input's owed flag in reset (``bn_inport``),
-and every other proof ran on the final RTL. The fill tasks and
+and every other proof ran on the final RTL. ``router_safety_node0`` and
+``mesh_bmc`` ran from copies of their ``.sby`` files with a larger depth,
+and the depth in the repository is the one they passed. The fill tasks and
 ``vlink_fill_reached_skew`` keep their times from an earlier tree.
 
 The tasks in ``mode prove`` are proofs by k-induction and hold in every

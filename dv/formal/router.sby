@@ -2,6 +2,7 @@
 rsp_any bmc any
 cover_any cover any
 full_node0_eager full n0e
+safety_node0 safety n0
 cover_ninth_node0_eager ninth n0e
 
 [options]
@@ -11,6 +12,8 @@ cover: mode cover
 cover: depth 12
 full: mode bmc
 full: depth 18
+safety: mode bmc
+safety: depth 22
 ninth: mode cover
 ninth: depth 30
 multiclock on
@@ -19,11 +22,13 @@ multiclock on
 bmc: abc bmc3
 cover: smtbmc yices
 full: abc bmc3
+safety: smtbmc bitwuzla
 ninth: smtbmc yices
 
 [script]
 read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 any: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64
+n0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
 n0e: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G EAGER_ALL=1
 prep -top bn_fv_router
 memory_map
@@ -31,6 +36,7 @@ opt -fast
 opt_clean
 cover: chformal -cover -remove c:*chosen_ninth_leaves
 ninth: chformal -cover -remove c:* c:*chosen_ninth_leaves %d
+safety: chformal -assert -remove c:*chosen_progress
 stat
 
 [files]

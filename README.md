@@ -90,7 +90,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh, in the final `.ci/run` of this tree | `make coverage` (in `make ci` as `make test-coverage`) |
 | Test plan cover points | every one hit | 20 of 20 hit. CP-LK-05 now asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 32 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and half a cycle (`vlink_prove_phase0`, `vlink_prove_half`, 173 s and 213 s). Per link and VC, conservation and no loss follow from these where the input buffer's and allocator's unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 16 steps on an earlier tree only. The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. Each proof was run alone at a load average of 20 to 42; `make formal` as a whole was not run on this tree | `make formal`, `make formal-full` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 32 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and half a cycle (`vlink_prove_phase0`, `vlink_prove_half`, 173 s and 213 s). Per link and VC, conservation and no loss follow from these where the input buffer's and allocator's unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6), at node 0 with draining receivers to 18 steps (cycle 8) and without the progress bound to 22 steps (cycle 10), all short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 19 steps (cycle 9), before any flit crosses a tier. The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. Each proof was run alone at a load average of 20 to 42; `make formal` as a whole was not run on this tree | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone of this tree with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Formal ended after 3 min 0 s, elab after 8 min 21 s, lint after 8 min 59 s, the mutants after 19 min 47 s and the test and coverage step after 37 min 26 s. An earlier tree took 34 min 60 s with nothing else running | `.ci/run` under `/usr/bin/time -v`; `make ci` |
@@ -123,7 +123,7 @@ Other targets, outside CI:
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
 | `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in balanced and conventional routing, each with cost and with buffer-level selection, and in XYZ, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`). It prints one table of the results and two from a monitor in every router: rank age, the share of heads with a choice, the routed-flit count against the clamp and the cost values, and link use per plane and axis. It prints the saturation load with one row per routing function and selection, one column per pattern and the spread between the two seeds, and fails on a missing or unparsed row. `SAT_SPLIT=1` runs each mode in a process of its own (`JOBS` at a time), `SAT_MODES` picks modes (`balanced/cost,conventional/buffer`), and `SAT_BUILD=0` uses the testbench already built |
 | `make mutants` | Runs every row of the mutant table |
-| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond, the router at node 0 to 18 steps and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the router at node 0 about 7 minutes; the mesh checked 16 steps in 27 min after a 32 min model build (smtbmc with Yices) on an earlier tree. |
+| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond, the router at node 0 to 18 and 22 steps and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the router at node 0 about 7 minutes; the mesh 19 steps in about 29 minutes, 7 of them building the model (smtbmc with Yices). |
 
 ## Layout
 

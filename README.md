@@ -90,7 +90,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Bounded only, no unbounded proof closed. The router placed at any of the eight nodes to 12 solver steps (cycle 5), the vertical link pair at phase 0, at half a cycle and with a bond skewed by half a cycle to 64 steps (cycle 31), the FIFO occupancy to 80 steps: at most 5 entries at a fixed phase, 6 with a late bond or drift. The whole mesh by bounded model checking to 16 steps (cycle 7) only, short of a 9-flit packet crossing and its response returning. The link pair's progress bound (9 cycles) holds for the first flits only, and the router's (6 cycles) for none within the depth. `make formal` (seven proofs) took 3 min 0 s within an 8-core `.ci/run` and 8 min 31 s, one proof at a time, within the two-core `.ci/run` of commit dc23653 (26 min 27 s on an earlier tree with two proofs at a time at load 40, 1.19 GB) | `make formal`, `make formal-full` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 32 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and half a cycle (`vlink_prove_phase0`, `vlink_prove_half`, 173 s and 213 s). Per link and VC, conservation and no loss follow from these where the input buffer's and allocator's unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6), at node 0 with draining receivers to 18 steps (cycle 8) and without the progress bound to 22 steps (cycle 10), all short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 19 steps (cycle 9), before any flit crosses a tier. The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. Each proof was run alone at a load average of 20 to 42; `make formal` as a whole was not run on this tree | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Measured while CI still ran coverage and before ccache, and not timed since | `.ci/run` under `/usr/bin/time -v`; `make ci` |
@@ -106,7 +106,7 @@ You need Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys, Yic
 make ci
 ```
 
-It runs five steps side by side: `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci` (the 30 rows of dv/mutants/mutants.tsv), `make formal`, `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds) and `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net). The formal target runs the bounded SymbiYosys proofs of dv/formal/proofs.txt: credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and on a vertical link pair at two phases, and the largest FIFO occupancy of the link pair. It needs sby, yosys-smtbmc, yosys-abc and yices-smt2 on PATH. Tests in dv/known_failing.txt are run and reported but do not fail the target. CI calls `make ci` through `.ci/run`, which installs the packages it needs first and stops if a tool is missing.
+It runs five steps side by side: `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci` (the 30 rows of dv/mutants/mutants.tsv), `make formal`, `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds) and `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net). The formal target runs the SymbiYosys proofs of dv/formal/proofs.txt: the unit proofs by induction (input buffers in their three forms, allocator, route function, output stage and the vertical link pair at two phases), and bounded proofs of credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and of the link pair's packet rules. It needs sby, yosys-smtbmc, yosys-abc, yices-smt2 and bitwuzla on PATH. Tests in dv/known_failing.txt are run and reported but do not fail the target. CI calls `make ci` through `.ci/run`, which installs the packages it needs first and stops if a tool is missing.
 
 CI no longer runs `make coverage`, so that `.ci/run` fits a two-core machine. Run it yourself before a release and after you change the RTL or a test list. It builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. `make test-coverage` runs `make test` and `make coverage` as one run, so that the unit and 2x2x4 mesh builds serve both. The coverage figures in the results table name the run they come from.
 
@@ -127,7 +127,7 @@ Other targets, outside CI:
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
 | `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in balanced and conventional routing, each with cost and with buffer-level selection, and in XYZ, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`). It prints one table of the results and two from a monitor in every router: rank age, the share of heads with a choice, the routed-flit count against the clamp and the cost values, and link use per plane and axis. It prints the saturation load with one row per routing function and selection, one column per pattern and the spread between the two seeds, and fails on a missing or unparsed row. `SAT_SPLIT=1` runs each mode in a process of its own (`JOBS` at a time), `SAT_MODES` picks modes (`balanced/cost,conventional/buffer`), and `SAT_BUILD=0` uses the testbench already built |
 | `make mutants` | Runs every row of the mutant table |
-| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the late-bond flit task fails in 164 s (known failing); the mesh checked 16 steps in 27 min after a 32 min model build (smtbmc with Yices). |
+| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond, the router at node 0 to 18 and 22 steps and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the router at node 0 about 7 minutes; the mesh 19 steps in about 29 minutes, 7 of them building the model (smtbmc with Yices). |
 
 ## Layout
 

@@ -791,6 +791,113 @@ link bring-up keeps them. Every tier must leave recovery and then never
 enter it again, because a second entry aborts what the tier has injected,
 and the stack must agree on the reset mode.
 
+Tile rate (dv/unit/tile_rate)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_tile_rate.sv`` times packets and counts flits at the ports of eight
+``bn_tile`` instances, with monitors of its own and no view inside a tile.
+Four tiles form a row on one clock (a 4x1x1 mesh, like the tile pair), and
+four form a column joined through the bond (a 1x1x4 mesh) with each tier on
+its own clock (``bn_clk_gen``). Tier k runs k times the bond phase behind
+tier 0, so every bond has the same phase, and a stream down the column sees
+its complement. Each tile has an initiator and a slice model that take and
+answer one beat a cycle, and a power controller model. Routing is balanced
+with cost selection and every setting is at its reset value.
+
+The scoreboard checks every AW, AR and W beat at the slice against what the
+initiator sent, with writes of one ID to one target in AW order, and every B
+and R beat at the initiator against a shadow memory. A monitor on every
+horizontal output and every bond checks that the flits of one packet are
+contiguous on their VC, that each packet type keeps to its VCs and that an
+edge port carries nothing. On the bond it takes each entry as the receiver's
+read pointer moves past it, and times it at the sender's write pointer.
+
+Every event is timed at the clock edge that samples it, and a time between
+two tiers is rounded up to whole cycles of the later clock. A hop is timed
+from a head flit at one tile's output to the same head at the next tile's
+output, which equals the time from one router's input to the next router's
+input (Interface Specification, section Latency). A horizontal hop is timed
+between two horizontal outputs and a vertical hop between two Up or two
+Down outputs, so that both ends include the same output stage. The
+end-to-end limit adds 4 cycles for each NI, 3 per horizontal hop and 6 per
+vertical hop, counts the last router's pass into the NI as one horizontal
+hop, and allows a read response one cycle more, because its NI figure
+starts at the first data flit. Where a path starts or ends on a horizontal
+output, the NI and its router are also held to 7 cycles (8 for a read
+response).
+
+The stream runs 120 writes of 8 beats (9 flits each, on REQ0) along the row
+and the column at once, first toward the far end and then back, and counts
+the REQ0 flits at every link of the path over 600 cycles that start 100
+cycles after the first flit. Full rate is a flit in every cycle of the
+window. Every line is then read back across the network.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``hop_phase_0``, ``hop_phase_quarter``, ``hop_phase_half``,
+       ``hop_phase_three_quarters``, ``hop_phase_lead``, ``hop_phase_lag``
+     - One packet in flight, routers clock-gated between packets: a write
+       and a read of 1 and of 8 beats each way over 3, 1 and 0 hops in the
+       row and the column, with bond phases 0, 625, 1,250, 1,875, 1 and
+       2,499 ps of the 2,500 ps period. Every horizontal hop 3 cycles or
+       fewer, every vertical hop 6 or fewer, every path within its
+       end-to-end limit, every beat as written
+     - A3, A5
+   * - ``hop_ungated_half``
+     - As ``hop_phase_half`` with clock gating off (``GATE_THRESHOLD`` 0)
+     - A3, A5
+   * - ``stream_phase_0``, ``stream_phase_quarter``, ``stream_phase_half``,
+       ``stream_phase_three_quarters``, ``stream_phase_lead``,
+       ``stream_phase_lag``
+     - One VC at full rate over every horizontal link East and West and
+       every bond Up and Down, at the same six bond phases. Every flit
+       crosses every link of its path once, and every write and read-back
+       beat is as written
+     - A5, I2
+
+Every hop in the row takes 3 cycles and every path is within its limit. A
+vertical hop is timed as the table shows, as a fraction of the period and as
+whole cycles. Every link of every stream carried 600 flits in its 600-cycle
+window.
+
+.. list-table:: Vertical hop at the tile ports (``TESTS=tile_rate make test``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Bond phase (upper tier behind the lower)
+     - Up
+     - Down
+     - Stream, Up and Down
+   * - 0
+     - 5.00, 5 cycles
+     - 5.00, 5 cycles
+     - 1.000 flits/cycle
+   * - 1 ps
+     - 4.00, 5 cycles
+     - 5.00, 5 cycles
+     - 1.000 flits/cycle
+   * - 625 ps
+     - 4.25, 5 cycles
+     - 4.75, 5 cycles
+     - 1.000 flits/cycle
+   * - 1,250 ps
+     - 4.50, 5 cycles
+     - 4.50, 5 cycles
+     - 1.000 flits/cycle
+   * - 1,875 ps
+     - 4.75, 5 cycles
+     - 4.25, 5 cycles
+     - 1.000 flits/cycle
+   * - 2,499 ps
+     - 5.00, 5 cycles
+     - 4.00, 5 cycles
+     - 1.000 flits/cycle
+
 Top-level testbenches
 ---------------------
 

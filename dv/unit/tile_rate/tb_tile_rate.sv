@@ -380,7 +380,7 @@ module tb_tile_rate;
       hop = cycles_between(path[i-1].t, path[i].t);
       line = {line, $sformatf(", %0d %s %0d", path[i-1].tile, port_name(path[i-1].port), hop)};
       if (is_vertical(path[i-1].port))
-        line = {line, $sformatf(" (%0.2f)", real'(path[i].t - path[i-1].t) / real'(PERIOD))};
+        line = {line, $sformatf(" (%0d ps)", path[i].t - path[i-1].t)};
       if (!is_vertical(path[i-1].port) && !is_vertical(path[i].port)) begin
         hops_timed++;
         if (hop > max_horizontal) max_horizontal = hop;

@@ -860,42 +860,42 @@ window. Every line is then read back across the network.
        beat is as written
      - A5, I2
 
-Every hop in the row takes 3 cycles and every path is within its limit. A
-vertical hop is timed as the table shows, as a fraction of the period and as
-whole cycles. Every link of every stream carried 600 flits in its 600-cycle
-window.
+Every hop in the row takes 3 cycles and every path is within its limit.
+Each vertical hop is given in the table in picoseconds, from the sender's
+edge to the receiver's, and in whole cycles of the receiver's clock. Every
+link of every stream carried 600 flits in its 600-cycle window.
 
-.. list-table:: Vertical hop at the tile ports (``TESTS=tile_rate make test``)
+.. list-table:: Vertical hop and stream at the tile ports (``TESTS=tile_rate make test``)
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 24 24 24
 
    * - Bond phase (upper tier behind the lower)
-     - Up
-     - Down
+     - Hop Up
+     - Hop Down
      - Stream, Up and Down
    * - 0
-     - 5.00, 5 cycles
-     - 5.00, 5 cycles
+     - 12,500 ps, 5 cycles
+     - 12,500 ps, 5 cycles
      - 1.000 flits/cycle
    * - 1 ps
-     - 4.00, 5 cycles
-     - 5.00, 5 cycles
+     - 10,001 ps, 5 cycles
+     - 12,499 ps, 5 cycles
      - 1.000 flits/cycle
    * - 625 ps
-     - 4.25, 5 cycles
-     - 4.75, 5 cycles
+     - 10,625 ps, 5 cycles
+     - 11,875 ps, 5 cycles
      - 1.000 flits/cycle
    * - 1,250 ps
-     - 4.50, 5 cycles
-     - 4.50, 5 cycles
+     - 11,250 ps, 5 cycles
+     - 11,250 ps, 5 cycles
      - 1.000 flits/cycle
    * - 1,875 ps
-     - 4.75, 5 cycles
-     - 4.25, 5 cycles
+     - 11,875 ps, 5 cycles
+     - 10,625 ps, 5 cycles
      - 1.000 flits/cycle
    * - 2,499 ps
-     - 5.00, 5 cycles
-     - 4.00, 5 cycles
+     - 12,499 ps, 5 cycles
+     - 10,001 ps, 5 cycles
      - 1.000 flits/cycle
 
 Top-level testbenches

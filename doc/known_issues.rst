@@ -46,7 +46,12 @@ Missed targets
        write pointer changes (Design Guide, section Vertical links). Writing the crossing FIFO straight from the crossbar
        would take the cycle back, but the FIFO would then sit in the
        router's power domain, with its bond outputs behind new isolation
-       clamps. ``vlink/loop_0`` is listed as known failing.
+       clamps. ``vlink/loop_0`` is listed as known failing. The tile ports
+       show the same. With the tier clocks aligned every bond, Up and Down,
+       carries 534 flits of one VC in a 600-cycle window, and 600 at the
+       other five phases (``tile_rate/stream_phase_0``, listed as known
+       failing). A vertical hop there takes 15,000 ps with the clocks aligned
+       (6 cycles, the limit) and 12,501 to 14,999 ps at the other phases.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full

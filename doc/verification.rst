@@ -863,7 +863,9 @@ window. Every line is then read back across the network.
 Every hop in the row takes 3 cycles and every path is within its limit.
 Each vertical hop is given in the table in picoseconds, from the sender's
 edge to the receiver's, and in whole cycles of the receiver's clock. Every
-link of every stream carried 600 flits in its 600-cycle window.
+horizontal link carried 600 flits in its 600-cycle window, and so did every
+bond except at phase 0, where ``stream_phase_0`` fails (Known Issues,
+section Missed targets).
 
 .. list-table:: Vertical hop and stream at the tile ports (``TESTS=tile_rate make test``)
    :header-rows: 1
@@ -872,31 +874,31 @@ link of every stream carried 600 flits in its 600-cycle window.
    * - Bond phase (upper tier behind the lower)
      - Hop Up
      - Hop Down
-     - Stream, Up and Down
+     - Stream on every bond, Up and Down, in flits/cycle
    * - 0
-     - 12,500 ps, 5 cycles
-     - 12,500 ps, 5 cycles
-     - 1.000 flits/cycle
+     - 15,000 ps, 6 cycles
+     - 15,000 ps, 6 cycles
+     - 0.890 (534 in 600)
    * - 1 ps
-     - 10,001 ps, 5 cycles
-     - 12,499 ps, 5 cycles
-     - 1.000 flits/cycle
+     - 12,501 ps, 6 cycles
+     - 14,999 ps, 6 cycles
+     - 1.000
    * - 625 ps
-     - 10,625 ps, 5 cycles
-     - 11,875 ps, 5 cycles
-     - 1.000 flits/cycle
+     - 13,125 ps, 6 cycles
+     - 14,375 ps, 6 cycles
+     - 1.000
    * - 1,250 ps
-     - 11,250 ps, 5 cycles
-     - 11,250 ps, 5 cycles
-     - 1.000 flits/cycle
+     - 13,750 ps, 6 cycles
+     - 13,750 ps, 6 cycles
+     - 1.000
    * - 1,875 ps
-     - 11,875 ps, 5 cycles
-     - 10,625 ps, 5 cycles
-     - 1.000 flits/cycle
+     - 14,375 ps, 6 cycles
+     - 13,125 ps, 6 cycles
+     - 1.000
    * - 2,499 ps
-     - 12,499 ps, 5 cycles
-     - 10,001 ps, 5 cycles
-     - 1.000 flits/cycle
+     - 14,999 ps, 6 cycles
+     - 12,501 ps, 6 cycles
+     - 1.000
 
 Top-level testbenches
 ---------------------

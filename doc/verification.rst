@@ -811,6 +811,10 @@ horizontal output and every bond checks that the flits of one packet are
 contiguous on their VC, that each packet type keeps to its VCs and that an
 edge port carries nothing. On the bond it takes each entry as the receiver's
 read pointer moves past it, and times it at the sender's write pointer.
+Before the first flit, each monitor also checks the depth of the input it
+feeds: the credits that a horizontal input returns after reset must be 5
+per VC, and the credit count that a vertical input lends across the bond
+must be 8 per VC (``DEPTH_HORIZ`` and ``DEPTH_VERT``).
 
 Every event is timed at the clock edge that samples it, and a time between
 two tiers is rounded up to whole cycles of the later clock. A hop is timed
@@ -846,7 +850,7 @@ window. Every line is then read back across the network.
        row and the column, with bond phases 0, 625, 1,250, 1,875, 1 and
        2,499 ps of the 2,500 ps period. Every horizontal hop 3 cycles or
        fewer, every vertical hop 6 or fewer, every path within its
-       end-to-end limit, every beat as written
+       end-to-end limit, every beat as written, every input's depth
      - A3, A5
    * - ``hop_ungated_half``
      - As ``hop_phase_half`` with clock gating off (``GATE_THRESHOLD`` 0)

@@ -61,6 +61,17 @@ module bn_rate_bond_mon
       receive_started = 1'b0;
       open = '{default: 1'b0};
     end else begin
+      // Check the slots the far input lent in this session before any flit was sent
+      if (!receive_started) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (binary(bwd.credit_gray[v]) != DEPTH_VERT)
+            fail($sformatf("tile %0d %s VC %0d: the far input lent %0d slots after reset, expected %0d",
+                           TILE, port_name(PORT), v, binary(bwd.credit_gray[v]), DEPTH_VERT));
+        end
+        $display("%0t tile %0d %s: the far input lent %0d %0d %0d %0d slots after reset", $time,
+                 TILE, port_name(PORT), binary(bwd.credit_gray[0]), binary(bwd.credit_gray[1]),
+                 binary(bwd.credit_gray[2]), binary(bwd.credit_gray[3]));
+      end
       if (receive_started && bwd.rptr_gray != rptr_last) begin
         logic [VLINK_PTR_W-1:0] step;
         step = binary(bwd.rptr_gray) - binary(rptr_last);

@@ -11,18 +11,45 @@ module bn_rate_link_mon
     parameter bit EDGE = 1'b0
 ) (
     input logic      clk,
-    input link_fwd_t fwd
+    input logic      rst_n,
+    input link_fwd_t fwd,
+    input link_bwd_t bwd
 );
 
   localparam int unsigned LINK = GROUP * LENGTH * NUM_PORTS + TILE * NUM_PORTS + int'(PORT);
 
   bit open[NUM_VCS];
+  bit started;
+  int unsigned advertised[NUM_VCS];
+
+  // Count the credits the far input returns from reset until the monitors start. With no flit
+  // sent yet, every one of them advertises a free slot.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      advertised = '{default: 0};
+    end else if (!monitors_on) begin
+      for (int v = 0; v < NUM_VCS; v++) advertised[v] += int'(bwd.credit[v]);
+    end
+  end
 
   // Sample at the edge that captures the flit at the far input
   always @(posedge clk) begin
     if (!monitors_on) begin
       open = '{default: 1'b0};
+      started = 1'b0;
     end else begin
+      if (!started && !EDGE) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (advertised[v] != DEPTH_HORIZ)
+            fail($sformatf("tile %0d %s VC %0d: the far input advertised %0d slots after reset, expected %0d",
+                           TILE, port_name(PORT), v, advertised[v], DEPTH_HORIZ));
+        end
+        if (TILE == 1)
+          $display("%0t tile %0d %s: the far input advertised %0d %0d %0d %0d slots after reset",
+                   $time, TILE, port_name(PORT), advertised[0], advertised[1], advertised[2],
+                   advertised[3]);
+      end
+      started = 1'b1;
       if (window_open[LINK]) begin
         window_cycles[LINK]++;
         if (fwd.valid && fwd.vc == VC_REQ0) window_flits[LINK]++;

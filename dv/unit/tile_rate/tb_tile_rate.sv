@@ -109,7 +109,9 @@ module tb_tile_rate;
         .EDGE (i == LENGTH - 1)
     ) u_east_mon (
         .clk(clk[0]),
-        .fwd(row_east_fwd_o[i])
+        .rst_n(reset_n[0]),
+        .fwd(row_east_fwd_o[i]),
+        .bwd(east_bwd_i)
     );
 
     bn_rate_link_mon #(
@@ -119,7 +121,9 @@ module tb_tile_rate;
         .EDGE (i == 0)
     ) u_west_mon (
         .clk(clk[0]),
-        .fwd(row_west_fwd_o[i])
+        .rst_n(reset_n[0]),
+        .fwd(row_west_fwd_o[i]),
+        .bwd(west_bwd_i)
     );
 
     bn_rate_link_mon #(
@@ -129,7 +133,9 @@ module tb_tile_rate;
         .EDGE (1'b1)
     ) u_north_mon (
         .clk(clk[0]),
-        .fwd(row_north_fwd_o[i])
+        .rst_n(reset_n[0]),
+        .fwd(row_north_fwd_o[i]),
+        .bwd('0)
     );
 
     bn_rate_link_mon #(
@@ -139,7 +145,9 @@ module tb_tile_rate;
         .EDGE (1'b1)
     ) u_south_mon (
         .clk(clk[0]),
-        .fwd(row_south_fwd_o[i])
+        .rst_n(reset_n[0]),
+        .fwd(row_south_fwd_o[i]),
+        .bwd('0)
     );
 
     // The link is up when the sender is alive and the receiver ready, both ways
@@ -235,7 +243,9 @@ module tb_tile_rate;
           .EDGE (1'b1)
       ) u_mon (
           .clk(clk[k]),
-          .fwd(col_plane_fwd_o[k][p])
+          .rst_n(reset_n[k]),
+          .fwd(col_plane_fwd_o[k][p]),
+          .bwd('0)
       );
     end
 

@@ -847,6 +847,119 @@ link bring-up keeps them. Every tier must leave recovery and then never
 enter it again, because a second entry aborts what the tier has injected,
 and the stack must agree on the reset mode.
 
+Tile rate (dv/unit/tile_rate)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_tile_rate.sv`` times packets and counts flits at the ports of eight
+``bn_tile`` instances, with monitors of its own and no view inside a tile.
+Four tiles form a row on one clock (a 4x1x1 mesh, like the tile pair), and
+four form a column joined through the bond (a 1x1x4 mesh) with each tier on
+its own clock (``bn_clk_gen``). Tier k runs k times the bond phase behind
+tier 0, so every bond has the same phase, and a stream down the column sees
+its complement. Each tile has an initiator and a slice model that take and
+answer one beat a cycle, and a power controller model. Routing is balanced
+with cost selection and every setting is at its reset value.
+
+The scoreboard checks every AW, AR and W beat at the slice against what the
+initiator sent, with writes of one ID to one target in AW order, and every B
+and R beat at the initiator against a shadow memory. A monitor on every
+horizontal output and every bond checks that the flits of one packet are
+contiguous on their VC, that each packet type keeps to its VCs and that an
+edge port carries nothing. On the bond it takes each entry as the receiver's
+read pointer moves past it, and times it at the sender's write pointer.
+Before the first flit, each monitor also checks the depth of the input it
+feeds: the credits that a horizontal input returns after reset must be 5
+per VC, and the credit count that a vertical input lends across the bond
+must be 8 per VC (``DEPTH_HORIZ`` and ``DEPTH_VERT``).
+
+Every event is timed at the clock edge that samples it, and a time between
+two tiers is rounded up to whole cycles of the later clock. A hop is timed
+from a head flit at one tile's output to the same head at the next tile's
+output, which equals the time from one router's input to the next router's
+input (Interface Specification, section Latency). A horizontal hop is timed
+between two horizontal outputs and a vertical hop between two Up or two
+Down outputs, so that both ends include the same output stage. The
+end-to-end limit adds 4 cycles for each NI, 3 per horizontal hop and 6 per
+vertical hop, counts the last router's pass into the NI as one horizontal
+hop, and allows a read response one cycle more, because its NI figure
+starts at the first data flit. Where a path starts or ends on a horizontal
+output, the NI and its router are also held to 7 cycles (8 for a read
+response).
+
+The stream runs 120 writes of 8 beats (9 flits each, on REQ0) along the row
+and the column at once, first toward the far end and then back, and counts
+the REQ0 flits at every link of the path over 600 cycles that start 100
+cycles after the first flit. Full rate is a flit in every cycle of the
+window. Every line is then read back across the network.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Checks
+     - Items
+   * - ``hop_phase_0``, ``hop_phase_quarter``, ``hop_phase_half``,
+       ``hop_phase_three_quarters``, ``hop_phase_lead``, ``hop_phase_lag``
+     - One packet in flight, routers clock-gated between packets: a write
+       and a read of 1 and of 8 beats each way over 3, 1 and 0 hops in the
+       row and the column, with bond phases 0, 625, 1,250, 1,875, 1 and
+       2,499 ps of the 2,500 ps period. Every horizontal hop 3 cycles or
+       fewer, every vertical hop 6 or fewer, every path within its
+       end-to-end limit, every beat as written, every input's depth
+     - A3, A5
+   * - ``hop_ungated_half``
+     - As ``hop_phase_half`` with clock gating off (``GATE_THRESHOLD`` 0)
+     - A3, A5
+   * - ``stream_phase_0``, ``stream_phase_quarter``, ``stream_phase_half``,
+       ``stream_phase_three_quarters``, ``stream_phase_lead``,
+       ``stream_phase_lag``
+     - One VC at full rate over every horizontal link East and West and
+       every bond Up and Down, at the same six bond phases. Every flit
+       crosses every link of its path once, and every write and read-back
+       beat is as written
+     - A5, I2
+
+Every hop in the row takes 3 cycles and every path is within its limit.
+Each vertical hop is given in the table in picoseconds, from the sender's
+edge to the receiver's, and in whole cycles of the receiver's clock. Every
+horizontal link carried 600 flits in its 600-cycle window, and so did every
+bond except at phase 0, where ``stream_phase_0`` fails (Known Issues,
+section Missed targets).
+
+.. list-table:: Vertical hop and stream at the tile ports (``TESTS=tile_rate make test``)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Bond phase (upper tier behind the lower)
+     - Hop Up
+     - Hop Down
+     - Stream on every bond, Up and Down, in flits/cycle
+   * - 0
+     - 15,000 ps, 6 cycles
+     - 15,000 ps, 6 cycles
+     - 0.890 (534 in 600)
+   * - 1 ps
+     - 12,501 ps, 6 cycles
+     - 14,999 ps, 6 cycles
+     - 1.000
+   * - 625 ps
+     - 13,125 ps, 6 cycles
+     - 14,375 ps, 6 cycles
+     - 1.000
+   * - 1,250 ps
+     - 13,750 ps, 6 cycles
+     - 13,750 ps, 6 cycles
+     - 1.000
+   * - 1,875 ps
+     - 14,375 ps, 6 cycles
+     - 13,125 ps, 6 cycles
+     - 1.000
+   * - 2,499 ps
+     - 14,999 ps, 6 cycles
+     - 12,501 ps, 6 cycles
+     - 1.000
+
 Top-level testbenches
 ---------------------
 

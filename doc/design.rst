@@ -286,18 +286,31 @@ Vertical links
 A vertical link joins a tile's Up port to the Down port of the tile above.
 The sender keeps the crossing FIFO (eight entries of ``vlink_entry_t``, in
 flops on its own clock) and writes it from the router's output register,
-one cycle after S2. Its gray-coded write pointer reaches the far receiver
-through a two-flop synchronizer. The
-receiver's read pointer crosses back and selects the entry, which has been
-stable since before the write pointer was synchronized, and the receiver
-writes one entry a cycle into its Up or Down input port. Credits return as
-per-VC gray counts that the sender synchronizes and compares with its own
-count.
+one cycle after S2. The slot is claimed a cycle earlier: the gray-coded
+write pointer advances on the edge where the flit enters the output
+register, decided from flops (the S2 valid and VC of ``bn_xbar_out`` and
+the link's own session and discard state). A cost entry claims its slot in
+the cycle it arrives from the router and is written from a register in the
+next. A claimed slot is always written, also across a link-down or a
+clear, so the pointer never names an entry that was not stored. The write
+pointer reaches the far receiver through a two-flop synchronizer. The
+receiver's read pointer crosses back and selects the entry, and the
+receiver writes one entry a cycle into its Up or Down input port. Credits
+return as per-VC gray counts that the sender synchronizes and compares with
+its own count.
+
+The far receiver reads an entry at least 1 + *p* cycles after its pointer
+changed, so the entry has been stable for at least one full cycle before
+the far end captures it. The bond entry path must therefore be a path of at
+least one cycle between the two tier clocks. The constraints keep the
+forward half of the bond well inside that: it settles 900 ps after the
+sending clock and 1,000 ps with the wire allowance, against a 2,500 ps
+period (``syn/bn_tile.sdc`` and ``syn/budgets.py``).
 
 Both tiers run at one frequency, so the FIFO occupancy is bounded and any
 phase and slow drift are tolerated. In the vertical link testbench a hop
-measured 3 cycles in the fixed-phase and drift runs and at most 4 with
-skewed bond bits under drift, against a design target of 5. Every flop of
+measured 2 cycles in the fixed-phase runs and at most 3 under drift or with
+skewed bond bits, against a design target of 5. Every flop of
 a die runs on that die's clock, and the only crossings in the design are
 these FIFOs, the ``bond_tier_t`` status and the reset synchronizers.
 
@@ -309,8 +322,8 @@ A flit's credit comes back around this loop:
 
    * - Step
      - Cycles
-   * - Sender S1, S2 and output register, then the FIFO write
-     - 3
+   * - Sender S1 and S2, then the write pointer advance
+     - 2
    * - Write pointer through the receiver's synchronizer
      - 1 + *p*
    * - Receiver LT and S1, where the freed slot is lent
@@ -319,12 +332,13 @@ A flit's credit comes back around this loop:
      - 2 − *p*
 
 Here *p* is the part of a cycle by which the receiving clock lags the
-sending one (0 < *p* < 1). The loop is 8 cycles, which the eight flits per VC
-cover, at every phase except exact alignment. There the receiver's
-synchronizer misses the edge on which the write pointer changes, the
-pointer takes 2 cycles to cross and the loop takes 9 (``vlink/loop_0``, a
-known issue). Only a FIFO written straight from the crossbar would take that
-cycle back, and it would sit in the router's power domain.
+sending one (0 < *p* < 1). The loop is 7 cycles at every such phase. At
+exact alignment the receiver's synchronizer misses the edge on which the
+write pointer changes, the pointer takes 2 cycles to cross and the loop
+takes 8. The eight flits per VC cover the loop at every phase. In the
+vertical link testbench one VC streams at full rate at every fixed phase and
+the loop measures 8 cycles (``vlink/loop_0`` to ``loop_lag``), because a
+full-rate stream keeps the spare credit as a flit waiting in the receiver.
 
 ``bn_vlink`` hides link sessions from the router. Toward the router it is a
 receiver and sender that are up whenever the tier is out of link reset, so

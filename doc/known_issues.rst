@@ -34,19 +34,6 @@ Missed targets
 
    * - Item
      - Reason and effect
-   * - Vertical credit loop at aligned tier clocks
-     - 9 cycles when the two tier clocks are exactly aligned (target 8). One
-       VC then streams 2,666 flits in 2,999 cycles, 8 in every 9
-       (``vlink/loop_0``). At the other fixed phases tested (1, 625, 1,250,
-       1,875 and 2,499 ps) the loop is 8 cycles and one VC streams 2,999
-       flits in 2,999 cycles (``vlink/loop_lead``, ``loop_quarter``,
-       ``loop_half``, ``loop_three_quarters`` and ``loop_lag``). The Up and Down outputs are registered so that the flit path
-       meets the unit budgets, which adds a cycle to the loop, and at
-       alignment the receiver's synchronizer misses the edge on which the
-       write pointer changes (Design Guide, section Vertical links). Writing the crossing FIFO straight from the crossbar
-       would take the cycle back, but the FIFO would then sit in the
-       router's power domain, with its bond outputs behind new isolation
-       clamps. ``vlink/loop_0`` is listed as known failing.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full

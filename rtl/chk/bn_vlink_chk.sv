@@ -27,6 +27,7 @@ module bn_vlink_chk
     input logic [    NUM_VCS-1:0]               rx_due,
     input logic                                 hold_lend,
     input logic                                 tx_valid,
+    input logic                                 tx_keep,
     input logic [       VC_W-1:0]               tx_vc,
     input logic                                 rx_valid,
     input logic                                 rx_bond,
@@ -117,6 +118,11 @@ module bn_vlink_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> held[tx_vc] != '0)
   else $error("bn_vlink: router sent on VC %0d without a credit", tx_vc);
 
+  // A flit that claimed a FIFO slot reaches the output register in the next cycle
+  a_claim_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_keep |-> tx_valid)
+  else $error("bn_vlink: FIFO slot claimed for a flit that did not arrive");
+
   a_input_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> own[rx_vc] != '0)
   else $error("bn_vlink: router input written on VC %0d without a slot", rx_vc);
@@ -199,7 +205,7 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .link_up    (link_up),
     .clear      (clear),
     .alive      (alive),
-    .entry_write(u_tx.entry_write),
+    .entry_write(u_tx.entry_claim),
     .wptr       (u_tx.wptr),
     .wptr_gray  (u_tx.wptr_gray),
     .rptr_sync  (u_tx.rptr_sync),
@@ -217,6 +223,7 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .hold_lend  (u_rx.hold_lend),
     .tx_valid   (from_router.valid),
     .tx_vc      (from_router.vc),
+    .tx_keep    (u_tx.keep_q),
     .rx_valid   (to_router.valid),
     .rx_bond    (u_rx.bond_flit),
     .rx_vc      (to_router.vc),

@@ -28,6 +28,10 @@ module bn_router
            bn_link_if.tx                out_south,
            bn_link_if.tx                out_up,
            bn_link_if.tx                out_down,
+    output logic                        up_ahead_valid_o,
+    output logic         [    VC_W-1:0] up_ahead_vc_o,
+    output logic                        down_ahead_valid_o,
+    output logic         [    VC_W-1:0] down_ahead_vc_o,
     output logic         [ROUTED_W-1:0] routed_o,
     output port_mask_t                  drained_o,
     output logic                        idle_o
@@ -46,6 +50,8 @@ module bn_router
   port_mask_t                              tx_valid;
   logic       [NUM_PORTS-1:0][   VC_W-1:0] tx_vc;
   flit_t      [NUM_PORTS-1:0]              tx_flit;
+  port_mask_t                              tx_ahead_valid;
+  logic       [NUM_PORTS-1:0][   VC_W-1:0] tx_ahead_vc;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0] tx_credit;
   port_mask_t                              tx_ready;
   port_mask_t                              tx_wake;
@@ -129,6 +135,24 @@ module bn_router
   assign out_down.valid        = tx_valid[PORT_DOWN];
   assign out_down.vc           = tx_vc[PORT_DOWN];
   assign out_down.flit         = tx_flit[PORT_DOWN];
+
+  // Announce the vertical flits a cycle ahead
+  assign up_ahead_valid_o      = tx_ahead_valid[PORT_UP];
+  assign up_ahead_vc_o         = tx_ahead_vc[PORT_UP];
+  assign down_ahead_valid_o    = tx_ahead_valid[PORT_DOWN];
+  assign down_ahead_vc_o       = tx_ahead_vc[PORT_DOWN];
+
+  // Only the vertical outputs announce their flits
+  logic unused_ahead;
+
+  always_comb begin
+    unused_ahead = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((port_e'(p) != PORT_UP) && (port_e'(p) != PORT_DOWN)) begin
+        unused_ahead = unused_ahead ^ tx_ahead_valid[p] ^ (^tx_ahead_vc[p]);
+      end
+    end
+  end
 
   assign tx_credit[PORT_LOCAL] = (to_ni_tgt.credit & REQ_VCS) | (to_ni_init.credit & RSP_VCS);
   assign tx_credit[PORT_EAST]  = out_east.credit;
@@ -508,25 +532,27 @@ module bn_router
 
   // Crossbar and outputs
   bn_xbar_out u_xbar_out (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .grant_i     (out_grant),
-      .grant_in_i  (out_grant_in),
-      .grant_vc_i  (out_grant_vc),
-      .grant_tail_i(out_grant_tail),
-      .alloc_i     (out_alloc),
-      .in_flit_i   (s2_flit),
-      .credit_i    (tx_credit),
-      .ready_i     (tx_ready),
-      .idle_ports_i(idle_ports),
-      .out_valid_o (tx_valid),
-      .out_vc_o    (tx_vc),
-      .out_flit_o  (tx_flit),
-      .free_o      (out_free),
-      .credit_nz_o (out_credit_nz),
-      .count_o     (out_count),
-      .drained_o   (drained_o),
-      .idle_o      (xbar_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .grant_i      (out_grant),
+      .grant_in_i   (out_grant_in),
+      .grant_vc_i   (out_grant_vc),
+      .grant_tail_i (out_grant_tail),
+      .alloc_i      (out_alloc),
+      .in_flit_i    (s2_flit),
+      .credit_i     (tx_credit),
+      .ready_i      (tx_ready),
+      .idle_ports_i (idle_ports),
+      .out_valid_o  (tx_valid),
+      .out_vc_o     (tx_vc),
+      .out_flit_o   (tx_flit),
+      .ahead_valid_o(tx_ahead_valid),
+      .ahead_vc_o   (tx_ahead_vc),
+      .free_o       (out_free),
+      .credit_nz_o  (out_credit_nz),
+      .count_o      (out_count),
+      .drained_o    (drained_o),
+      .idle_o       (xbar_idle)
   );
 
   // Count the flits routed, one cycle late

@@ -18,6 +18,8 @@ module bn_xbar_out
     output logic  [NUM_PORTS-1:0]                            out_valid_o,
     output logic  [NUM_PORTS-1:0][   VC_W-1:0]               out_vc_o,
     output flit_t [NUM_PORTS-1:0]                            out_flit_o,
+    output logic  [NUM_PORTS-1:0]                            ahead_valid_o,
+    output logic  [NUM_PORTS-1:0][   VC_W-1:0]               ahead_vc_o,
     output logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               free_o,
     output logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_nz_o,
     output logic  [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_o,
@@ -164,9 +166,10 @@ module bn_xbar_out
   assign out_vc_o    = out_vc_q;
   assign out_flit_o  = out_flit_q;
 
-  // The S2 VC is read by the bound checkers only
-  logic unused_s2_vc;
-  assign unused_s2_vc = ^s2_vc_q;
+  // Announce the flit bound for each output register
+  // A vertical link claims its FIFO slot from these flops a cycle before the flit arrives.
+  assign ahead_valid_o = s2_valid_q;
+  assign ahead_vc_o    = s2_vc_q;
 
   // Nothing allocated or on its way out, per output
   always_comb begin

@@ -165,6 +165,17 @@ module bn_tile
   bn_link_if r_out_up ();
   bn_link_if r_out_down ();
 
+  // Vertical outputs' S2 flit, one cycle ahead of the output register
+  typedef struct packed {
+    logic            valid;
+    logic [VC_W-1:0] vc;
+  } vlink_ahead_t;
+
+  vlink_ahead_t r_up_ahead;
+  vlink_ahead_t r_down_ahead;
+  vlink_ahead_t up_ahead;
+  vlink_ahead_t down_ahead;
+
   logic router_idle;
   logic init_idle;
   logic tgt_idle;
@@ -417,29 +428,33 @@ module bn_tile
       .MESH_Y(MESH_Y),
       .MESH_Z(MESH_Z)
   ) u_router (
-      .clk         (router_clk),
-      .rst_n       (router_rst_n),
-      .node_i      (node_i),
-      .cfg_i       (cfg_i),
-      .from_ni_init(r_from_init),
-      .from_ni_tgt (r_from_tgt),
-      .to_ni_tgt   (r_to_tgt),
-      .to_ni_init  (r_to_init),
-      .in_east     (in_link[DIR_EAST]),
-      .out_east    (out_link[DIR_EAST]),
-      .in_west     (in_link[DIR_WEST]),
-      .out_west    (out_link[DIR_WEST]),
-      .in_north    (in_link[DIR_NORTH]),
-      .out_north   (out_link[DIR_NORTH]),
-      .in_south    (in_link[DIR_SOUTH]),
-      .out_south   (out_link[DIR_SOUTH]),
-      .in_up       (r_in_up),
-      .out_up      (r_out_up),
-      .in_down     (r_in_down),
-      .out_down    (r_out_down),
-      .routed_o    (routed_raw),
-      .drained_o   (drained_raw),
-      .idle_o      (router_idle_raw)
+      .clk               (router_clk),
+      .rst_n             (router_rst_n),
+      .node_i            (node_i),
+      .cfg_i             (cfg_i),
+      .from_ni_init      (r_from_init),
+      .from_ni_tgt       (r_from_tgt),
+      .to_ni_tgt         (r_to_tgt),
+      .to_ni_init        (r_to_init),
+      .in_east           (in_link[DIR_EAST]),
+      .out_east          (out_link[DIR_EAST]),
+      .in_west           (in_link[DIR_WEST]),
+      .out_west          (out_link[DIR_WEST]),
+      .in_north          (in_link[DIR_NORTH]),
+      .out_north         (out_link[DIR_NORTH]),
+      .in_south          (in_link[DIR_SOUTH]),
+      .out_south         (out_link[DIR_SOUTH]),
+      .in_up             (r_in_up),
+      .out_up            (r_out_up),
+      .in_down           (r_in_down),
+      .out_down          (r_out_down),
+      .up_ahead_valid_o  (r_up_ahead.valid),
+      .up_ahead_vc_o     (r_up_ahead.vc),
+      .down_ahead_valid_o(r_down_ahead.valid),
+      .down_ahead_vc_o   (r_down_ahead.vc),
+      .routed_o          (routed_raw),
+      .drained_o         (drained_raw),
+      .idle_o            (router_idle_raw)
   );
 
   // Isolate the router domain's outputs
@@ -521,6 +536,22 @@ module bn_tile
       .answer_i   (sleep),
       .from_sender(r_out_down),
       .to_receiver(router_down_out)
+  );
+
+  bn_iso_clamp #(
+      .WIDTH($bits(vlink_ahead_t))
+  ) u_iso_up_ahead (
+      .iso_en(iso),
+      .d     (r_up_ahead),
+      .q     (up_ahead)
+  );
+
+  bn_iso_clamp #(
+      .WIDTH($bits(vlink_ahead_t))
+  ) u_iso_down_ahead (
+      .iso_en(iso),
+      .d     (r_down_ahead),
+      .q     (down_ahead)
   );
 
   bn_iso_clamp #(
@@ -721,6 +752,8 @@ module bn_tile
       .router_drained_i(drained[PORT_UP]),
       .sleep_i         (sleep),
       .from_router     (up_out),
+      .ahead_valid_i   (up_ahead.valid),
+      .ahead_vc_i      (up_ahead.vc),
       .to_router       (up_in),
       .fwd_o           (up_fwd_o),
       .bwd_i           (up_bwd_i),
@@ -743,6 +776,8 @@ module bn_tile
       .router_drained_i(drained[PORT_DOWN]),
       .sleep_i         (sleep),
       .from_router     (down_out),
+      .ahead_valid_i   (down_ahead.valid),
+      .ahead_vc_i      (down_ahead.vc),
       .to_router       (down_in),
       .fwd_o           (down_fwd_o),
       .bwd_i           (down_bwd_i),

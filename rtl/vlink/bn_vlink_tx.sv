@@ -13,6 +13,8 @@ module bn_vlink_tx
     input  logic                                         edge_i,
     input  logic                                         asleep_i,
            bn_link_if.rx                                 from_router,
+    input  logic                                         ahead_valid_i,
+    input  logic         [       VC_W-1:0]               ahead_vc_i,
     output vlink_entry_t                                 entry_o,
     output logic         [VLINK_PTR_W-1:0]               wptr_gray_o,
     input  logic         [VLINK_PTR_W-1:0]               rptr_gray_i,
@@ -68,41 +70,35 @@ module bn_vlink_tx
   logic [NUM_VCS-1:0] owe_positive;
   logic [NUM_VCS-1:0] owe_zero;
 
-  // Split the router flit into kept and dropped
-  // A flit is dropped while the link is down and for the rest of any packet cut by a link
-  // reset. Its credit goes back to the router through the owe count.
-  logic flit_keep;
-  logic entry_write;
+  // Claim a slot for the flit entering the router's output register
+  // The write pointer advances a cycle before the entry is written, so it crosses the bond a
+  // cycle sooner. The far end reads the entry at least 1 + p cycles after the pointer changes,
+  // and the entry is stable for at least a full cycle by then. A flit is kept when the link is
+  // up and its VC is not discarding, counting the flit now in the output register. A cost entry
+  // claims its slot in the cycle it arrives and is written from cost_q.
+  logic [NUM_VCS-1:0] discard_ahead;
+  logic keep_ahead;
+  logic entry_claim;
+  logic store_q;
+  logic keep_q;
+  logic [SLOT_W-1:0] store_slot_q;
+  cost_msg_t cost_q;
   vlink_entry_t entry_in;
 
-  assign flit_keep   = from_router.valid && up_i && !discard[from_router.vc];
-  assign entry_write = up_i && (flit_keep || from_router.cost.valid);
-
-  always_comb begin
-    entry_in            = '0;
-    entry_in.flit_valid = flit_keep;
-    entry_in.vc         = from_router.vc;
-    entry_in.flit       = from_router.flit;
-    entry_in.cost       = from_router.cost;
-  end
-
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_drop
-    assign drop[v] = from_router.valid && (from_router.vc == v) && !flit_keep;
+    assign drop[v] = from_router.valid && (from_router.vc == v) && !keep_q;
+    assign discard_ahead[v] = drop[v] ? !from_router.flit.tail : discard[v];
   end
 
-  // Store entries
-  always_ff @(posedge clk) begin
-    if (entry_write) begin
-      fifo_mem[wptr[SLOT_W-1:0]] <= entry_in;
-    end
-  end
+  assign keep_ahead  = ahead_valid_i && up_i && !discard_ahead[ahead_vc_i];
+  assign entry_claim = up_i && (keep_ahead || from_router.cost.valid);
 
   // Advance the write pointer
   always_ff @(posedge clk) begin
     if (!rst_n || clear_i) begin
       wptr      <= '0;
       wptr_gray <= '0;
-    end else if (entry_write) begin
+    end else if (entry_claim) begin
       wptr      <= wptr + 1'b1;
       wptr_gray <= (wptr + 1'b1) ^ ((wptr + 1'b1) >> 1);
     end
@@ -110,9 +106,45 @@ module bn_vlink_tx
 
   assign wptr_gray_o = wptr_gray;
 
+  // Remember the claimed slot
+  // A claimed slot is always written in the next cycle, also across a link-down or a clear, so
+  // the pointer never names an entry that was not stored.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_q <= 1'b0;
+      keep_q  <= 1'b0;
+      cost_q  <= '0;
+    end else begin
+      store_q <= entry_claim;
+      keep_q  <= keep_ahead;
+      cost_q  <= (up_i && from_router.cost.valid) ? from_router.cost : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_claim) begin
+      store_slot_q <= wptr[SLOT_W-1:0];
+    end
+  end
+
+  // Store the entry from the output register
+  always_comb begin
+    entry_in            = '0;
+    entry_in.flit_valid = keep_q;
+    entry_in.vc         = from_router.vc;
+    entry_in.flit       = from_router.flit;
+    entry_in.cost       = cost_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_q) begin
+      fifo_mem[store_slot_q] <= entry_in;
+    end
+  end
+
   // Present the entry the far receiver points at
   // The far read pointer is used as an address without synchronization. The entry it selects
-  // was written at least two far cycles before the far end could see it.
+  // was written at least one far cycle before the far end could see it.
   logic [SLOT_W-1:0] read_slot;
 
   assign read_slot = ptr_slot(rptr_gray_i);
@@ -220,7 +252,7 @@ module bn_vlink_tx
         // Follow packet boundaries
         if (!up_i) begin
           open_packet[v] <= 1'b0;
-          discard[v]     <= drop[v] ? !from_router.flit.tail : (discard[v] || open_packet[v]);
+          discard[v]     <= flit_here ? !from_router.flit.tail : (discard[v] || open_packet[v]);
         end else if (drop[v]) begin
           discard[v] <= !from_router.flit.tail;
         end else if (flit_here) begin
@@ -275,9 +307,9 @@ module bn_vlink_tx
   logic quiet_asleep;
 
   always_comb begin
-    quiet_up     = up_i && !clear_i;
-    quiet_edge   = !up_i && edge_i && !from_router.valid;
-    quiet_asleep = !up_i && asleep_i && !from_router.valid;
+    quiet_up     = up_i && !clear_i && !store_q;
+    quiet_edge   = !up_i && edge_i && !from_router.valid && !store_q;
+    quiet_asleep = !up_i && asleep_i && !from_router.valid && !store_q;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (arrival[v] || !owe_zero[v] || discard[v] || refund_nz[v]) quiet_up = 1'b0;
       if ((held[v] != count_t'(DEPTH_VERT)) || discard[v] || refund_nz[v]) quiet_edge = 1'b0;

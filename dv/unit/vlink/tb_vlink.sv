@@ -46,7 +46,6 @@ module tb_vlink;
   int unsigned loop_mode;
   int unsigned credit_early;
   int unsigned credit_bypass;
-  int unsigned out_reg;
   int unsigned advert_delay;
   int unsigned slow_vc0;
   int unsigned max_cycles;
@@ -78,7 +77,6 @@ module tb_vlink;
     loop_mode = plusarg_uint("loop", 0);
     credit_early = plusarg_uint("credit_early", 1);
     credit_bypass = plusarg_uint("credit_bypass", 1);
-    out_reg = plusarg_uint("out_reg", 1);
     advert_delay = plusarg_uint("advert_delay", 0);
     slow_vc0 = plusarg_uint("slow_vc0", 0);
     max_cycles = plusarg_uint("max_cycles", 200000);
@@ -255,6 +253,8 @@ module tb_vlink;
       end
     end
   end
+  logic [1:0] ahead_valid;
+  logic [VC_W-1:0] ahead_vc[2];
   logic [1:0] link_up;
   logic [1:0] link_edge;
   logic [1:0] link_idle;
@@ -271,6 +271,8 @@ module tb_vlink;
       .far_sleep_o   (),
       .far_hold_o    (),
       .from_router   (from_router[0]),
+      .ahead_valid_i (ahead_valid[0]),
+      .ahead_vc_i    (ahead_vc[0]),
       .to_router     (to_router[0]),
       .fwd_o         (fwd[0]),
       .bwd_i         (bwd_far[1]),
@@ -293,6 +295,8 @@ module tb_vlink;
       .far_sleep_o   (),
       .far_hold_o    (),
       .from_router   (from_router[1]),
+      .ahead_valid_i (ahead_valid[1]),
+      .ahead_vc_i    (ahead_vc[1]),
       .to_router     (to_router[1]),
       .fwd_o         (fwd[1]),
       .bwd_i         (bwd_far[0]),
@@ -323,6 +327,8 @@ module tb_vlink;
       .far_sleep_o   (),
       .far_hold_o    (),
       .from_router   (edge_from_router),
+      .ahead_valid_i (1'b0),
+      .ahead_vc_i    ('0),
       .to_router     (edge_to_router),
       .fwd_o         (),
       .bwd_i         ('0),
@@ -407,6 +413,8 @@ module tb_vlink;
     flit_t s2_flit;
     cost_msg_t s2_cost;
 
+    assign ahead_valid[s] = sel_valid;
+    assign ahead_vc[s] = sel_vc;
     assign from_router[s].valid = s2_valid;
     assign from_router[s].vc = s2_vc;
     assign from_router[s].flit = s2_flit;
@@ -515,7 +523,7 @@ module tb_vlink;
         link_ok = link_up[0] && link_up[1];
 
         // An output that bypasses its credit counter spends a credit in the cycle it arrives
-        if (credit_bypass != 0) take_credits(1 + out_reg);
+        if (credit_bypass != 0) take_credits(2);
 
         // Count the streaming rate over the second half of a loop run
         if (loop_mode != 0 && s == 0 && traffic_on && measure_on) begin
@@ -586,19 +594,13 @@ module tb_vlink;
           packet_index[chosen]++;
         end
 
-        // Present it on the link through the output register, or straight from stage 2
-        if (out_reg != 0) begin
-          s2_valid  <= sel_valid;
-          s2_vc     <= sel_vc;
-          s2_flit   <= sel_flit;
-          sel_valid <= next_valid;
-          sel_vc    <= next_vc;
-          sel_flit  <= next_flit;
-        end else begin
-          s2_valid <= next_valid;
-          s2_vc    <= next_vc;
-          s2_flit  <= next_flit;
-        end
+        // Present it on the link through the output register
+        s2_valid  <= sel_valid;
+        s2_vc     <= sel_vc;
+        s2_flit   <= sel_flit;
+        sel_valid <= next_valid;
+        sel_vc    <= next_vc;
+        sel_flit  <= next_flit;
 
         // Attach a cost message now and then
         if (traffic_on && loop_mode == 0 && rng.percent(cost_pct)) begin
@@ -611,7 +613,7 @@ module tb_vlink;
         end
 
         // Add the credits returned in the last cycle
-        if (credit_bypass == 0) take_credits(2 + out_reg);
+        if (credit_bypass == 0) take_credits(3);
 
         tx_open[s] = 0;
         foreach (packet_left[v]) if (packet_left[v] != 0) tx_open[s]++;

@@ -63,7 +63,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
 | Horizontal hop, zero load | 3 or fewer | 3 per hop over three hops in x and in y on the 4x4x4 mesh, in each of the five routing and selection modes | `make test`, mesh/latency_modes |
-| Vertical hop, zero load | 6 or fewer | 6 per hop over three hops in z on the 2x2x4 mesh with balanced cost selection, since the Up and Down outputs are registered; the 4x4x4 run in every mode has not been repeated since (3 in the link at fixed phase, 4 under drift) | `make test`, mesh_small/latency, vlink/phase_0 to phase_lag, drift_forward and drift_back |
+| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 2x2x4 mesh with balanced cost selection; the 4x4x4 run in every mode has not been repeated since (2 in the link at fixed phase, 3 under drift or with skewed bond bits) | `make test`, mesh_small/latency, vlink/phase_0 to phase_lag, drift_forward and drift_back |
 | NI latency, each way | 4 or fewer | 2 to 3 in every mode | `make test`, mesh/latency_modes, ni_init/ni_init_latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift |

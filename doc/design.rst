@@ -286,18 +286,31 @@ Vertical links
 A vertical link joins a tile's Up port to the Down port of the tile above.
 The sender keeps the crossing FIFO (eight entries of ``vlink_entry_t``, in
 flops on its own clock) and writes it from the router's output register,
-one cycle after S2. Its gray-coded write pointer reaches the far receiver
-through a two-flop synchronizer. The
-receiver's read pointer crosses back and selects the entry, which has been
-stable since before the write pointer was synchronized, and the receiver
-writes one entry a cycle into its Up or Down input port. Credits return as
-per-VC gray counts that the sender synchronizes and compares with its own
-count.
+one cycle after S2. The slot is claimed a cycle earlier: the gray-coded
+write pointer advances on the edge where the flit enters the output
+register, decided from flops (the S2 valid and VC of ``bn_xbar_out`` and
+the link's own session and discard state). A cost entry claims its slot in
+the cycle it arrives from the router and is written from a register in the
+next. A claimed slot is always written, also across a link-down or a
+clear, so the pointer never names an entry that was not stored. The write
+pointer reaches the far receiver through a two-flop synchronizer. The
+receiver's read pointer crosses back and selects the entry, and the
+receiver writes one entry a cycle into its Up or Down input port. Credits
+return as per-VC gray counts that the sender synchronizes and compares with
+its own count.
+
+The far receiver reads an entry at least 1 + *p* cycles after its pointer
+changed, so the entry has been stable for at least one full cycle before
+the far end captures it. The bond entry path must therefore be a path of at
+least one cycle between the two tier clocks. The constraints keep the
+forward half of the bond well inside that: it settles 900 ps after the
+sending clock and 1,000 ps with the wire allowance, against a 2,500 ps
+period (``syn/bn_tile.sdc`` and ``syn/budgets.py``).
 
 Both tiers run at one frequency, so the FIFO occupancy is bounded and any
 phase and slow drift are tolerated. In the vertical link testbench a hop
-measured 3 cycles in the fixed-phase and drift runs and at most 4 with
-skewed bond bits under drift, against a design target of 5. Every flop of
+measured 2 cycles in the fixed-phase runs and at most 3 under drift or with
+skewed bond bits, against a design target of 5. Every flop of
 a die runs on that die's clock, and the only crossings in the design are
 these FIFOs, the ``bond_tier_t`` status and the reset synchronizers.
 
@@ -309,8 +322,8 @@ A flit's credit comes back around this loop:
 
    * - Step
      - Cycles
-   * - Sender S1, S2 and output register, then the FIFO write
-     - 3
+   * - Sender S1 and S2, then the write pointer advance
+     - 2
    * - Write pointer through the receiver's synchronizer
      - 1 + *p*
    * - Receiver LT and S1, where the freed slot is lent
@@ -319,12 +332,13 @@ A flit's credit comes back around this loop:
      - 2 − *p*
 
 Here *p* is the part of a cycle by which the receiving clock lags the
-sending one (0 < *p* < 1). The loop is 8 cycles, which the eight flits per VC
-cover, at every phase except exact alignment. There the receiver's
-synchronizer misses the edge on which the write pointer changes, the
-pointer takes 2 cycles to cross and the loop takes 9 (``vlink/loop_0``, a
-known issue). Only a FIFO written straight from the crossbar would take that
-cycle back, and it would sit in the router's power domain.
+sending one (0 < *p* < 1). The loop is 7 cycles at every such phase. At
+exact alignment the receiver's synchronizer misses the edge on which the
+write pointer changes, the pointer takes 2 cycles to cross and the loop
+takes 8. The eight flits per VC cover the loop at every phase. In the
+vertical link testbench one VC streams at full rate at every fixed phase and
+the loop measures 8 cycles (``vlink/loop_0`` to ``loop_lag``), because a
+full-rate stream keeps the spare credit as a flit waiting in the receiver.
 
 ``bn_vlink`` hides link sessions from the router. Toward the router it is a
 receiver and sender that are up whenever the tier is out of link reset, so
@@ -703,6 +717,14 @@ Power sequence
 for each step. ``sleep_o`` is a flop of its own, outside the step, because
 it outlives an abort.
 
+Every output of ``bn_pwr`` is a flop. The outputs that follow the step are
+loaded from the next step, so they change at the same clock edge as the
+step does and the sequence takes no extra cycle. The one term that is not
+registered is the arrival enable of a gated step. ``bn_tile`` forms the
+router clock enable as ``router_en_o`` or ``arrive_en_o`` with an arrival
+or a flag change, because an arriving flit must turn the clock on in its
+own cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 14 70
@@ -839,11 +861,6 @@ Power controller ports
      - in
      - 1
      - Lookahead wake from a neighbor link or either NI
-   * - ``touch_i``
-     - in
-     - 1
-     - A neighbor flag the router reads changed; enables the clock in
-       GATED and DRAIN without restarting the idle count
    * - ``router_up_i``
      - in
      - 1
@@ -860,7 +877,13 @@ Power controller ports
    * - ``router_en_o``
      - out
      - 1
-     - Enable of the router clock gate
+     - The router clock runs for the whole step (ACTIVE, RESET and WAKE)
+   * - ``arrive_en_o``
+     - out
+     - 1
+     - The step is GATED or DRAIN, so an arrival or a change of a neighbor
+       flag the router reads enables the clock in its own cycle, without
+       restarting the idle count
    * - ``router_rst_n_o``
      - out
      - 1
@@ -902,6 +925,17 @@ in the current mode at once. Every transfer completes in its access phase.
 The register map and the access rules are in the Interface Specification,
 section Registers.
 
+The far end of every pin wired to a tile keeps the tile's own port budget,
+so nothing from the tiles reaches ``prdata`` in the cycle it arrives. The
+status inputs behind ``STATUS`` and ``PWR_STATE`` are registered, and the
+event and routed-flit counts go through the counter's increment register.
+``cfg_o`` leaves from flops, except that ``inject_hold`` is the OR of
+``HOLD.INJECT`` and the mode agreement. ``bn_recover`` registers that
+agreement from the next neighbor modes and the next mode that ``bn_csr``
+reports on ``mode_next_o``, so it changes at the same edge as the modes it
+compares. The read path from ``paddr`` to ``prdata`` stays combinational,
+because a transfer has no wait state.
+
 .. list-table:: ``bn_csr`` ports
    :header-rows: 1
    :widths: 24 8 22 46
@@ -941,6 +975,11 @@ section Registers.
      - 1
      - ``MODE`` holds a mode that was written, adopted or chosen after
        ``por_n``
+   * - ``mode_known_next_o``, ``mode_next_o``
+     - out
+     - 1, ``route_mode_e``
+     - The values ``mode_known_o`` and ``MODE.ROUTE`` take at the next
+       edge
    * - ``mode_adopt_i``, ``mode_adopt_value_i``
      - in
      - 1, ``route_mode_e``
@@ -954,7 +993,7 @@ section Registers.
    * - ``mode_match_i``
      - in
      - 1
-     - The whole stack knows this tier's mode
+     - The whole stack knows this tier's mode (a flop of ``bn_recover``)
    * - ``held_i``, ``idle_i``
      - in
      - 1 each

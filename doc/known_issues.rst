@@ -37,19 +37,6 @@ Missed targets
 
    * - Item
      - Reason and effect
-   * - Vertical credit loop at aligned tier clocks
-     - 9 cycles when the two tier clocks are exactly aligned (target 8). One
-       VC then streams 2,666 flits in 2,999 cycles, 8 in every 9
-       (``vlink/loop_0``). At the other fixed phases tested (1, 625, 1,250,
-       1,875 and 2,499 ps) the loop is 8 cycles and one VC streams 2,999
-       flits in 2,999 cycles (``vlink/loop_lead``, ``loop_quarter``,
-       ``loop_half``, ``loop_three_quarters`` and ``loop_lag``). The Up and Down outputs are registered so that the flit path
-       meets the unit budgets, which adds a cycle to the loop, and at
-       alignment the receiver's synchronizer misses the edge on which the
-       write pointer changes (Design Guide, section Vertical links). Writing the crossing FIFO straight from the crossbar
-       would take the cycle back, but the FIFO would then sit in the
-       router's power domain, with its bond outputs behind new isolation
-       clamps. ``vlink/loop_0`` is listed as known failing.
    * - Vertical credit loop under fast drift
      - 9 cycles while a drift of 1 ps every 4 cycles crosses exact clock
        alignment (target 8). One VC still streams at the slower clock's full
@@ -90,12 +77,13 @@ Missed targets
        sections Routing against selection, 4x4x4 mesh and Cost table
        candidates, 4x4x4 mesh.
    * - CI run time on two cores
-     - ``.ci/run`` took 107 min 20 s on two cores, against the aim of 30
-       minutes, and stays within the 120 minutes allowed for one CI run by
-       a small margin only. Nearly all of it is CPU time (12,207 s) in
-       Verilator and the compiler, in the test builds, the mutant builds
-       and the test runs (Verification Plan, section CI run time). The
-       savings that came after that run were not timed on two cores.
+     - ``.ci/run`` took 62 min 6 s on two cores, against the aim of 30
+       minutes. Nearly all of it is CPU time (7,132 s) in Verilator and the
+       compiler, in the test builds, the mutant builds and the test runs,
+       and the serial builds of the 4x4x4 mesh, ``noc_elab`` and
+       ``noc_elab_full`` are the long pole (Verification Plan, section CI
+       run time). CI no longer runs ``make coverage``, which has to be run
+       on its own.
    * - Tile size
      - 247,485 cells, 35,986 flops, 191 clock gates and 63 register-file
        macros after ``make synth`` on the RTL of commit 3848406, against
@@ -297,8 +285,8 @@ Weaknesses found and not yet fixed
        replayed with ``smtbmc`` to see it.
    * - Depth of the crossing FIFO (cover point ``CP-LK-05``)
      - ``cp_lk_05`` asks for 6 entries as the sender sees it, the largest
-       occupancy that the link pair proofs find, and ``make coverage`` in
-       the final ``.ci/run`` of an earlier tree reached it once. At phase 0
+       occupancy that the link pair proofs find, and ``make coverage`` on
+       commit dc23653 reached it once. At phase 0
        and half a cycle with the bond on time, at most 5 entries is proved
        by induction (``vlink_prove_phase0``, ``vlink_prove_half``). With a
        late bond or drift, 6 is reached and the bound is checked only to 80

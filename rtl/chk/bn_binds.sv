@@ -22,7 +22,8 @@ bind bn_recover bn_recover_chk #(
     .mode_known       (mode_known_i),
     .mode_adopt       (mode_adopt_o),
     .mode_default     (mode_default_o),
-    .mode_match       (mode_match_o)
+    .mode_match       (mode_match_o),
+    .mode_agree       (mode_known_i && up_agrees && down_agrees)
 );
 
 bind bn_csr bn_csr_chk u_bn_csr_chk (
@@ -76,6 +77,7 @@ bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
     .sleep_o       (sleep_o),
     .links_on_o    (links_on_o),
     .router_en_o   (router_en_o),
+    .arrive_en_o   (arrive_en_o),
     .router_rst_n_o(router_rst_n_o),
     .iso_o         (iso_o),
     .state_o       (2'(state_o)),

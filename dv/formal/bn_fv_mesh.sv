@@ -87,6 +87,8 @@ module bn_fv_mesh
   bn_link_if rsp_out[NODES] ();
   bond_fwd_t fwd[LINKS];
   bond_bwd_t bwd[LINKS];
+  logic [LINKS-1:0] ahead_valid;
+  logic [LINKS-1:0][VC_W-1:0] ahead_vc;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     localparam node_t SELF = node_of(n);
@@ -267,6 +269,8 @@ module bn_fv_mesh
             .router_drained_i(1'b1),
             .sleep_i         (1'b0),
             .from_router     (out_link[LINK]),
+            .ahead_valid_i   (ahead_valid[LINK]),
+            .ahead_vc_i      (ahead_vc[LINK]),
             .to_router       (in_link[LINK]),
             .fwd_o           (fwd[LINK]),
             .bwd_i           (bwd[FAR]),
@@ -337,6 +341,10 @@ module bn_fv_mesh
         .out_south   (out_link[n*NUM_PORTS+PORT_SOUTH]),
         .out_up      (out_link[n*NUM_PORTS+PORT_UP]),
         .out_down    (out_link[n*NUM_PORTS+PORT_DOWN]),
+        .up_ahead_valid_o  (ahead_valid[n*NUM_PORTS+PORT_UP]),
+        .up_ahead_vc_o     (ahead_vc[n*NUM_PORTS+PORT_UP]),
+        .down_ahead_valid_o(ahead_valid[n*NUM_PORTS+PORT_DOWN]),
+        .down_ahead_vc_o   (ahead_vc[n*NUM_PORTS+PORT_DOWN]),
         .routed_o    (),
         .drained_o   (),
         .idle_o      ()

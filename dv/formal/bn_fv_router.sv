@@ -320,6 +320,9 @@ module bn_fv_router
   assign local_rsp_out.hold  = 1'b0;
 
   // Router under test
+  logic [1:0] ahead_valid;
+  logic [1:0][VC_W-1:0] ahead_vc;
+
   bn_router #(
       .MESH_X(MESH),
       .MESH_Y(MESH),
@@ -345,10 +348,37 @@ module bn_fv_router
       .out_south   (link_out[PORT_SOUTH]),
       .out_up      (link_out[PORT_UP]),
       .out_down    (link_out[PORT_DOWN]),
+      .up_ahead_valid_o  (ahead_valid[0]),
+      .up_ahead_vc_o     (ahead_vc[0]),
+      .down_ahead_valid_o(ahead_valid[1]),
+      .down_ahead_vc_o   (ahead_vc[1]),
       .routed_o    (),
       .drained_o   (),
       .idle_o      ()
   );
+
+  // Check that each announced vertical flit reaches the output register a cycle later
+  // The vertical link claims its FIFO slot from the announcement and writes the slot from the
+  // output register.
+  logic [1:0] ahead_valid_q;
+  logic [1:0][VC_W-1:0] ahead_vc_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ahead_valid_q <= '0;
+    else ahead_valid_q <= ahead_valid;
+    ahead_vc_q <= ahead_vc;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      ahead_up :
+      assert (link_out[PORT_UP].valid == ahead_valid_q[0]
+                         && (!ahead_valid_q[0] || link_out[PORT_UP].vc == ahead_vc_q[0]));
+      ahead_down :
+      assert (link_out[PORT_DOWN].valid == ahead_valid_q[1]
+                           && (!ahead_valid_q[1] || link_out[PORT_DOWN].vc == ahead_vc_q[1]));
+    end
+  end
 
   // Bound the chosen packet's stay in the router
   logic start_rsp;

@@ -58,6 +58,9 @@ module bn_fv_vlink
   logic [SIDES-1:0] leave;
   logic [SIDES-1:0][SEQ_W-1:0] leave_seq;
   logic [SIDES-1:0] start_rsp;
+  logic [SIDES-1:0] ahead_valid;
+  logic [SIDES-1:0][VC_W-1:0] ahead_vc;
+  flit_t [SIDES-1:0] ahead_flit;
   logic [SIDES-1:0] chosen_rsp_q;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
@@ -90,11 +93,25 @@ module bn_fv_vlink
         .eager_all_i  (EAGER_ALL),
         .mark_enable_i(chosen_side == s && !chosen_done_q[s]),
         .mark_start_o (mark_start[s]),
-        .valid_o      (from_router[s].valid),
-        .vc_o         (from_router[s].vc),
-        .flit_o       (from_router[s].flit),
+        .valid_o      (ahead_valid[s]),
+        .vc_o         (ahead_vc[s]),
+        .flit_o       (ahead_flit[s]),
         .credit_i     (from_router[s].credit)
     );
+
+    // Register the source's flit as the router's output register
+    // The source stands for S2, so the link sees its valid and VC a cycle before the flit.
+    always_ff @(posedge clk[s]) begin
+      if (!rst_n[s]) begin
+        from_router[s].valid <= 1'b0;
+        from_router[s].vc    <= '0;
+        from_router[s].flit  <= '0;
+      end else begin
+        from_router[s].valid <= ahead_valid[s];
+        from_router[s].vc    <= ahead_vc[s];
+        from_router[s].flit  <= ahead_flit[s];
+      end
+    end
 
     bn_fv_sink #(
         .DEPTH  (DEPTH_VERT),
@@ -143,7 +160,7 @@ module bn_fv_vlink
         .chosen_seq_o(leave_seq[s])
     );
 
-    assign start_rsp[s] = mark_start[s] && from_router[s].vc[1];
+    assign start_rsp[s] = mark_start[s] && ahead_vc[s][1];
 
     // Send a free cost entry in any cycle when only the FIFO occupancy is proved
     // Cost entries need no credit, so they can fill the FIFO in every pattern that flits can.
@@ -206,6 +223,8 @@ module bn_fv_vlink
         .router_drained_i(1'b1),
         .sleep_i         (1'b0),
         .from_router     (from_router[s]),
+        .ahead_valid_i   (ahead_valid[s]),
+        .ahead_vc_i      (ahead_vc[s]),
         .to_router       (to_router[s]),
         .fwd_o           (fwd[s]),
         .bwd_i           (bwd_far[1-s]),
@@ -274,7 +293,9 @@ module bn_fv_vlink
   // Conserve credits and flits across the bond, per direction and VC
   // The terms are the router's credits, the credits owed to it by the sender, the credits on their
   // way back across the bond, the flits in the crossing FIFO, the credits the receiver has not
-  // lent yet and the router input's occupied, unadvertised and returning slots.
+  // lent yet and the router input's occupied, unadvertised and returning slots. A slot claimed
+  // for the flit in the output register counts as a FIFO flit before its entry is written, and
+  // the router's credit for that flit is already spent.
   function automatic logic [CREDIT_W-1:0] count_to_gray(input logic [CREDIT_W-1:0] bin);
     return bin ^ (bin >> 1);
   endfunction
@@ -287,11 +308,17 @@ module bn_fv_vlink
     vlink_ptr_t rptr;
     vlink_ptr_t occupancy;
     logic [VLINK_FIFO_DEPTH-1:0] in_fifo;
+    logic store;
+    logic keep;
+    logic [2:0] store_slot;
 
     assign both_out_of_reset = rst_n[s] && rst_n[FAR];
     assign wptr = g_side[s].u_vlink.u_tx.wptr;
     assign rptr = g_side[FAR].u_vlink.u_rx.rptr;
     assign occupancy = wptr - rptr;
+    assign store = g_side[s].u_vlink.u_tx.store_q;
+    assign keep = g_side[s].u_vlink.u_tx.keep_q;
+    assign store_slot = g_side[s].u_vlink.u_tx.store_slot_q;
 
     for (genvar k = 0; k < VLINK_FIFO_DEPTH; k++) begin : g_slot
       assign in_fifo[k] = 4'((3'(k) - rptr[2:0]) & 3'h7) < occupancy;
@@ -323,7 +350,11 @@ module bn_fv_vlink
       always_comb begin
         fifo_flits = '0;
         for (int k = 0; k < VLINK_FIFO_DEPTH; k++) begin
-          if (in_fifo[k] && g_side[s].u_vlink.u_tx.fifo_mem[k].flit_valid
+          if (store && store_slot == 3'(k)) begin
+            if (in_fifo[k] && keep && from_router[s].vc == VC_W'(v)) begin
+              fifo_flits = fifo_flits + 1'b1;
+            end
+          end else if (in_fifo[k] && g_side[s].u_vlink.u_tx.fifo_mem[k].flit_valid
               && g_side[s].u_vlink.u_tx.fifo_mem[k].vc == VC_W'(v)) begin
             fifo_flits = fifo_flits + 1'b1;
           end
@@ -342,9 +373,9 @@ module bn_fv_vlink
       assign total = int'(router_credits) + int'(owed) + int'(on_bond) + int'(fifo_flits)
           + int'(own) - int'(lent) + input_slots;
 
-      // Count the flits written into the FIFO and read out of it
-      assign write = g_side[s].u_vlink.u_tx.entry_write && g_side[s].u_vlink.u_tx.flit_keep
-          && from_router[s].vc == VC_W'(v);
+      // Count the flits given a FIFO slot and read out of it
+      assign write = g_side[s].u_vlink.u_tx.entry_claim && g_side[s].u_vlink.u_tx.keep_ahead
+          && ahead_vc[s] == VC_W'(v);
       assign read = g_side[FAR].u_vlink.u_rx.bond_flit && to_router[FAR].vc == VC_W'(v);
 
       always_ff @(posedge clk[s]) begin
@@ -385,7 +416,9 @@ module bn_fv_vlink
             assert (g_side[s].u_vlink.u_tx.owe_positive[v] == (owed > 0)
                                  && g_side[s].u_vlink.u_tx.owe_zero[v] == (owed == 0));
             owed_range : assert (owed >= 0 && owed <= 1);
-            router_mirror : assert (g_side[s].u_vlink.u_tx.held[v] == router_credits);
+            router_mirror :
+            assert (g_side[s].u_vlink.u_tx.held[v] == router_credits
+                                   + CREDIT_W'(from_router[s].valid && from_router[s].vc == VC_W'(v)));
             lent_range : assert (lent >= 0 && lent <= $signed({2'b0, own}));
             no_refund : assert (g_side[s].u_vlink.u_tx.refund[v] == '0);
             no_discard : assert (!g_side[s].u_vlink.u_tx.discard[v]);
@@ -442,7 +475,10 @@ module bn_fv_vlink
           no_far_sleep :
           assert (!g_side[s].u_vlink.far_sleep && !g_side[s].u_vlink.hold_q
                                  && !g_side[s].u_vlink.u_sleep_sync.meta);
-          entry_kept : assert (!from_router[s].valid || g_side[s].u_vlink.u_tx.flit_keep);
+          entry_kept : assert (from_router[s].valid == keep);
+          claim_stored : assert (!keep || store);
+          claim_slot : assert (!store || store_slot == 3'(wptr - 1'b1));
+          claim_unseen : assert (!store || wptr_sync != wptr);
           bond_only : assert (!to_router[FAR].valid || g_side[FAR].u_vlink.u_rx.bond_flit);
         end
       end

@@ -12,6 +12,8 @@ fill_skew_phase0 fill fskew0
 fill_skew_half fill fskewhalf
 fill_drift fill fdrift
 fill_reached_skew fcover fskewhalf
+fill_reached_phase0 fcover f0
+fill_reached_half fcover fhalf
 prove_phase0 prove i0
 prove_half prove ihalf
 cover_induct_phase0 cover i0
@@ -44,11 +46,11 @@ pskew: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G SKEW=1
 pskewb: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G SKEW=1
 pdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1
 f0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G FILL_MAX=5
-fhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G FILL_MAX=5
+fhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G FILL_MAX=4
 fskew0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G FILL_ONLY=1 -G SKEW=1 -G FILL_MAX=5
 fskewhalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G FILL_ONLY=1 -G SKEW=1
 i0: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=0 -G INDUCT=1 -G FILL_MAX=5
-ihalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G INDUCT=1 -G FILL_MAX=5
+ihalf: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G PHASE=1 -G INDUCT=1 -G FILL_MAX=4
 fdrift: read_slang -f dv/formal/vlink.f --top bn_fv_vlink -G DRIFT=1 -G FILL_ONLY=1
 prep -top bn_fv_vlink
 memory_map

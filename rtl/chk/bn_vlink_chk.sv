@@ -3,7 +3,9 @@
 module bn_vlink_chk
   import bn_pkg::*;
   import bn_chk_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_W = $clog2(VLINK_FIFO_DEPTH)
+) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        rst_link_n,
@@ -28,6 +30,8 @@ module bn_vlink_chk
     input logic                                        hold_lend,
     input logic                                        tx_valid,
     input logic                                        tx_keep,
+    input logic                                        tx_store,
+    input logic        [SLOT_W-1:0]                    tx_store_slot,
     input logic        [       VC_W-1:0]               tx_vc,
     input logic                                        rx_valid,
     input logic                                        rx_bond,
@@ -137,6 +141,18 @@ module bn_vlink_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_keep |-> tx_valid)
   else $error("bn_vlink: FIFO slot claimed for a flit that did not arrive");
 
+  // A claimed slot is written in the next cycle, into the slot just below the write pointer
+  // The occupancy counts the slot from its claim, so this ties the count to the stored entries.
+  a_claim_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_keep |-> tx_store)
+  else $error("bn_vlink: flit kept without a claimed FIFO slot");
+
+  a_claim_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_store |-> tx_store_slot == SLOT_W'(wptr - 1'b1))
+  else $error("bn_vlink: claimed slot %0d is not the one below write pointer %0d", tx_store_slot,
+               wptr);
+
   a_input_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> own[rx_vc] != '0)
   else $error("bn_vlink: router input written on VC %0d without a slot", rx_vc);
@@ -213,41 +229,43 @@ module bn_vlink_chk
 endmodule
 
 bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rst_link_n  (rst_link_n),
-    .link_up     (link_up),
-    .clear       (clear),
-    .alive       (alive),
-    .entry_write (u_tx.entry_claim),
-    .wptr        (u_tx.wptr),
-    .wptr_gray   (u_tx.wptr_gray),
-    .rptr_sync   (u_tx.rptr_sync),
-    .entry_read  (u_rx.entry_read),
-    .rptr        (u_rx.rptr),
-    .rptr_gray   (u_rx.rptr_gray),
-    .wptr_sync   (u_rx.wptr_sync),
-    .credit_gray (bwd_o.credit_gray),
-    .held        (u_tx.held),
-    .own         (u_rx.own),
-    .rx_open     (u_rx.open_packet),
-    .rx_cut      (u_rx.cut),
-    .rx_lend     (u_rx.lend),
-    .rx_due      (u_rx.due_nz),
-    .hold_lend   (u_rx.hold_lend),
-    .tx_valid    (from_router.valid),
-    .tx_vc       (from_router.vc),
-    .tx_keep     (u_tx.keep_q),
-    .rx_valid    (to_router.valid),
-    .rx_bond     (u_rx.bond_flit),
-    .rx_vc       (to_router.vc),
-    .rx_head     (to_router.flit.head),
-    .rx_tail     (to_router.flit.tail),
-    .rx_poison   (to_router.flit.poison),
-    .far_sleep   (far_sleep),
-    .hold        (hold_q),
-    .owe         (u_tx.owe),
-    .owe_positive(u_tx.owe_positive),
-    .owe_zero    (u_tx.owe_zero),
-    .link_state  (u_ctrl.state)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rst_link_n   (rst_link_n),
+    .link_up      (link_up),
+    .clear        (clear),
+    .alive        (alive),
+    .entry_write  (u_tx.entry_claim),
+    .wptr         (u_tx.wptr),
+    .wptr_gray    (u_tx.wptr_gray),
+    .rptr_sync    (u_tx.rptr_sync),
+    .entry_read   (u_rx.entry_read),
+    .rptr         (u_rx.rptr),
+    .rptr_gray    (u_rx.rptr_gray),
+    .wptr_sync    (u_rx.wptr_sync),
+    .credit_gray  (bwd_o.credit_gray),
+    .held         (u_tx.held),
+    .own          (u_rx.own),
+    .rx_open      (u_rx.open_packet),
+    .rx_cut       (u_rx.cut),
+    .rx_lend      (u_rx.lend),
+    .rx_due       (u_rx.due_nz),
+    .hold_lend    (u_rx.hold_lend),
+    .tx_valid     (from_router.valid),
+    .tx_vc        (from_router.vc),
+    .tx_keep      (u_tx.keep_q),
+    .tx_store     (u_tx.store_q),
+    .tx_store_slot(u_tx.store_slot_q),
+    .rx_valid     (to_router.valid),
+    .rx_bond      (u_rx.bond_flit),
+    .rx_vc        (to_router.vc),
+    .rx_head      (to_router.flit.head),
+    .rx_tail      (to_router.flit.tail),
+    .rx_poison    (to_router.flit.poison),
+    .far_sleep    (far_sleep),
+    .hold         (hold_q),
+    .owe          (u_tx.owe),
+    .owe_positive (u_tx.owe_positive),
+    .owe_zero     (u_tx.owe_zero),
+    .link_state   (u_ctrl.state)
 );

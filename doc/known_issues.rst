@@ -23,7 +23,10 @@ Features not yet built
        longer elaborated, because ``dv/formal/mesh.f`` missed three library
        files added since. With the list fixed, a run on this tree was
        stopped during its model build to leave the machine to the router
-       and link pair proofs, so the mesh is not checked on this tree.
+       and link pair proofs, so the mesh is not checked on this tree. The
+       harness now drives each vertical link's ``ahead_valid_i`` and
+       ``ahead_vc_i`` from its router and elaborates, but ``mesh_bmc`` was
+       not run after the write pointer moved a cycle earlier.
        ``mesh.sby`` task ``bmc`` keeps depth 16. The mesh rules rest on the
        composition of the unit and link proofs instead (Verification Plan,
        section Composition of the proofs).
@@ -220,9 +223,9 @@ Missed targets
        27 seconds, because the router proofs spend most of their time
        building the model. Every proof limit is in wall time (see Time
        limits in wall time). The list has since grown from seven proofs to
-       twelve, with the output stage and link pair proofs by induction, and
-       ``make formal`` has not been run as a whole on this tree. Each new
-       proof took 25 to 213 s alone at a load average of 20 to 42.
+       twelve, with the output stage and link pair proofs by induction. On
+       this tree ``make formal`` took 5 minutes 1 second with two proofs at
+       a time at a load average of 13 to 19, outside ``.ci/run``.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -278,6 +281,12 @@ Weaknesses found and not yet fixed
        reset, one credit per VC a cycle, and the output stage proof assumes
        that the S2 read returns the flit granted in S1. No proof discharges
        either, and only simulation checks the second (``a_tail_matches``).
+       The link pair harness stands for the router's S2 stage and output
+       register with a register of its own. That the router's announced
+       S2 valid and VC reach the output register a cycle later is checked
+       in ``router_rsp_any`` to 14 steps only, and the tile's clamp between
+       router and link, which must pass both in the same cycle, is in no
+       proof.
    * - Counterexample traces of ``abc bmc3``
      - When ``abc bmc3`` finds a failing trace on a harness with free
        inputs, SymbiYosys stops with a witness mismatch on a free input and
@@ -286,11 +295,12 @@ Weaknesses found and not yet fixed
    * - Depth of the crossing FIFO (cover point ``CP-LK-05``)
      - ``cp_lk_05`` asks for 6 entries as the sender sees it, the largest
        occupancy that the link pair proofs find, and ``make coverage`` on
-       commit dc23653 reached it once. At phase 0
-       and half a cycle with the bond on time, at most 5 entries is proved
-       by induction (``vlink_prove_phase0``, ``vlink_prove_half``). With a
-       late bond or drift, 6 is reached and the bound is checked only to 80
-       steps. No proof covers a link brought up again after a far reset or a
+       commit dc23653 reached it once, before the write pointer moved a
+       cycle earlier. With the bond on time, at most 5 entries at phase 0 and
+       4 at half a cycle are proved by induction (``vlink_prove_phase0``,
+       ``vlink_prove_half``). With a late bond at half a cycle, 6 is reached
+       and the bound is checked only to 80 steps. Drift reached 6 before the
+       pointer moved and has not been run since. No proof covers a link brought up again after a far reset or a
        sleep, so the FIFO keeps its 8 entries (Design Description) and 7 or
        8 entries are not shown to be unreachable there.
    * - Time limits in wall time

@@ -2818,7 +2818,11 @@ Harnesses
        cycle after it, or drifting. With ``SKEW`` the bond arrives half a
        cycle late in both directions, except the FIFO entry (see Results).
        Link and core reset are released together after 4 cycles of each
-       tier's clock. With ``INDUCT`` (phase 0 or half, no skew, no drift)
+       tier's clock. Each formal source stands for the router's S2 stage:
+       its valid and VC drive the link's ``ahead_valid_i`` and
+       ``ahead_vc_i``, and a register stands for the output register, so
+       the same flit reaches ``from_router`` one cycle later. With
+       ``INDUCT`` (phase 0 or half, no skew, no drift)
        it adds the invariants of the induction proofs and assumes that each
        router input returns its whole depth after reset, one credit per VC
        a cycle.
@@ -2830,7 +2834,9 @@ Harnesses
        receiver stays ready after reset.
    * - ``bn_fv_mesh``
      - The whole 2x2x2 mesh: eight ``bn_router`` and four ``bn_vlink``
-       pairs on one clock, horizontal links wired router to router. Every
+       pairs on one clock, horizontal links wired router to router. Each
+       router's Up and Down S2 valid and VC drive the ``ahead_valid_i`` and
+       ``ahead_vc_i`` inputs of its links, without the tile's clamp. Every
        Local port has a free request source, a free request receiver, a
        response source and an always-ready response receiver.
 
@@ -2984,13 +2990,17 @@ breaks it.
        credits the sender owes it, the credits on their way back across the
        bond, the flits in the crossing FIFO, the credits the receiver has
        not lent and the router input's occupied, unadvertised and returning
-       slots add up to 8 (link pair harness).
+       slots add up to 8 (link pair harness). A flit in the output register
+       has claimed its FIFO slot and counts as a FIFO flit before its entry
+       is written.
      - None for the whole sum. ``a_credit_conserved`` (``bn_credit_chk``)
        checks the far input's part.
    * - ``flits_conserved_bond``
-     - Per direction and VC: the flits written into the crossing FIFO less
-       the flits read out of it equal the flits in it (link pair harness).
-     - ``a_read_written``, ``a_fifo_overflow`` (``bn_vlink_chk``)
+     - Per direction and VC: the flits given a slot in the crossing FIFO
+       less the flits read out of it equal the flits in it, the claimed
+       slot included (link pair harness).
+     - ``a_read_written``, ``a_fifo_overflow``, ``a_claim_stored``,
+       ``a_claim_slot`` (``bn_vlink_chk``)
    * - ``fifo_no_overwrite``
      - The sender never holds more than 8 unread entries, so no entry is
        overwritten before the far end reads it (link pair harness).
@@ -3077,7 +3087,10 @@ too. The proofs start from reset and cover no restart, so in simulation
 (section FIFO occupancy). The router, ``vlink``, ``tile_pair``,
 ``tile_pwr``, ``tile_stack`` and ``mesh_small`` testbenches, the 4x4x4
 mesh, ``noc_elab`` and ``noc_elab_full`` have been run with them in the
-final ``.ci/run`` of this tree.
+final ``.ci/run`` of this tree. With the write pointer advanced a cycle earlier and
+the claim checks of ``bn_vlink_chk`` added, the ``vlink``, ``tile_pair``
+and ``tile_stack`` testbenches were run again: 51 tests passed, and
+``vlink/loop_drift`` failed as listed in Known Issues.
 
 Results
 ~~~~~~~
@@ -3094,61 +3107,66 @@ Results
      - Unbounded. k-induction (``smtbmc`` with Yices), k = 12 steps
        (6 cycles)
      - Every cycle after reset, every output and VC.
-     - PASS (32 s)
+     - PASS (13 s)
    * - ``xbar_out_cover`` (``make formal``)
      - 24 steps
      - A packet's tail leaves on Up in step 9 and on East in step 11.
-     - PASS (25 s)
+     - PASS (7 s)
    * - ``vlink_prove_phase0``, ``vlink_prove_half`` (``make formal``)
      - Unbounded. k-induction (``smtbmc`` with Yices), k = 16 steps
        (8 cycles)
      - Every cycle after reset, both directions and every VC, for
        ``credit_conserved_bond``, ``flits_conserved_bond``,
-       ``fifo_no_overwrite`` and ``fifo_fill`` at 5 entries.
-     - PASS (173 s, 213 s)
+       ``fifo_no_overwrite`` and ``fifo_fill`` at 5 entries at phase 0 and
+       4 at half a cycle.
+     - PASS (96 s, 52 s)
    * - ``vlink_cover_induct_phase0`` (``make formal``)
      - 64 steps
      - A chosen response flit leaves the link pair on each side in step
        53, under the assumption the induction adds.
-     - PASS (58 s)
+     - PASS (66 s)
    * - ``router_rsp_any`` (``make formal``)
      - 14 steps (cycles 0 to 6)
      - Reset in cycles 0 and 1. Flits enter from cycle 3, and the first
-       chosen flit leaves in cycle 5. Any of the eight nodes.
-     - PASS (180 s)
+       chosen flit leaves in cycle 5. Any of the eight nodes. ``ahead_up``
+       and ``ahead_down`` check that the S2 valid and VC brought out for Up
+       and Down reach the output register one cycle later.
+     - PASS (125 s)
    * - ``router_cover_any`` (``make formal``)
      - 12 steps
      - A chosen response flit leaves in step 11.
-     - PASS (159 s)
+     - PASS (109 s)
    * - ``vlink_rsp_phase0``, ``vlink_rsp_half`` (``make formal``)
      - 64 steps (cycles 0 to 31)
      - Reset in cycles 0 to 3. The link comes up in about cycle 20, and the
        first flits cross a few cycles later. The bond conservation rules
        are left to the induction proofs.
-     - PASS (70 s, 123 s)
+     - PASS (41 s, 56 s)
    * - ``vlink_cover_phase0`` (``make formal``)
      - 64 steps
      - A chosen response flit leaves the link pair on each side.
-     - PASS (52 s)
+     - PASS (65 s), in step 53
    * - ``vlink_fill_skew_half`` (``make formal``)
      - 80 steps (cycles 0 to 39)
      - ``fifo_fill`` at 6 entries, late bond, half-cycle phase.
-     - PASS (19 s)
+     - PASS (13 s)
    * - ``vlink_fill_phase0``, ``vlink_fill_half``, ``vlink_fill_skew_phase0``
        (``make formal-full``)
      - 80 steps
-     - ``fifo_fill`` at 5 entries (section FIFO occupancy).
-     - PASS (225 s, 196 s, 22 s)
-   * - ``vlink_fill_reached_skew`` (``make formal-full``)
+     - ``fifo_fill`` at 5, 4 and 5 entries (section FIFO occupancy).
+     - PASS (13 s, 12 s, 14 s)
+   * - ``vlink_fill_reached_phase0``, ``vlink_fill_reached_half``,
+       ``vlink_fill_reached_skew`` (``make formal-full``)
      - 80 steps
-     - Cover of 6 entries, late bond, half-cycle phase.
-     - PASS (71 s), 6 entries reached in steps 52 and 53
+     - Cover of 5 entries at phase 0, 4 at half a cycle and 6 with a late
+       bond at half a cycle.
+     - PASS (48 s, 38 s, 57 s), reached in steps 49, 46 and 53
    * - ``vlink_rsp_skew`` (``make formal``)
      - 64 steps
      - Flit properties with the late bond at the half-cycle phase.
-     - PASS. The bond conservation rules were then in this task, and it
-       took 351 s. They now run in ``vlink_bond_skew``
-       (``make formal-full``), so this task is back to the flit rules.
+     - PASS (40 s). The bond conservation rules run in
+       ``vlink_bond_skew`` (``make formal-full``), which passes to 64 steps
+       (204 s).
    * - ``router_full_node0_eager`` (``make formal-full``)
      - 18 steps (cycles 0 to 8)
      - The router at node 0 with every receiver draining at once
@@ -3175,13 +3193,15 @@ Results
 Each clock cycle takes two solver steps, because the proofs run with
 ``multiclock on``. The times above are from this tree, with each proof run
 through ``scripts/formal.sh`` or ``sby`` one or two at a time on the shared
-8-core machine at a load average of 20 to 42, and are in wall time. The
-router and link pair proofs spend most of their time building the model
-under that load. ``make formal`` and ``make formal-full`` were not run as
-whole commands on this tree. ``router_full_node0_eager`` ran before the
-last change to the vertical input's owed flag in reset (``bn_inport``),
-and every other proof ran on the final RTL. The fill tasks and
-``vlink_fill_reached_skew`` keep their times from an earlier tree.
+8-core machine at a load average of 13 to 19, after the write pointer was
+moved a cycle earlier, and are in wall time. The router and link pair
+proofs spend most of their time building the model. ``make formal`` ran
+as a whole with two proofs at a time (``FORMAL_JOBS=2``) in 5 minutes 1
+second, and all 12 of its proofs passed. ``make formal-full`` was not run
+as a whole on this tree.
+``router_full_node0_eager`` and ``mesh_bmc`` were not run after that
+change, and ``router_full_node0_eager`` ran before the last change to the
+vertical input's owed flag in reset (``bn_inport``).
 
 The tasks in ``mode prove`` are proofs by k-induction and hold in every
 cycle after reset. The base case checks k steps from reset, and the
@@ -3196,8 +3216,16 @@ and every credit counter is at most one step behind the one before it, the
 sign flags of the owe count match it, the sender's copy of the router's
 credits matches the router, and the bring-up after reset follows its
 timing (primed after 10 cycles, out of the down state after 12, up after
-16, the edge filter never near its limit). The simulation forms of the
-local ones are ``a_owe_sign`` and ``a_link_state`` (``bn_vlink_chk``) and
+16, the edge filter never near its limit). The sender's copy of the
+router's credits is one higher than the router's own count while a flit of
+that VC sits in the output register, because the router spent the credit
+in S2. A FIFO slot claimed from S2 is the slot just below the write
+pointer, it belongs to exactly the flit in the output register, and the
+far end's synchronized write pointer has not yet passed it
+(``entry_kept``, ``claim_stored``, ``claim_slot``, ``claim_unseen``). The
+simulation forms of the local ones are ``a_owe_sign``, ``a_link_state``,
+``a_claim_flit``, ``a_claim_stored`` and ``a_claim_slot``
+(``bn_vlink_chk``) and
 ``a_busy_owned``, ``a_owner_single`` and ``a_count_within_depth``
 (``bn_xbar_out_chk``).
 
@@ -3256,38 +3284,54 @@ about cycle 20) exceeds it.
      - 0
      - on time
      - 5
-     - PASS (225 s)
+     - PASS (13 s)
    * - ``vlink_fill_half``
      - half
      - on time
-     - 5
-     - PASS (196 s)
+     - 4
+     - PASS (12 s)
    * - ``vlink_fill_skew_phase0``
      - 0
      - half a cycle late
      - 5
-     - PASS (22 s)
+     - PASS (14 s)
    * - ``vlink_fill_skew_half``
      - half
      - half a cycle late
      - 6
-     - PASS (``make formal``)
+     - PASS (13 s)
+   * - ``vlink_fill_reached_phase0``
+     - 0
+     - on time
+     - cover of 5
+     - PASS (48 s), reached in step 49
+   * - ``vlink_fill_reached_half``
+     - half
+     - on time
+     - cover of 4
+     - PASS (38 s), reached in steps 46 and 47
    * - ``vlink_fill_reached_skew``
      - half
      - half a cycle late
      - cover of 6
-     - PASS (71 s), reached in step 52
+     - PASS (57 s), reached in step 53
 
-A run of the drifting harness with ``FILL_MAX`` at 5 failed in step 63,
-so drift also reaches 6 entries. A run with ``FILL_MAX`` at 4 at phase 0
-failed in step 50, so 5 is reached there. Whether drift can reach 7 was
-not run to a useful depth, because the drifting harness takes minutes per
-step past step 50. The largest occupancy found is therefore 6 entries, and
-cover point CP-LK-05 asks for it. At phase 0 and half a cycle with the bond
-on time, ``vlink_prove_phase0`` and ``vlink_prove_half`` prove
-``fifo_fill`` at 5 entries by induction, so there the bound holds in every
-cycle, not only to 80 steps. The FIFO keeps its eight entries, for
-the reasons given in the Design Document (section Cost network).
+The write pointer advances as the flit enters the router's output register,
+a cycle before the entry is written, so the sender counts a claimed slot
+as occupied from that edge. At phase 0 the largest occupancy is 5 entries.
+At half a cycle it is 4. A cover of 5 there was not reached in 80 steps
+(188 s), and 4 is proved by induction. With a late bond at half a cycle, 6 entries are reached and
+no trace of 80 steps passes 6. A run of the drifting harness with
+``FILL_MAX`` at 5 failed in step 63 before the pointer moved, so drift also
+reaches 6 entries there. It has not been run since, and whether drift can
+reach 7 was not run to a useful depth, because the drifting harness takes
+minutes per step past step 50. The largest occupancy found is therefore
+still 6 entries, ``a_fill_max`` checks 6, and cover point CP-LK-05 asks
+for 6. At phase 0 and half a cycle with the bond on time,
+``vlink_prove_phase0`` and ``vlink_prove_half`` prove ``fifo_fill`` at 5
+and 4 entries by induction, so there the bound holds in every cycle, not
+only to 80 steps. The FIFO keeps its eight entries, for the reasons given
+in the Design Document (section Cost network).
 
 Composition of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3354,6 +3398,12 @@ list is not discharged.
      - ``bn_xbar_out``
      - ``xbar_out_prove`` (``credit_spend``, ``packet_head`` and
        ``packet_body`` on the vertical outputs).
+   * - The S2 valid and VC brought out for Up and Down reach the output
+       register one cycle later (register stage of the link pair harness)
+     - ``vlink_prove_*``
+     - ``bn_xbar_out``, and the tile's clamp between router and link
+     - ``ahead_up`` and ``ahead_down`` in ``router_rsp_any``, to 14 steps.
+       The clamp is in no proof. In simulation, ``a_claim_flit``.
    * - The router input holds its depth and returns one credit per flit it
        drains, never more (formal receiver of the link pair)
      - ``vlink_prove_*``
@@ -3403,14 +3453,16 @@ The same identity counts flits: every flit granted at the output is in S2,
 in the output register or on the link exactly once, and the input buffer
 proof carries it from there.
 
-A vertical link adds the link pair between the same two proofs. The
-router's credits in ``credit_conserved_bond`` are the output stage's
-counter plus its flits in S2 and in the output register, so
-``xbar_out_prove`` and ``vlink_prove_phase0`` or ``vlink_prove_half`` chain
-at the Up and Down outputs, and the link pair and the input buffer proof
+A vertical link adds the link pair between the same two proofs. The link
+claims a FIFO slot when a flit enters the output register and writes the
+entry a cycle later. The router's credits in ``credit_conserved_bond`` are
+the output stage's counter plus its flit in S2, and the flit in the output
+register is counted in the FIFO by its claimed slot. The sum therefore
+holds the same terms as ``xbar_out_prove``'s, and the two proofs chain at
+the Up and Down outputs, and the link pair and the input buffer proof
 chain at the far router's input. ``flits_conserved_bond`` and
-``fifo_no_overwrite`` show that each flit written into the crossing FIFO
-is read exactly once and never overwritten first.
+``fifo_no_overwrite`` show that each flit given a FIFO slot is read
+exactly once and never overwritten first.
 
 Credit conservation and no loss or duplication therefore follow for every
 link and VC of the 2x2x2 mesh from proofs by induction, wherever the Unit

@@ -90,7 +90,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 32 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and half a cycle (`vlink_prove_phase0`, `vlink_prove_half`, 173 s and 213 s). Per link and VC, conservation and no loss follow from these where the input buffer's and allocator's unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 16 steps on an earlier tree only. The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. Each proof was run alone at a load average of 20 to 42; `make formal` as a whole was not run on this tree | `make formal`, `make formal-full` |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 13 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle, with the write pointer advanced as the flit enters the output register (`vlink_prove_phase0`, `vlink_prove_half`, 96 s and 52 s). Per link and VC, conservation and no loss follow from these where the input buffer's and allocator's unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 16 steps on an earlier tree only (its harness elaborates on this tree). The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. Each proof was run alone or beside one other, at a load average of 13 to 19; `make formal` passed as a whole in 5 min 1 s with two proofs at a time | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Measured while CI still ran coverage and before ccache, and not timed since | `.ci/run` under `/usr/bin/time -v`; `make ci` |

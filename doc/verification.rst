@@ -3175,8 +3175,8 @@ Results
        cycles in about cycle 10, so the bound is not reached. A 9-flit
        packet, whose ninth flit can leave in about cycle 14 (step 28), does
        not enter and leave whole within the depth.
-     - PASS (about 7 minutes). Step 19 did not finish in a further 13
-       minutes, and the same wall stopped the free node at step 17 after 21
+     - PASS (128 s). On an earlier tree step 19 did not finish in a
+       further 13 minutes, and the same wall stopped the free node at step 17 after 21
        minutes and node 0 with free receivers at step 19 after 16 minutes,
        both on the tree before the Up and Down outputs were registered.
    * - ``mesh_bmc`` (``make formal-full``)
@@ -3199,9 +3199,7 @@ proofs spend most of their time building the model. ``make formal`` ran
 as a whole with two proofs at a time (``FORMAL_JOBS=2``) in 5 minutes 1
 second, and all 12 of its proofs passed. ``make formal-full`` was not run
 as a whole on this tree.
-``router_full_node0_eager`` and ``mesh_bmc`` were not run after that
-change, and ``router_full_node0_eager`` ran before the last change to the
-vertical input's owed flag in reset (``bn_inport``).
+``mesh_bmc`` was not run after that change.
 
 The tasks in ``mode prove`` are proofs by k-induction and hold in every
 cycle after reset. The base case checks k steps from reset, and the

@@ -161,9 +161,16 @@ Missed targets
        end of detailed routing on the shared machine:
        ``bn_alloc``, ``bn_inport``, ``bn_vlink`` and ``bn_cost`` were
        stopped in detailed routing, ``bn_xbar_out`` in the timing repair
-       after global routing, ``bn_inport_vert`` and ``bn_inport_local``
-       in or before the pin access of detailed routing, and ``bn_ni_tgt``
-       in placement. ``bn_ni_init`` was not laid out. Timed
+       after global routing, and ``bn_inport_vert`` and ``bn_inport_local``
+       in or before the pin access of detailed routing. ``bn_ni_tgt`` met
+       setup (+2.3 ps) and hold (+5.0 ps) after global routing on its third
+       attempt, and its detailed routing was killed by the out-of-memory
+       killer at 70 % of the first pass. ``bn_ni_init``, laid out once,
+       stopped at the start of detailed routing for lack of time, at
+       -397.1 ps setup (``s_rvalid``) and -28.0 ps hold after global
+       routing. The network interfaces did not change with the register
+       moves, but every other unit's layout row describes the older RTL,
+       and no unit has been laid out on the present RTL. Timed
        with OpenSTA on their placed or globally routed databases, every one
        of them misses setup under the budgets, by 125 ps (``bn_inport``) to
        763 ps (``bn_xbar_out``), on the credit return or on feedthrough
@@ -217,9 +224,11 @@ Missed targets
        27 seconds, because the router proofs spend most of their time
        building the model. Every proof limit is in wall time (see Time
        limits in wall time). The list has since grown from seven proofs to
-       twelve, with the output stage and link pair proofs by induction. On
-       this tree ``make formal`` took 5 minutes 1 second with two proofs at
-       a time at a load average of 13 to 19, outside ``.ci/run``.
+       21, with the unit proofs by induction. Twelve of them (the link pair,
+       output stage and router proofs) took 5 minutes 1 second as one
+       ``make formal`` run with two proofs at a time at a load average of
+       13 to 19, outside ``.ci/run``. The other nine were timed one or two
+       at a time (Verification Plan, section Unit proofs).
 
 Weaknesses found and not yet fixed
 ----------------------------------

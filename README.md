@@ -71,7 +71,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement: worst slack +506.9 ps (from `cfg_i` into the cost unit's dirty flags), +843.9 ps between registers, WNS and TNS 0, with the static straps `node_i`, `up_absent_i`, `down_absent_i` and `tier_id` timed as false paths (reasons in syn/bn_tile.sdc; +168.0 ps from `down_absent_i` without them). With the units kept as modules the vertical credit return takes 2,645 ps before any wire allowance. Tier logic timed with tile timing models: worst slack +508.9 ps, +1,137.3 ps between registers. RTL of commit 3848406 | `make synth` |
 | Tile size | about 60,000 cells (plan) | 247,485 cells, 35,986 flops, 191 clock gates, 63 register-file macros (RTL of commit 3848406) | `make synth` |
 | Mesh size | | 15,872,708 cells, 2,308,400 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). RTL of commit 3848406 | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | after two attempts only `bn_route` passes (+277.0 ps setup at WC, +50.3 ps hold at BC, routed, no DRC violation). `bn_pwr` and `bn_csr` are routed with no DRC violation and miss setup by 115.7 ps at `iso_o` and 390.0 ps from `pwr_state_i` to `prdata`. The other units did not finish detailed routing on the shared machine, and timed on their placed or globally routed databases they miss setup by 125 to 763 ps, on the vertical credit return, whose 2,645 ps cannot be split across its five units within the period, and on feedthrough paths; `bn_ni_init` was not laid out (doc/known_issues.rst, syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | only `bn_route` passes (+277.0 ps setup at WC, +50.3 ps hold at BC, routed, no DRC violation). The other units' rows describe the RTL before the registers were moved to the unit boundaries, and no unit has been laid out on the present RTL. On that older RTL `bn_pwr` and `bn_csr` were routed with no DRC violation and missed setup by 115.7 ps at `iso_o` and 390.0 ps from `pwr_state_i` to `prdata`, both paths now started by flops, and the others missed by 125 to 763 ps on the vertical credit return and on feedthrough paths before detailed routing ended. The network interfaces did not change: `bn_ni_tgt` met setup (+2.3 ps) and hold (+5.0 ps) after global routing and its detailed routing was killed by the out-of-memory killer, and `bn_ni_init` stopped at the start of detailed routing at -397.1 ps setup (`s_rvalid`) and -28.0 ps hold (doc/known_issues.rst, syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the RTL of commit 3848406 | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 make saturation` (mesh/sat_uniform, sat_uniform_seed91); `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst) | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
@@ -89,7 +89,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
-| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. After the shared modules replaced repeated logic, the 17 rows whose testbenches changed were run again with the same outcome, and the other 13 were not | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
+| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M13's line went with the early vertical write pointer, so the row left the table and the draw added M36 in the vertical link (killed by vlink/load_full). M29 and M34 were moved to the registered lines of the power unit and register block and are killed | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 13 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle, with the write pointer advanced as the flit enters the output register (`vlink_prove_phase0`, `vlink_prove_half`, 96 s and 52 s). Per link and VC, conservation and no loss follow from these where the unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps), and without the progress bound to 22 steps (cycle 10) on the tree before the write pointer moved; the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 19 steps (cycle 9) on the tree before the write pointer moved, before any flit crosses a tier (its harness elaborates on this tree). The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. The unit proofs of the input port, allocator and route function were run at a load average of about 38 before the two link and router changes were merged; the link, output stage and router proofs at a load average of 13 to 19 on the final RTL, where `make formal` (then 12 proofs) passed as a whole in 5 min 1 s with two proofs at a time | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |

@@ -924,8 +924,8 @@ Every hop in the row takes 3 cycles and every path is within its limit.
 Each vertical hop is given in the table in picoseconds, from the sender's
 edge to the receiver's, and in whole cycles of the receiver's clock. Every
 horizontal link carried 600 flits in its 600-cycle window, and so did every
-bond except at phase 0, where ``stream_phase_0`` fails (Known Issues,
-section Missed targets).
+bond, Up and Down, at every phase. A request from the bottom to the top of
+the column took 20 to 22 cycles end to end (limit 29).
 
 .. list-table:: Vertical hop and stream at the tile ports (``TESTS=tile_rate make test``)
    :header-rows: 1
@@ -936,28 +936,28 @@ section Missed targets).
      - Hop Down
      - Stream on every bond, Up and Down, in flits/cycle
    * - 0
-     - 15,000 ps, 6 cycles
-     - 15,000 ps, 6 cycles
-     - 0.890 (534 in 600)
+     - 12,500 ps, 5 cycles
+     - 12,500 ps, 5 cycles
+     - 1.000
    * - 1 ps
-     - 12,501 ps, 6 cycles
-     - 14,999 ps, 6 cycles
+     - 10,001 ps, 5 cycles
+     - 12,499 ps, 5 cycles
      - 1.000
    * - 625 ps
-     - 13,125 ps, 6 cycles
-     - 14,375 ps, 6 cycles
+     - 10,625 ps, 5 cycles
+     - 11,875 ps, 5 cycles
      - 1.000
    * - 1,250 ps
-     - 13,750 ps, 6 cycles
-     - 13,750 ps, 6 cycles
+     - 11,250 ps, 5 cycles
+     - 11,250 ps, 5 cycles
      - 1.000
    * - 1,875 ps
-     - 14,375 ps, 6 cycles
-     - 13,125 ps, 6 cycles
+     - 11,875 ps, 5 cycles
+     - 10,625 ps, 5 cycles
      - 1.000
    * - 2,499 ps
-     - 14,999 ps, 6 cycles
-     - 12,501 ps, 6 cycles
+     - 12,499 ps, 5 cycles
+     - 10,001 ps, 5 cycles
      - 1.000
 
 Top-level testbenches

@@ -63,10 +63,10 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
 | Horizontal hop, zero load | 3 or fewer | 3 per hop over three hops in x and in y on the 4x4x4 mesh, in each of the five routing and selection modes | `make test`, mesh/latency_modes |
-| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 2x2x4 mesh with balanced cost selection; the 4x4x4 run in every mode has not been repeated since (2 in the link at fixed phase, 3 under drift or with skewed bond bits) | `make test`, mesh_small/latency, vlink/phase_0 to phase_lag, drift_forward and drift_back |
+| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 2x2x4 mesh with balanced cost selection; the 4x4x4 run in every mode has not been repeated since (2 in the link at fixed phase, 3 under drift or with skewed bond bits) | `make test`, mesh_small/latency, vlink/phase_0 to phase_lag, drift_forward and drift_back; 5 per hop Up and Down at six bond phases, timed at the tile ports, in tile_rate/hop_phase_* |
 | NI latency, each way | 4 or fewer | 2 to 3 in every mode | `make test`, mesh/latency_modes, ni_init/ni_init_latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
-| Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift |
+| Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement: worst slack +506.9 ps (from `cfg_i` into the cost unit's dirty flags), +843.9 ps between registers, WNS and TNS 0, with the static straps `node_i`, `up_absent_i`, `down_absent_i` and `tier_id` timed as false paths (reasons in syn/bn_tile.sdc; +168.0 ps from `down_absent_i` without them). With the units kept as modules the vertical credit return takes 2,645 ps before any wire allowance. Tier logic timed with tile timing models: worst slack +508.9 ps, +1,137.3 ps between registers. RTL of commit 3848406 | `make synth` |
 | Tile size | about 60,000 cells (plan) | 247,485 cells, 35,986 flops, 191 clock gates, 63 register-file macros (RTL of commit 3848406) | `make synth` |

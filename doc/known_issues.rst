@@ -98,46 +98,32 @@ Missed targets
        output and back into ``bn_vlink``) before any wire allowance. No
        placed timing of the whole tile exists. syn/README.rst gives the
        paths.
-   * - Unit port budgets on the vertical credit return
+   * - Unit port budgets
      - ``budgets.tsv`` shares each path's slack among the units it crosses
        in proportion to their delays, after 50 ps of uncertainty per unit
-       and 100 ps of wire allowance per crossing, so every net from one unit
-       straight to another fits the period. 138 of the 1,021 port groups
-       are still below the unit's synthesized delay. 130 of them lie on the
-       vertical credit return, which is up to 1,264 ps too long for the
-       period once the allowances are charged, three are ``bn_csr`` pins
-       facing the tile's fixed 750 ps, and five are rows shared by several
-       instances, at most 16 ps short. Timed alone against the table,
-       ``bn_route``, ``bn_ni_init``, ``bn_ni_tgt`` and ``bn_cost`` meet it,
-       and ``bn_inport``, ``bn_inport_local``, ``bn_xbar_out``, ``bn_pwr``,
-       ``bn_inport_vert``, ``bn_vlink`` and ``bn_alloc`` miss by 73.1 to
-       340.6 ps, all on the credit return except ``restart_i`` to
-       ``idle_o`` of ``bn_inport_vert`` (-209.6 ps, a pin with no timed path
-       in the tile that keeps the default 750 ps). Crossings through tile
-       logic between units (the isolation clamps and the output masks) are
-       not checked against the period and exceed it on the credit return.
-       Only an RTL change that registers the vertical credit return at a
-       unit boundary, at the cost of a cycle in the vertical credit loop or
-       a credit delivered a cycle earlier, can make those units meet.
-       These figures are of the RTL of commit 3848406. The RTL since then
-       registers the Up and Down outputs, takes a vertical input's credit
-       from its registered owed flags and the allocator's grant, and ORs the
-       vertical credit into allocation beside ``bn_xbar_out`` rather than
-       inside it (Design Guide, section Timing). That removes the
-       ``in_flit_i`` to ``out_flit_o`` feedthrough of ``bn_xbar_out``, the
-       credit feedthroughs of ``bn_xbar_out`` and ``bn_inport_vert`` and the
-       ``restart_i`` to ``idle_o`` path. The credit return still crosses the
-       sender side of ``bn_vlink``, ``bn_alloc`` and the receiver side of
-       ``bn_vlink`` in one cycle, and ``make synth`` has not been run on
-       this RTL.
-   * - Tile port budgets between tiles
-     - The tile keeps its own budget of 750 ps at every port, as ``make
-       synth`` and the unit budgets assume. An output delay of 750 ps lets a
-       tile output settle as late as 1,700 ps after the clock, while the
-       neighbor takes the same signal at 750 ps, so the tile budgets alone do
-       not keep a path between two tiles within the period. The register
-       block's ``pwr_state_i`` faces the tiles' fixed 750 ps and is 394 ps
-       short of its synthesized delay in the same way.
+       and 100 ps of wire allowance per crossing. On the present RTL, 71 of
+       the 1,039 port groups are below the unit's synthesized delay, and
+       timed alone against the table ``bn_route``, ``bn_ni_init`` and
+       ``bn_ni_tgt`` meet it while ``bn_xbar_out`` (-13.9 ps), ``bn_pwr``
+       (-19.0 ps), ``bn_cost`` (-29.0 ps), ``bn_alloc`` (-62.4 ps),
+       ``bn_inport_local`` (-71.6 ps), ``bn_inport`` (-74.4 ps),
+       ``bn_inport_vert`` (-91.0 ps) and ``bn_vlink`` (-143.8 ps) miss it
+       (``make synth``). The vertical credit return still crosses three
+       units in one cycle: the sender side of ``bn_vlink`` (from its own
+       flops), both allocator levels and the last gates of the receiver
+       side. The link wake of the input buffers is an OR of lookahead flags
+       after the flops, and the bond's backward alive bit is decoded from
+       the link controller's state. The figures of the RTL before the
+       register moves (up to 344.7 ps short) are in syn/README.rst.
+   * - Tile link outputs
+     - A tile output to another tile gets 250 ps after the clock, the
+       wire 100 ps and the receiving tile the rest of the period, and the
+       bond's forward half 900 ps (syn/README.rst, section Constraints).
+       On the present RTL the flat tile misses this by 506.7 ps before
+       placement, because one ``iso_o`` flop of ``bn_pwr`` drives the
+       isolation clamps of about 1,300 link output bits. A buffer tree or
+       one isolation flop per port is needed. The register block's
+       ``pwr_state_i`` is now registered before the read data.
    * - Tier timing
      - The tier logic, timed by ``make synth`` with the tiles as timing
        models, meets 400 MHz with a worst slack of +508.9 ps and +1,137.3 ps

@@ -68,9 +68,9 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement: worst slack +506.9 ps (from `cfg_i` into the cost unit's dirty flags), +843.9 ps between registers, WNS and TNS 0, with the static straps `node_i`, `up_absent_i`, `down_absent_i` and `tier_id` timed as false paths (reasons in syn/bn_tile.sdc; +168.0 ps from `down_absent_i` without them). With the units kept as modules the vertical credit return takes 2,645 ps before any wire allowance. Tier logic timed with tile timing models: worst slack +508.9 ps, +1,137.3 ps between registers. RTL of commit 3848406 | `make synth` |
-| Tile size | about 60,000 cells (plan) | 247,485 cells, 35,986 flops, 191 clock gates, 63 register-file macros (RTL of commit 3848406) | `make synth` |
-| Mesh size | | 15,872,708 cells, 2,308,400 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). RTL of commit 3848406 | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement: worst slack -506.7 ps, from the `iso_o` flop of `bn_pwr` through the isolation clamps of about 1,300 bits to the link outputs, which get 250 ps after the clock (an unbuffered net before placement), and +848.1 ps between registers. Tier logic timed with tile timing models: +102.0 ps. Timed alone against the port budgets, `bn_route`, `bn_ni_init` and `bn_ni_tgt` meet them and the other units miss by 13.9 to 143.8 ps (344.7 ps on the RTL before the register moves). Present RTL (syn/README.rst) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 251,771 cells, 36,773 flops, 195 clock gates, 63 register-file macros (present RTL) | `make synth` |
+| Mesh size | | 16,147,096 cells, 2,358,900 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). Present RTL | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | only `bn_route` passes (+277.0 ps setup at WC, +50.3 ps hold at BC, routed, no DRC violation). The other units' rows describe the RTL before the registers were moved to the unit boundaries, and no unit has been laid out on the present RTL. On that older RTL `bn_pwr` and `bn_csr` were routed with no DRC violation and missed setup by 115.7 ps at `iso_o` and 390.0 ps from `pwr_state_i` to `prdata`, both paths now started by flops, and the others missed by 125 to 763 ps on the vertical credit return and on feedthrough paths before detailed routing ended. The network interfaces did not change: `bn_ni_tgt` met setup (+2.3 ps) and hold (+5.0 ps) after global routing and its detailed routing was killed by the out-of-memory killer, and `bn_ni_init` stopped at the start of detailed routing at -397.1 ps setup (`s_rvalid`) and -28.0 ps hold (doc/known_issues.rst, syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the RTL of commit 3848406 | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 make saturation` (mesh/sat_uniform, sat_uniform_seed91); `make test`, mesh/sat_uniform_target |

@@ -126,8 +126,9 @@ Missed targets
        ``pwr_state_i`` is now registered before the read data.
    * - Tier timing
      - The tier logic, timed by ``make synth`` with the tiles as timing
-       models, meets 400 MHz with a worst slack of +508.9 ps and +1,137.3 ps
-       between registers (RTL of commit 3848406). The strap ``tier_id`` may
+       models, meets 400 MHz with a worst slack of +102.0 ps on the present
+       RTL, at the tier status on the bond, which gets the 250 ps of a link
+       output. The tile models do not time the tile outputs (syn/README.rst). The strap ``tier_id`` may
        change only while ``por_n`` is asserted, so ``bn_tile.sdc`` times it,
        and the tile straps ``node_i``, ``up_absent_i`` and
        ``down_absent_i``, as false paths, with the reason given there. The

@@ -196,13 +196,12 @@ Missed targets
        a falling edge.
    * - Gate-level run from X
      - ``make gate`` passes on the flat tile netlist that ``make synth``
-       made from the RTL of commit 3848406. Every control output is known
+       made from the present RTL. Every control output is known
        from the first cycle after reset, and a write, its read-back, a
        DECERR read and a read after the router clock gate complete. The run
        has no delays, covers one tile with no link or bond traffic and no
        power-off, and is not a run of the mesh test list. No routed unit
-       netlist was run. The allocator change after that commit was not run
-       at gate level.
+       netlist was run.
    * - Run time of ``make formal``
      - Within ``.ci/run`` on the 8-core development machine with nothing
        else running, ``make formal`` took 2 minutes 35 seconds with three

@@ -93,7 +93,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 13 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle, with the write pointer advanced as the flit enters the output register (`vlink_prove_phase0`, `vlink_prove_half`, 96 s and 52 s). Per link and VC, conservation and no loss follow from these where the unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps), and without the progress bound to 22 steps (cycle 10) on the tree before the write pointer moved; the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 19 steps (cycle 9) on the tree before the write pointer moved, before any flit crosses a tier (its harness elaborates on this tree). The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. The unit proofs of the input port, allocator and route function were run at a load average of about 38 before the two link and router changes were merged; the link, output stage and router proofs at a load average of 13 to 19 on the final RTL, where `make formal` (then 12 proofs) passed as a whole in 5 min 1 s with two proofs at a time | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 37 min 31 s for `.ci/run` on a clean clone with an empty HOME (lint, elab, 281 test and coverage runs with 280 passed and 1 known failing, 30 mutants, seven proofs side by side), 4.2 GB peak in one process, while three unit layouts ran on the same machine at the lowest priority. Measured while CI still ran coverage and before ccache, and not timed since | `.ci/run` under `/usr/bin/time -v`; `make ci` |
+| CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME (298 test runs with 297 passed and 1 known failing, 30 mutants, 21 proofs, lint and elab, every step passing), 4.6 GB in the largest process, while a two-core `.ci/run` on cores 6 and 7, `make synth`, a gate-level run and a layout shared the machine. Formal ended after 6 min 19 s, elab after 9 min 40 s, lint after 10 min 54 s, the mutants after 23 min 9 s and the test step after 38 min 19 s. The tree differed from this one only in documents, the unit budget table and a layout wrapper | `.ci/run` under `/usr/bin/time -v`; `make ci` |
 | CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 62 min 6 s for `.ci/run` on a clean clone of commit dc23653 with an empty HOME, every step passing: 281 test runs (280 passed, 1 known failing), 30 mutants, seven proofs, lint and elab. 7,132 s of CPU time, 7.0 GB at most over all processes and 4.2 GB in one, no wait for the mesh lock. The test step ended last, after the serial builds of the 4x4x4 mesh, `noc_elab` and `noc_elab_full` (Verification Plan, section CI run time). With coverage in CI the run took 107 min 20 s | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.

@@ -80,10 +80,17 @@ Missed targets
        and the serial builds of the 4x4x4 mesh, ``noc_elab`` and
        ``noc_elab_full`` are the long pole (Verification Plan, section CI
        run time). CI no longer runs ``make coverage``, which has to be run
-       on its own.
+       on its own. That figure is of the tree before the unit proofs (now
+       21 proofs in ``make formal``) and the tile rate testbench were
+       added. The present tree has not been timed to the end on two cores:
+       a run pinned to two cores finished formal in 15 min 44 s, elab in
+       16 min 32 s and lint in 18 min 58 s, and was still in its test and
+       mutant steps after 40 minutes, when it had to be stopped. From the
+       CPU time the additions take (about 840 s to build ``tile_rate`` and
+       about 430 s more of proofs), the run may come close to 75 minutes.
    * - Tile size
-     - 247,485 cells, 35,986 flops, 191 clock gates and 63 register-file
-       macros after ``make synth`` on the RTL of commit 3848406, against
+     - 251,771 cells, 36,773 flops, 195 clock gates and 63 register-file
+       macros after ``make synth`` on the present RTL, against
        about 60,000 cells and 40 to 60 macros in the plan. The 256-bit
        request queues in ``bn_ni_init``, the per-slot route fields in
        ``bn_inport`` and the cost tables in ``bn_cost`` (about 4,400 flops)

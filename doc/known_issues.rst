@@ -96,15 +96,11 @@ Missed targets
        ``bn_inport`` and the cost tables in ``bn_cost`` (about 4,400 flops)
        are the largest flop groups.
    * - Tile timing after placement
-     - ``make synth`` meets 400 MHz on the flat tile with a worst slack of
-       +506.9 ps, and +843.9 ps between registers (RTL of commit 3848406),
-       but synthesis has no wire delay. With its units kept as modules the
-       same tile takes 2,645 ps on the vertical credit return
-       (``bn_pwr`` isolation, ``bn_vlink``, the ``bn_xbar_out`` credit
-       bypass, both ``bn_alloc`` levels, the Up input's unregistered credit
-       output and back into ``bn_vlink``) before any wire allowance. No
-       placed timing of the whole tile exists. syn/README.rst gives the
-       paths.
+     - ``make synth`` on the present RTL gives +848.1 ps between registers
+       on the flat tile, and -506.7 ps at the link outputs from the
+       isolation enable (entry Tile link outputs), but synthesis has no
+       wire delay. No placed timing of the whole tile exists. syn/README.rst
+       gives the paths.
    * - Unit port budgets
      - ``budgets.tsv`` shares each path's slack among the units it crosses
        in proportion to their delays, after 50 ps of uncertainty per unit

@@ -82,12 +82,16 @@ Missed targets
        run time). CI no longer runs ``make coverage``, which has to be run
        on its own. That figure is of the tree before the unit proofs (now
        21 proofs in ``make formal``) and the tile rate testbench were
-       added. The present tree has not been timed to the end on two cores:
-       a run pinned to two cores finished formal in 15 min 44 s, elab in
-       16 min 32 s and lint in 18 min 58 s, and was still in its test and
-       mutant steps after 40 minutes, when it had to be stopped. From the
-       CPU time the additions take (about 840 s to build ``tile_rate`` and
-       about 430 s more of proofs), the run may come close to 75 minutes.
+       added. The present tree has not been timed to the end on two cores.
+       A run pinned to two cores finished formal in 15 min 44 s, elab in
+       16 min 32 s and lint in 18 min 58 s, and was stopped after 55
+       minutes with 273 test runs and 23 mutants passed, while ``noc_elab``
+       and ``tile_rate`` were still building and ``noc_elab_full`` and seven
+       mutants had not started. On the earlier tree ``noc_elab`` alone took
+       2,034 s on two cores, so this run would have ended well past the
+       aim of 75 minutes. The long pole is the serial chain of the locked
+       builds (4x4x4 mesh, ``noc_elab``, ``noc_elab_full``), which the
+       eight-tile ``tile_rate`` build now competes with.
    * - Tile size
      - 251,771 cells, 36,773 flops, 195 clock gates and 63 register-file
        macros after ``make synth`` on the present RTL, against

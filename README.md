@@ -94,7 +94,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME (298 test runs with 297 passed and 1 known failing, 30 mutants, 21 proofs, lint and elab, every step passing), 4.6 GB in the largest process, while a two-core `.ci/run` on cores 6 and 7, `make synth`, a gate-level run and a layout shared the machine. Formal ended after 6 min 19 s, elab after 9 min 40 s, lint after 10 min 54 s, the mutants after 23 min 9 s and the test step after 38 min 19 s. The tree differed from this one only in documents, the unit budget table and a layout wrapper | `.ci/run` under `/usr/bin/time -v`; `make ci` |
-| CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 62 min 6 s for `.ci/run` on a clean clone of commit dc23653 with an empty HOME, every step passing: 281 test runs (280 passed, 1 known failing), 30 mutants, seven proofs, lint and elab. 7,132 s of CPU time, 7.0 GB at most over all processes and 4.2 GB in one, no wait for the mesh lock. The test step ended last, after the serial builds of the 4x4x4 mesh, `noc_elab` and `noc_elab_full` (Verification Plan, section CI run time). With coverage in CI the run took 107 min 20 s. The present tree, with 21 proofs and the tile rate testbench, has not been timed to the end on two cores: formal ended after 15 min 44 s, elab after 16 min 32 s and lint after 18 min 58 s, and the run was stopped in its test and mutant steps after 40 minutes | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
+| CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 62 min 6 s for `.ci/run` on a clean clone of commit dc23653 with an empty HOME, every step passing: 281 test runs (280 passed, 1 known failing), 30 mutants, seven proofs, lint and elab. 7,132 s of CPU time, 7.0 GB at most over all processes and 4.2 GB in one, no wait for the mesh lock. The test step ended last, after the serial builds of the 4x4x4 mesh, `noc_elab` and `noc_elab_full` (Verification Plan, section CI run time). With coverage in CI the run took 107 min 20 s. The present tree, with 21 proofs and the tile rate testbench, has not been timed to the end on two cores: formal ended after 15 min 44 s, elab after 16 min 32 s and lint after 18 min 58 s, and the run was stopped after 55 minutes with 273 test runs and 23 mutants passed, `noc_elab` and `tile_rate` still building and `noc_elab_full` not started, so it would have ended well past 75 minutes (doc/known_issues.rst) | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 

@@ -189,6 +189,16 @@ had a ``MESH_LOCK`` of their own.
        with 1.91 cores busy on average. The test builds took 4,385 s of it
        and the test runs 1,092 s. 7.0 GB at most over all processes
        (sampled every 15 s) and 4.2 GB in one.
+   * - Present tree: 21 proofs, the tile rate testbench, registers at the
+       unit boundaries
+     - 2
+     - stopped after 55 min
+     - Formal ended after 15 min 44 s, elab after 16 min 32 s and lint
+       after 18 min 58 s. When the run was stopped, 273 test runs and 23
+       mutant rows had passed, ``noc_elab`` and ``tile_rate`` were still
+       building, and ``noc_elab_full`` and seven mutant rows had not
+       started. Eight-core ``.ci/run`` on the same tree: 38 min 22 s,
+       every step passing.
 
 The long pole of the last run is the lane of locked builds, which builds
 the 4x4x4 mesh (1,414 s, 984 s of CPU time), ``noc_elab`` (2,034 s, 1,722 s)

@@ -62,3 +62,9 @@ ifneq ($(filter bn_inport bn_inport_vert,$(BN_TOP)),)
 export HOLD_SLACK_MARGIN = 20
 export BN_REPAIR_BUFFER_PERCENT = 100
 endif
+
+# Repair hold in the target NI to 15 ps
+# At 5 ps its routed macro write pins missed hold at BC by 1.4 ps after extraction.
+ifeq ($(BN_TOP),bn_ni_tgt)
+export HOLD_SLACK_MARGIN = 15
+endif

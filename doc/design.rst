@@ -253,8 +253,14 @@ enables decoded from the grants. Four choices keep it inside the period:
 
 The tile is laid out unit by unit, so a path between units should start at
 a flop of the sending unit or end at flops of the receiving unit, with at
-most an isolation clamp or a strap mask between them. The vertical ports are
+most an isolation clamp or a strap mask between them. The input ports are
 arranged for this:
+
+* ``wake_o`` of an input port is a flop, loaded at LT with the decoded
+  output of each arriving head, so the link ``wake`` still rises in the
+  cycle after LT.
+
+The vertical ports are arranged for it as well:
 
 * Every output is registered, the Up and Down outputs too. A flit read from
   an input array crosses only the crossbar before a flop, and ``bn_vlink``

@@ -203,6 +203,7 @@ module bn_inport
   addr_t [HALVES-1:0] la_addr_q;
   node_t [HALVES-1:0] la_dst_q;
   port_e [HALVES-1:0] la_out_q;
+  port_mask_t wake_q;
 
   // LT: slot fields, clocked only when a flit or its route fields are written
   logic slot_clk;
@@ -237,11 +238,23 @@ module bn_inport
       .gclk   (la_clk)
   );
 
+  // Decode the wake toward each chosen output at LT, so the wake leaves a flop
+  port_mask_t wake_next;
+
+  always_comb begin
+    wake_next = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      if (lt_head[h]) wake_next[lt_choice[h]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge la_clk) begin
     if (!rst_n) begin
       la_valid_q <= '0;
+      wake_q     <= '0;
     end else begin
       la_valid_q <= lt_head;
+      wake_q     <= wake_next;
     end
   end
 
@@ -277,12 +290,7 @@ module bn_inport
   end
 
   // Wake toward the chosen next hop
-  always_comb begin
-    wake_o = '0;
-    for (int h = 0; h < HALVES; h++) begin
-      if (la_valid_q[h]) wake_o[la_out_q[h]] = 1'b1;
-    end
-  end
+  assign wake_o = wake_q;
 
   // Per-VC pointers and counts
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc

@@ -259,6 +259,10 @@ arranged for this:
 * ``wake_o`` of an input port is a flop, loaded at LT with the decoded
   output of each arriving head, so the link ``wake`` still rises in the
   cycle after LT.
+* An input port reports its owed credits per VC (``owed_o``) beside
+  ``idle_o``, and ``bn_router`` masks them with the restart flags of
+  senders that are down. ``restart_i`` therefore reaches no output of the
+  port.
 
 The vertical ports are arranged for it as well:
 

@@ -138,7 +138,8 @@ module bn_fv_inport
       .flit_valid_o(flit_valid),
       .flit_o      (flit),
       .wake_o      (),
-      .idle_o      ()
+      .idle_o      (),
+      .owed_o      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -35,7 +35,8 @@ module bn_inport
     output logic                                                   flit_valid_o,
     output flit_t                                                  flit_o,
     output port_mask_t                                             wake_o,
-    output logic                                                   idle_o
+    output logic                                                   idle_o,
+    output logic        [  NUM_VCS-1:0]                            owed_o
 );
 
   localparam int unsigned SCORE_W = CREDIT_W + 1;
@@ -547,11 +548,14 @@ module bn_inport
   logic unused_credit_link;
   assign unused_credit_link = ^credit_link;
 
-  // Port idle
+  // Port idle apart from owed credits
+  // The router masks the owed flags of a VC whose sender is down, because those slots wait for
+  // it to come back, so restart_i does not pass through to idle_o.
   always_comb begin
     idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0);
     for (int v = 0; v < NUM_VCS; v++) begin
-      idle_o = idle_o && (count_q[v] == '0) && ((owed_q[v] == '0) || (CREDIT_REG && restart_i[v]));
+      idle_o    = idle_o && (count_q[v] == '0);
+      owed_o[v] = owed_q[v] != '0;
     end
   end
 

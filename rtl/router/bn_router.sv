@@ -356,6 +356,8 @@ module bn_router
   logic       [NUM_PORTS-1:0]                            s2_valid;
   port_mask_t [NUM_PORTS-1:0]                            port_wake;
   logic       [NUM_PORTS-1:0]                            port_idle;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               port_owed;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               port_restart;
   logic                                                  xbar_idle;
 
   // Rank lookups: the two Local halves first, then link input p at p + 1
@@ -395,7 +397,8 @@ module bn_router
           .flit_valid_o(s2_valid[p]),
           .flit_o      (s2_flit[p]),
           .wake_o      (port_wake[p]),
-          .idle_o      (port_idle[p])
+          .idle_o      (port_idle[p]),
+          .owed_o      (port_owed[p])
       );
     end else begin : g_link
       localparam bit VERTICAL = (p == PORT_UP) || (p == PORT_DOWN);
@@ -429,7 +432,8 @@ module bn_router
           .flit_valid_o(s2_valid[p]),
           .flit_o      (s2_flit[p]),
           .wake_o      (port_wake[p]),
-          .idle_o      (port_idle[p])
+          .idle_o      (port_idle[p]),
+          .owed_o      (port_owed[p])
       );
     end
   end
@@ -601,9 +605,20 @@ module bn_router
       .idle_o       (cost_idle)
   );
 
+  // Count the slots owed to a sender that is down as idle
+  // Such a slot is returned only once the sender is back, and the restart reloads the count.
+  logic [NUM_PORTS-1:0] port_quiet;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_restart[p] = (port_e'(p) == PORT_LOCAL) ? local_restart : {NUM_VCS{restart[p]}};
+      port_quiet[p]   = port_idle[p] && ((port_owed[p] & ~port_restart[p]) == '0);
+    end
+  end
+
   // Router idle
   logic unused_s2_valid;
   assign unused_s2_valid = ^s2_valid;
-  assign idle_o = (&port_idle) && xbar_idle && cost_idle;
+  assign idle_o = (&port_quiet) && xbar_idle && cost_idle;
 
 endmodule

@@ -189,11 +189,8 @@ the instance count in buffers, which is short of what the 291-bit write of
 ``bn_inport`` and ``bn_inport_vert`` needs. For these two units
 ``syn/config.mk`` sets ``BN_REPAIR_BUFFER_PERCENT`` to 100 (50 for the
 other units), and ``syn/repair_limit.tcl`` passes it to every timing repair
-of clock tree synthesis and global routing. The repair can place a delay on the input
-side of a bit that also leaves the unit, so the header bits that pass
-straight through to ``rank_dst_o`` leave later (about 80 ps at the slow
-corner in the horizontal unit). The delays also cost area and switching
-power, because every flit passes through them.
+of clock tree synthesis and global routing. The delays also cost area and
+switching power, because every flit passes through them.
 
 The output port chosen at LT, and the next router's route fields computed
 in the cycle after LT, are stored per buffer slot beside the flit rather
@@ -226,10 +223,10 @@ next hop and by both NIs for the first hop. It returns the admissible set and
 the fixed pick for a packet entering a router. Write requests and all XYZ
 traffic take the pick. Reads and responses select at LT among the admissible
 ports by credits (buffer-level selection) or by cost (cost selection).
-Cost selection reads the rank of the head's destination from ``bn_cost`` in
-the LT cycle and stores the chosen port with the flit, as buffer-level
-selection does. The rules are in the Interface Specification, section
-Routing.
+For cost selection the input port looks up the head's destination in the
+rank table of ``bn_cost`` in the LT cycle, applies the sleep flags, and
+stores the chosen port with the flit, as buffer-level selection does. The
+rules are in the Interface Specification, section Routing.
 
 Timing
 ~~~~~~
@@ -249,13 +246,18 @@ enables decoded from the grants. Four choices keep it inside the period:
   latest), enter allocation through an AND-OR on the decoded route of each
   input VC.
 * The cost unit spreads its minimum, add and compare over four stages, and
-  its rank lookups read stored compares only.
+  the rank table holds stored compares only.
 
 The tile is laid out unit by unit, so a path between units should start at
 a flop of the sending unit or end at flops of the receiving unit, with at
-most an isolation clamp or a strap mask between them. The input ports are
-arranged for this:
+most an isolation clamp or a strap mask between them. The input ports and
+the cost unit are arranged for this:
 
+* ``bn_cost`` hands its whole rank table (64 entries of 6 bits) and a
+  registered copy of the sleep flags to every input port, straight from
+  flops. Each input port looks up its heads' destinations itself, so the
+  selection at LT runs from the link input to the slot registers inside
+  the port and no path passes through ``bn_cost``.
 * ``wake_o`` of an input port is a flop, loaded at LT with the decoded
   output of each arriving head, so the link ``wake`` still rises in the
   cycle after LT.
@@ -511,7 +513,7 @@ Cost network
 ``bn_cost`` holds the router's cost-to-go table V (64 entries of 8 bits), a
 copy of each of the six neighbors' tables, the value last sent for every
 entry and a rank table of 64 entries of 6 bits. All of them are flops,
-because the rank table is read by eight lookups at once and the copies are
+because every input port reads the whole rank table and the copies are
 written by six links at once. Each table is a ``bn_cost_array``, which
 clocks a group of eight entries only in a cycle that writes one of them. The
 rules it implements are in the Interface Specification, section Cost network.
@@ -561,9 +563,12 @@ T1 is recording.
 
 A change of the count or of the mode marks every entry dirty, so under
 steady load every entry is recomputed every 64 cycles and sent only when it
-moves by the hysteresis. Rank lookups apply the sleep and no-direction rule
-to the stored compares without a register, because the asleep input can
-change at any time and the compares can not.
+moves by the hysteresis. The rank table holds the three axis compares of
+each destination. The input port applies the no-direction rule and the
+sleep flags when it looks an entry up. ``bn_cost`` registers the sleep
+flags before it hands them on, because the router decodes them from the
+far flags and its own wake requests, so selection sees a change of them
+one cycle later.
 
 The vertical link's FIFO takes a cost-only entry whenever the link is up,
 without a credit. The FIFO is written at most once a cycle and read once a
@@ -593,10 +598,6 @@ Ports
    * - ``MESH_X``, ``MESH_Y``, ``MESH_Z``
      - parameter
      - Mesh size, used for the edge and the hop-count reset values
-   * - ``LOOKUPS``
-     - parameter
-     - Rank lookups, 8 in the router: index 0 and 1 for the two halves of
-       the Local input, index ``p`` + 1 for link input ``p``
    * - ``clk``, ``rst_n``
      - input
      - Router clock and synchronous reset
@@ -632,16 +633,15 @@ Ports
    * - ``cost_i`` (``cost_msg_t`` [``NUM_PORTS``-1:0])
      - input
      - Entry arriving from neighbor ``p`` in this cycle. Bit 0 is unused.
-   * - ``lookup_dst_i`` (``node_t`` [``LOOKUPS``-1:0])
-     - input
-     - Destinations to rank
    * - ``cost_o`` (``cost_msg_t``)
      - output
      - Entry sent to all six neighbors in this cycle, from a register
-   * - ``rank_o`` (``rank_t`` [``LOOKUPS``-1:0])
+   * - ``rank_o`` (``rank_t`` [``NUM_NODES``-1:0])
      - output
-     - Rank of each lookup, combinational from ``lookup_dst_i``,
-       ``asleep_i`` and the rank table
+     - Rank table, entry ``d`` for destination ``d``, from flops
+   * - ``asleep_o`` (``port_mask_t``)
+     - output
+     - ``asleep_i`` of the previous cycle, from flops. Bit 0 is 0.
    * - ``idle_o``
      - output
      - Nothing dirty, nothing held back, nothing to resend, the pipeline
@@ -658,8 +658,8 @@ saturate, then judge it against the value last sent. The send stage takes
 one entry a cycle from the send, resend and flush masks and reads V in the
 next cycle into the ``cost_o`` register. ``routed_i`` is added to the count
 at the end of its cycle. A rising edge of ``link_up_i`` sets the resend mask
-in the next cycle. ``rank_o`` has no register between ``lookup_dst_i`` and
-the output.
+in the next cycle. A rank written by S2 appears on ``rank_o`` in the next
+cycle, and ``asleep_o`` follows ``asleep_i`` one cycle later.
 
 Power
 -----

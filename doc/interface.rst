@@ -1601,11 +1601,13 @@ toward such a neighbor waits and wakes it.
 Selection and the cost network
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A neighbor counts as asleep for selection when it reads ``sleep`` = 1 or its
-link is not up. It is being woken while this router drives ``wake`` toward
-it. A clock-gated neighbor is not asleep. Copies of a sleeping neighbor's
-table keep their last values, a held output sends no cost entries, and the
-full resend when the hold ends replaces what was skipped. A router that has
+A neighbor counts as asleep for selection when it read ``sleep`` = 1 or its
+link was not up in the previous cycle, unless this router drove ``wake``
+toward it in that cycle (it is being woken). Selection therefore sees each of
+these changes one cycle after it happens. A clock-gated neighbor is not
+asleep. Copies of a sleeping neighbor's table keep their last values, a held
+output sends no cost entries, and the full resend when the hold ends
+replaces what was skipped. A router that has
 just been reset starts its own table, and its copies of neighbors that are
 still asleep, at the hop-count values.
 

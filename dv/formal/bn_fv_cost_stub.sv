@@ -3,10 +3,9 @@
 module bn_cost
   import bn_pkg::*;
 #(
-    parameter int unsigned MESH_X  = MESH_X_DEFAULT,
-    parameter int unsigned MESH_Y  = MESH_Y_DEFAULT,
-    parameter int unsigned MESH_Z  = MESH_Z_DEFAULT,
-    parameter int unsigned LOOKUPS = 8
+    parameter int unsigned MESH_X = MESH_X_DEFAULT,
+    parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
+    parameter int unsigned MESH_Z = MESH_Z_DEFAULT
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -19,9 +18,9 @@ module bn_cost
     input  port_mask_t                  link_up_i,
     input  port_mask_t                  asleep_i,
     input  cost_msg_t   [NUM_PORTS-1:0] cost_i,
-    input  node_t       [  LOOKUPS-1:0] lookup_dst_i,
     output cost_msg_t                   cost_o,
-    output rank_t       [  LOOKUPS-1:0] rank_o,
+    output rank_t       [NUM_NODES-1:0] rank_o,
+    output port_mask_t                  asleep_o,
     output logic                        idle_o
 );
 
@@ -34,9 +33,11 @@ module bn_cost
     return 2'b00;
   endfunction
 
-  // Draw a cost per axis and lookup, held for a whole cycle
-  logic [LOOKUPS-1:0][2:0][AXIS_COST_W-1:0] axis_cost_next;
-  logic [LOOKUPS-1:0][2:0][AXIS_COST_W-1:0] axis_cost;
+  // Draw a cost per axis for each corner of a 2x2x2 block, held for a whole cycle
+  localparam int unsigned CORNERS = 8;
+
+  logic [CORNERS-1:0][2:0][AXIS_COST_W-1:0] axis_cost_next;
+  logic [CORNERS-1:0][2:0][AXIS_COST_W-1:0] axis_cost;
 
   logic [63:0] choice_free;
 
@@ -48,11 +49,18 @@ module bn_cost
     axis_cost <= axis_cost_next;
   end
 
-  for (genvar l = 0; l < LOOKUPS; l++) begin : g_lookup
-    assign rank_o[l].xy = compare(axis_cost[l][0], axis_cost[l][1]);
-    assign rank_o[l].xz = compare(axis_cost[l][0], axis_cost[l][2]);
-    assign rank_o[l].yz = compare(axis_cost[l][1], axis_cost[l][2]);
+  // Give every destination the ranks of its corner
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_rank
+    localparam node_t DST = node_t'(d);
+    localparam int unsigned CORNER = {DST.z[0], DST.y[0], DST.x[0]};
+
+    assign rank_o[d].xy = compare(axis_cost[CORNER][0], axis_cost[CORNER][1]);
+    assign rank_o[d].xz = compare(axis_cost[CORNER][0], axis_cost[CORNER][2]);
+    assign rank_o[d].yz = compare(axis_cost[CORNER][1], axis_cost[CORNER][2]);
   end
+
+  // Leave every neighbor awake, so the free ranks alone decide
+  assign asleep_o = '0;
 
   assign cost_o = '0;
   assign idle_o = 1'b1;

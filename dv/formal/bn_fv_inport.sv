@@ -56,7 +56,9 @@ module bn_fv_inport
   flit_t       [   HALVES-1:0]                            link_flit;
   logic        [   HALVES-1:0]                            mark_wish;
   logic        [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_count;
-  logic        [   HALVES-1:0][ RANK_W-1:0]               rank;
+  logic        [          1:0][ RANK_W-1:0]               rank;
+  rank_t       [NUM_NODES-1:0]                            rank_table;
+  port_mask_t                                             asleep;
   logic                                                   grant;
   logic        [     VC_W-1:0]                            grant_vc;
 
@@ -69,6 +71,13 @@ module bn_fv_inport
   assign node      = node_t'(fixed[5:0]);
   assign mode      = route_mode_e'(fixed[7:6]);
   assign sel       = sel_mode_e'(fixed[8]);
+  assign rank      = free[0][22+:2*RANK_W];
+  assign asleep    = free[0][40:34];
+
+  // Give the even and the odd destinations a free rank each
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_rank
+    assign rank_table[d] = rank[d%2];
+  end
 
   // Choose the VC whose flit is followed
   logic [VC_W-1:0] chosen_vc;
@@ -93,7 +102,6 @@ module bn_fv_inport
     assign link_valid[h] = free[0][16+h];
     assign link_vc[h] = SPLIT ? {1'(h), free[0][18+h]} : free[0][19:18];
     assign mark_wish[h] = free[0][20+h];
-    assign rank[h] = free[0][22+RANK_W*h+:RANK_W];
     assign mark_send[h]  = link_valid[h] && (link_vc[h] == chosen_vc) && !mark_done_q
         && mark_wish[h];
 
@@ -127,8 +135,8 @@ module bn_fv_inport
       .link_flit_i (link_flit),
       .credit_o    (credit),
       .out_count_i (out_count),
-      .rank_dst_o  (),
-      .rank_i      (rank),
+      .rank_i      (rank_table),
+      .asleep_i    (asleep),
       .req_valid_o (),
       .req_head_o  (),
       .req_tail_o  (),

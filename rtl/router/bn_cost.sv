@@ -3,10 +3,9 @@
 module bn_cost
   import bn_pkg::*;
 #(
-    parameter int unsigned MESH_X  = MESH_X_DEFAULT,
-    parameter int unsigned MESH_Y  = MESH_Y_DEFAULT,
-    parameter int unsigned MESH_Z  = MESH_Z_DEFAULT,
-    parameter int unsigned LOOKUPS = 8
+    parameter int unsigned MESH_X = MESH_X_DEFAULT,
+    parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
+    parameter int unsigned MESH_Z = MESH_Z_DEFAULT
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -19,9 +18,9 @@ module bn_cost
     input  port_mask_t                  link_up_i,
     input  port_mask_t                  asleep_i,
     input  cost_msg_t   [NUM_PORTS-1:0] cost_i,
-    input  node_t       [  LOOKUPS-1:0] lookup_dst_i,
     output cost_msg_t                   cost_o,
-    output rank_t       [  LOOKUPS-1:0] rank_o,
+    output rank_t       [NUM_NODES-1:0] rank_o,
+    output port_mask_t                  asleep_o,
     output logic                        idle_o
 );
 
@@ -561,32 +560,33 @@ module bn_cost
 
   assign cost_o = cost_q;
 
-  // Rank lookups
-  // An axis with no minimal direction, or whose neighbor sleeps, loses to any real cost.
-  for (genvar i = 0; i < LOOKUPS; i++) begin : g_lookup
-    node_t dst;
-    rank_t stored;
-    logic live[AXES];
-
-    assign dst    = lookup_dst_i[i];
-    assign stored = rank_q[dst];
-
-    always_comb begin
-      for (int a = 0; a < AXES; a++) begin
-        if (axis_coord(dst, a) > axis_coord(node_i, a)) begin
-          live[a] = !asleep_i[2*a+1];
-        end else if (axis_coord(dst, a) < axis_coord(node_i, a)) begin
-          live[a] = !asleep_i[2*a+2];
-        end else begin
-          live[a] = 1'b0;
-        end
-      end
-    end
-
-    assign rank_o[i].xy = (live[0] && live[1]) ? stored.xy : {live[1] && !live[0], live[0] && !live[1]};
-    assign rank_o[i].xz = (live[0] && live[2]) ? stored.xz : {live[2] && !live[0], live[0] && !live[2]};
-    assign rank_o[i].yz = (live[1] && live[2]) ? stored.yz : {live[2] && !live[1], live[1] && !live[2]};
+  // Rank table toward the input ports, straight from its flops
+  for (genvar d = 0; d < NUM_NODES; d++) begin : g_rank
+    assign rank_o[d] = rank_q[d];
   end
+
+  // Register the sleep flags for selection
+  // The router derives them from the far flags and its own wake requests, so they reach the input
+  // ports a cycle later from this flop rather than through the router's logic.
+  port_mask_t asleep_d;
+  port_mask_t asleep_q;
+  logic       asleep_clk;
+
+  assign asleep_d = asleep_i & ~port_mask_t'(1 << PORT_LOCAL);
+
+  // Follow the flags in reset too, so the first cycle after reset sees the links as they are
+  bn_clk_gate u_asleep_cg (
+      .clk    (clk),
+      .en     (!rst_n || (asleep_d != asleep_q)),
+      .test_en(1'b0),
+      .gclk   (asleep_clk)
+  );
+
+  always_ff @(posedge asleep_clk) begin
+    asleep_q <= asleep_d;
+  end
+
+  assign asleep_o = asleep_q;
 
   // Unit idle
   assign idle_o = (dirty_q == '0) && (send_q == '0) && (held_q == '0) && (resend_q == '0)

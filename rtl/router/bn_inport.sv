@@ -24,8 +24,8 @@ module bn_inport
     input  flit_t       [   HALVES-1:0]                            link_flit_i,
     output logic        [  NUM_VCS-1:0]                            credit_o,
     input  logic        [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_count_i,
-    output node_t       [   HALVES-1:0]                            rank_dst_o,
-    input  logic        [   HALVES-1:0][ RANK_W-1:0]               rank_i,
+    input  rank_t       [NUM_NODES-1:0]                            rank_i,
+    input  port_mask_t                                             asleep_i,
     output logic        [  NUM_VCS-1:0]                            req_valid_o,
     output logic        [  NUM_VCS-1:0]                            req_head_o,
     output logic        [  NUM_VCS-1:0]                            req_tail_o,
@@ -55,6 +55,14 @@ module bn_inport
 
   function automatic addr_t ptr_step(input int unsigned vc, input addr_t ptr);
     return (ptr == vc_base(vc) + addr_t'(DEPTH - 1)) ? vc_base(vc) : ptr + addr_t'(1);
+  endfunction
+
+  function automatic coord_t axis_coord(input node_t node, input int unsigned axis);
+    case (axis)
+      0:       return node.x;
+      1:       return node.y;
+      default: return node.z;
+    endcase
   endfunction
 
   // Per-VC pointers and occupancy
@@ -116,7 +124,6 @@ module bn_inport
     assign lt_addr[h]    = wr_ptr_q[link_vc_i[h]];
     assign lt_head[h]    = link_write[h] && link_flit_i[h].head;
     assign rsp_kind      = link_vc_i[h][1];
-    assign rank_dst_o[h] = lt_hdr[h].dst;
 
     // Free credits of the packet's kind per output
     always_comb begin
@@ -157,14 +164,36 @@ module bn_inport
       end
     end
 
-    // Cost selection: keep the admissible axes that no other admissible axis beats
+    // Look up the rank of the destination
+    // An axis with no minimal direction, or whose neighbor sleeps, loses to any real cost.
+    rank_t       stored;
+    logic  [2:0] live;
     rank_t       rank;
-    logic  [2:0] beaten;
-    logic  [2:0] unbeaten;
-    logic        pick_unbeaten;
-    port_e       cost_choice;
 
-    assign rank = rank_t'(rank_i[h]);
+    assign stored = rank_i[lt_hdr[h].dst];
+
+    always_comb begin
+      for (int a = 0; a < 3; a++) begin
+        if (axis_coord(lt_hdr[h].dst, a) > axis_coord(node_i, a)) begin
+          live[a] = !asleep_i[2*a+1];
+        end else if (axis_coord(lt_hdr[h].dst, a) < axis_coord(node_i, a)) begin
+          live[a] = !asleep_i[2*a+2];
+        end else begin
+          live[a] = 1'b0;
+        end
+      end
+    end
+
+    assign rank.xy = (live[0] && live[1]) ? stored.xy : {live[1] && !live[0], live[0] && !live[1]};
+    assign rank.xz = (live[0] && live[2]) ? stored.xz : {live[2] && !live[0], live[0] && !live[2]};
+    assign rank.yz = (live[1] && live[2]) ? stored.yz : {live[2] && !live[1], live[1] && !live[2]};
+
+    // Cost selection: keep the admissible axes that no other admissible axis beats
+    logic [2:0] beaten;
+    logic [2:0] unbeaten;
+    logic       pick_unbeaten;
+    port_e      cost_choice;
+
     assign beaten[0] = (cand_valid[1] && (rank.xy == 2'b10)) || (cand_valid[2] && (rank.xz == 2'b10));
     assign beaten[1] = (cand_valid[0] && (rank.xy == 2'b01)) || (cand_valid[2] && (rank.yz == 2'b10));
     assign beaten[2] = (cand_valid[0] && (rank.xz == 2'b01)) || (cand_valid[1] && (rank.yz == 2'b01));

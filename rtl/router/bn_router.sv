@@ -360,11 +360,9 @@ module bn_router
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               port_restart;
   logic                                                  xbar_idle;
 
-  // Rank lookups: the two Local halves first, then link input p at p + 1
-  localparam int unsigned LOOKUPS = NUM_PORTS + 1;
-
-  node_t [LOOKUPS-1:0] lookup_dst;
-  rank_t [LOOKUPS-1:0] lookup_rank;
+  // Rank table and sleep flags for selection, from flops of the cost unit
+  rank_t      [NUM_NODES-1:0] rank_table;
+  port_mask_t                 rank_asleep;
 
   // Input ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
@@ -386,8 +384,8 @@ module bn_router
           .link_flit_i ({from_ni_tgt.flit, rx_flit[p]}),
           .credit_o    (rx_credit[p]),
           .out_count_i (out_count),
-          .rank_dst_o  (lookup_dst[1:0]),
-          .rank_i      ({lookup_rank[1], lookup_rank[0]}),
+          .rank_i      (rank_table),
+          .asleep_i    (rank_asleep),
           .req_valid_o (req_valid[p]),
           .req_head_o  (req_head[p]),
           .req_tail_o  (req_tail[p]),
@@ -421,8 +419,8 @@ module bn_router
           .link_flit_i (rx_flit[p]),
           .credit_o    (rx_credit[p]),
           .out_count_i (out_count),
-          .rank_dst_o  (lookup_dst[p+1]),
-          .rank_i      (lookup_rank[p+1]),
+          .rank_i      (rank_table),
+          .asleep_i    (rank_asleep),
           .req_valid_o (req_valid[p]),
           .req_head_o  (req_head[p]),
           .req_tail_o  (req_tail[p]),
@@ -583,10 +581,9 @@ module bn_router
   logic cost_idle;
 
   bn_cost #(
-      .MESH_X (MESH_X),
-      .MESH_Y (MESH_Y),
-      .MESH_Z (MESH_Z),
-      .LOOKUPS(LOOKUPS)
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .MESH_Z(MESH_Z)
   ) u_cost (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -599,9 +596,9 @@ module bn_router
       .link_up_i    (~closed & ~port_mask_t'(1 << PORT_LOCAL)),
       .asleep_i     (closed & ~tx_wake),
       .cost_i       (cost_in),
-      .lookup_dst_i (lookup_dst),
       .cost_o       (cost_out),
-      .rank_o       (lookup_rank),
+      .rank_o       (rank_table),
+      .asleep_o     (rank_asleep),
       .idle_o       (cost_idle)
   );
 

@@ -40,14 +40,15 @@ module tb_cost;
   cost_msg_t    [NUM_PORTS-1:0] cost_in;
   node_t        [  LOOKUPS-1:0] lookup_dst;
   cost_msg_t                    cost_out;
+  rank_t        [NUM_NODES-1:0] rank_table;
+  port_mask_t                   asleep_seen;
   rank_t        [  LOOKUPS-1:0] rank;
   logic                         idle;
 
   bn_cost #(
-      .MESH_X (MESH_X),
-      .MESH_Y (MESH_Y),
-      .MESH_Z (MESH_Z),
-      .LOOKUPS(LOOKUPS)
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .MESH_Z(MESH_Z)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -60,11 +61,40 @@ module tb_cost;
       .link_up_i    (link_up),
       .asleep_i     (asleep),
       .cost_i       (cost_in),
-      .lookup_dst_i (lookup_dst),
       .cost_o       (cost_out),
-      .rank_o       (rank),
+      .rank_o       (rank_table),
+      .asleep_o     (asleep_seen),
       .idle_o       (idle)
   );
+
+  // Look up ranks as an input port does, from the table and the registered sleep flags
+  function automatic logic [1:0] pair_rank(input logic [1:0] stored, input bit first_dead,
+                                           input bit second_dead);
+    if (first_dead && second_dead) return 2'b00;
+    if (first_dead) return 2'b10;
+    if (second_dead) return 2'b01;
+    return stored;
+  endfunction
+
+  function automatic rank_t table_rank(input node_t dst);
+    bit    dead  [3];
+    rank_t stored;
+    rank_t result;
+    stored = rank_table[dst];
+    for (int a = 0; a < 3; a++) begin
+      port_e port;
+      port    = axis_port(node, dst, a);
+      dead[a] = port == PORT_LOCAL || asleep_seen[port];
+    end
+    result.xy = pair_rank(stored.xy, dead[0], dead[1]);
+    result.xz = pair_rank(stored.xz, dead[0], dead[2]);
+    result.yz = pair_rank(stored.yz, dead[1], dead[2]);
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < int'(LOOKUPS); k++) rank[k] = table_rank(lookup_dst[k]);
+  end
 
   // Clock
   initial begin
@@ -587,7 +617,12 @@ module tb_cost;
         @(negedge clk);
         asleep = mask;
         model.asleep = mask;
-        repeat (4) @(posedge clk);
+        @(posedge clk);
+        #1;
+        if (asleep_seen !== (mask & ~port_mask_t'(1 << PORT_LOCAL))) begin
+          report_error($sformatf("sleep flags %b one cycle after %b", asleep_seen, mask));
+        end
+        repeat (3) @(posedge clk);
         check_ranks(50, $sformatf("rank round %0d, asleep %b", round, mask));
       end
     end

@@ -698,7 +698,7 @@ still reaches the gated flops.
        take it, or a sender that went down must be owed its depth again
    * - Input slot table (head, tail, output, next-hop route)
      - A flit is written or its next-hop route is stored
-   * - Lookahead registers
+   * - Lookahead registers and wake flags
      - A head arrives or its route is being computed
    * - Input storage array, per half
      - A flit is written or read, and one cycle after a read
@@ -717,6 +717,8 @@ still reaches the gated flops.
      - The arbiter grants
    * - Cost tables (V, last sent, rank, neighbor copies), per eight entries
      - One of the eight entries is written
+   * - Sleep flags of the cost unit
+     - A flag changes
    * - Vertical link data path
      - The router clock runs or the link has work
 

@@ -265,17 +265,22 @@ arranged for this:
   that S1 frees from the allocator's grant. The receiver side of
   ``bn_vlink`` settles its lending rules from its own flops, so the grant
   passes only its last gates before its gray credit count.
-* A vertical output spends a credit in the cycle it arrives. The sender side
-  of ``bn_vlink`` derives the credit from its synchronized gray count, its
-  delivered count and its owe flags, and never from the router's flit.
+* A vertical output spends a credit in the cycle it reaches the router,
+  and the credit leaves a register of ``bn_vlink``. The sender side of
+  ``bn_vlink`` decides the credit from its synchronized gray count, its
+  delivered count and its owe flags, counts it as the router's at once and
+  hands it over from a register (``credit_q``) in the next cycle.
   ``bn_router`` ORs it into the allocator's credit flag beside
   ``bn_xbar_out``, which adds it to its count without a bypass.
 
-The vertical credit return is then the one path that crosses three units in
-a cycle. It starts at flops of the sender side of ``bn_vlink`` and passes a
-4-bit compare and a multiplexer there, both allocator levels, and the last
-gates of the receiver side. Taking it from a flop instead costs a cycle of
-the vertical credit loop (section Vertical links). The tier straps
+The vertical credit return therefore no longer crosses three units in a
+cycle. It starts at the credit register of the sender side of ``bn_vlink``,
+passes the strap mask and the OR, both allocator levels, the router's
+completion of the vertical input's credit and the isolation clamp, and ends
+in the last gates of the receiver side before its gray credit count. The
+register costs a cycle of the vertical credit loop, which one VC still
+covers at every phase except exact clock alignment (section Vertical
+links). The tier straps
 (``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit and
 ready. They change only while the tile is in reset, so the constraints time
 them as false paths. The constraints are in ``syn/README.rst``.
@@ -330,15 +335,21 @@ A flit's credit comes back around this loop:
      - 2
    * - Credit count through the sender's synchronizer
      - 2 − *p*
+   * - Sender's credit register toward the router
+     - 1
 
 Here *p* is the part of a cycle by which the receiving clock lags the
-sending one (0 < *p* < 1). The loop is 7 cycles at every such phase. At
+sending one (0 < *p* < 1). The loop is 8 cycles at every such phase. At
 exact alignment the receiver's synchronizer misses the edge on which the
 write pointer changes, the pointer takes 2 cycles to cross and the loop
-takes 8. The eight flits per VC cover the loop at every phase. In the
-vertical link testbench one VC streams at full rate at every fixed phase and
-the loop measures 8 cycles (``vlink/loop_0`` to ``loop_lag``), because a
-full-rate stream keeps the spare credit as a flit waiting in the receiver.
+takes 9. The eight flits per VC cover the loop at every phase but exact
+alignment. In the vertical link testbench one VC streams at full rate and
+the loop measures 8 cycles at the phases of ``vlink/loop_half``,
+``loop_quarter``, ``loop_three_quarters``, ``loop_lead`` and ``loop_lag``.
+At exact alignment (``vlink/loop_0``) the loop measures 9 cycles and one
+VC streams 2,666 flits in 2,999 cycles (eight in nine), so that test
+fails its 8-cycle limit. Before the credit register the loop was 7 cycles
+(8 at exact alignment) and one VC streamed at full rate at every phase.
 
 ``bn_vlink`` hides link sessions from the router. Toward the router it is a
 receiver and sender that are up whenever the tier is out of link reset, so
@@ -807,9 +818,12 @@ may still pass after it. An output clears its credit counter while its
 receiver is not
 ready. The vertical ports are the exception, because the vertical link
 keeps its own account across bond sessions: a router power-off ends the
-session as a link reset of that end would, the link's count of the
-router's credits moves to a refund count during the router reset, and the
-refund is paid back one credit a cycle once the router is out of reset.
+session as a link reset of that end would, one cycle after ``links_on_o``
+falls (the link registers its copy of the flag, ``vlink_on_o``, before its
+state machine), the link's count of the router's credits, with a credit
+still in its register toward the router, moves to a refund count during
+the router reset, and the refund is paid back one credit a cycle once the
+router is out of reset.
 The tile clocks a stopped router for one cycle after any flag change it
 must see, without touching the idle count.
 
@@ -888,10 +902,23 @@ Power controller ports
      - out
      - 1
      - Router domain reset for power-up (active low, ANDed with ``rst_n``)
+   * - ``vlink_rst_n_o``
+     - out
+     - ``VLINK_COPIES``
+     - Copies of ``router_rst_n_o``, one for each vertical link, so the
+       router's reset net drives no link logic
    * - ``iso_o``
      - out
      - 1
-     - Isolation of the router domain outputs
+     - Isolation of the router domain edges that have no copy of their own
+       (the NI and vertical link credits toward the router and the status)
+   * - ``iso_copy_o``
+     - out
+     - ``ISO_COPIES``
+     - Copies of ``iso_o``. The tile gives one to the clamps of each
+       horizontal link output port (forward and backward half apart), one to
+       each of the Up and Down outputs and one to both NI outputs, so every
+       link output leaves a flop of its own and its clamp
    * - ``sleep_o``
      - out
      - 1
@@ -899,8 +926,11 @@ Power controller ports
    * - ``links_on_o``
      - out
      - 1
-     - ``alive`` and ``ready`` on every link of the router, and the
-       vertical link sessions
+     - ``alive`` and ``ready`` on every link of the router
+   * - ``vlink_on_o``
+     - out
+     - ``VLINK_COPIES``
+     - Copies of ``links_on_o``, one for each vertical link session
    * - ``state_o``
      - out
      - 2

@@ -364,7 +364,9 @@ module bn_fv_vlink
       assign lent_count = gray_to_bin(g_side[FAR].u_vlink.u_rx.credit_gray[v]);
       assign delivered = gray_to_bin(g_side[s].u_vlink.u_tx.delivered_gray[v]);
       assign on_bond = lent_count - delivered;
-      assign router_credits = g_side[s].u_src.credit_q[v];
+      // A credit in the link's output register counts as the router's already
+      assign router_credits = g_side[s].u_src.credit_q[v]
+          + CREDIT_W'(g_side[s].u_vlink.u_tx.credit_q[v]);
       assign owed = g_side[s].u_vlink.u_tx.owe[v];
       assign own = g_side[FAR].u_vlink.u_rx.own[v];
       assign lent = g_side[FAR].u_vlink.u_rx.lent[v];

@@ -214,7 +214,7 @@ bind bn_alloc bn_alloc_chk u_bn_alloc_chk (
     .req_head_i(req_head_i),
     .req_out_i(req_out_i),
     .out_free_i(out_free_i),
-    .out_credit_i(out_credit_i),
+    .out_credit_i(out_credit_i | out_credit_new_i),
     .in_grant_o(in_grant_o),
     .in_grant_vc_o(in_grant_vc_o),
     .out_grant_o(out_grant_o),

@@ -80,6 +80,9 @@ bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
     .arrive_en_o   (arrive_en_o),
     .router_rst_n_o(router_rst_n_o),
     .iso_o         (iso_o),
+    .iso_copies_same(iso_copy_o == {ISO_COPIES{iso_o}}),
+    .vlink_copies_same((vlink_rst_n_o == {VLINK_COPIES{router_rst_n_o}})
+        && (vlink_on_o == {VLINK_COPIES{links_on_o}})),
     .state_o       (2'(state_o)),
     .pctl_off_req_o(pctl_off_req_o),
     .pctl_off_ack_i(pctl_off_ack_i)

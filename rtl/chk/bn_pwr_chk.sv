@@ -16,6 +16,8 @@ module bn_pwr_chk (
     input logic       arrive_en_o,
     input logic       router_rst_n_o,
     input logic       iso_o,
+    input logic       iso_copies_same,
+    input logic       vlink_copies_same,
     input logic [1:0] state_o,
     input logic       pctl_off_req_o,
     input logic       pctl_off_ack_i
@@ -41,6 +43,15 @@ module bn_pwr_chk (
   assign stir = wake_i || arrive_i || !idle_i;
 
   // Registered outputs follow the step with no lag
+  // Every copy of a flop for loads that lie apart follows the flop it copies
+  a_iso_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_copies_same)
+  else $error("bn_pwr_chk %m: isolation copies differ from iso_o");
+
+  a_vlink_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) vlink_copies_same)
+  else $error("bn_pwr_chk %m: vertical link copies differ from router_rst_n_o or links_on_o");
+
   a_iso_step :
   assert property (@(posedge clk) disable iff (!rst_n) iso_o == unpowered)
   else $error("bn_pwr_chk %m: isolation differs from the step");

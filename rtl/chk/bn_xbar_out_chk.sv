@@ -17,9 +17,15 @@ module bn_xbar_out_chk
     input logic  [NUM_PORTS-1:0][   VC_W-1:0]               s2_vc_q,
     input flit_t [NUM_PORTS-1:0]                            s2_flit,
     input logic  [NUM_PORTS-1:0]                            out_valid_o,
+    input logic  [NUM_PORTS-1:0]                            out_valid_q,
     input logic  [NUM_PORTS-1:0][   VC_W-1:0]               out_vc_o,
     input flit_t [NUM_PORTS-1:0]                            out_flit_o
 );
+
+  // The port's copy of the valid flop follows the one that the unit reads itself
+  a_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == out_valid_q)
+  else $error("bn_xbar_out_chk %m: output valid copies differ");
 
   // Packet open on each output VC, as seen in S1, in S2 and on the link
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] open_q;
@@ -157,6 +163,7 @@ bind bn_xbar_out bn_xbar_out_chk u_bn_xbar_out_chk (
     .s2_vc_q     (s2_vc_q),
     .s2_flit     (s2_flit),
     .out_valid_o (out_valid_o),
+    .out_valid_q (out_valid_q),
     .out_vc_o    (out_vc_o),
     .out_flit_o  (out_flit_o)
 );

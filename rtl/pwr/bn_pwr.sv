@@ -2,7 +2,12 @@
 
 module bn_pwr
   import bn_pkg::*;
-(
+#(
+    // Copies of the isolation enable, one for each group of clamps that the tile places apart
+    parameter int unsigned ISO_COPIES  = 1,
+    // Copies of the router domain reset and the link flag for the vertical links
+    parameter int unsigned VLINK_COPIES = 1
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic       [15:0] gate_threshold_i,
@@ -16,9 +21,12 @@ module bn_pwr
     output logic              router_en_o,
     output logic              arrive_en_o,
     output logic              router_rst_n_o,
+    output logic [VLINK_COPIES-1:0] vlink_rst_n_o,
     output logic              iso_o,
+    output logic [ISO_COPIES-1:0] iso_copy_o,
     output logic              sleep_o,
     output logic              links_on_o,
+    output logic [VLINK_COPIES-1:0] vlink_on_o,
     output pwr_state_e        state_o,
     output logic              pctl_off_req_o,
     input  logic              pctl_off_ack_i
@@ -48,6 +56,7 @@ module bn_pwr
   logic                     wake_pending_q;
   logic                     sleep_q;
   logic                     links_on_q;
+  logic                     links_on_next;
   logic                     drain_ok;
   logic                     gate_due;
   logic                     off_due;
@@ -165,12 +174,14 @@ module bn_pwr
   end
 
   // Raise the links once the router domain is out of reset and drop them at the off request
+  assign links_on_next = (seq_next != SEQ_OFF_REQ) && (seq_next != SEQ_OFF)
+      && (seq_next != SEQ_POWER_UP) && (seq_next != SEQ_RESET);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       links_on_q <= 1'b0;
     end else begin
-      links_on_q <= (seq_next != SEQ_OFF_REQ) && (seq_next != SEQ_OFF)
-          && (seq_next != SEQ_POWER_UP) && (seq_next != SEQ_RESET);
+      links_on_q <= links_on_next;
     end
   end
 
@@ -244,6 +255,35 @@ module bn_pwr
       iso_o          <= iso_next;
       pctl_off_req_o <= off_req_next;
       state_o        <= state_next;
+    end
+  end
+
+  // Copies for the loads that lie apart
+  // Each isolation copy drives the clamps of one link port or one group of router edges, and
+  // each vertical link takes its own copy of the router domain reset and of the link flag, so no
+  // one flop drives the whole tile. The copies are loaded like the flops they copy and are kept
+  // apart in synthesis.
+  for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        iso_copy_o[c] <= 1'b1;
+      end else begin
+        iso_copy_o[c] <= iso_next;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < VLINK_COPIES; c++) begin : g_vlink_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        vlink_rst_n_o[c] <= 1'b0;
+        vlink_on_o[c]    <= 1'b0;
+      end else begin
+        vlink_rst_n_o[c] <= router_rst_n_next;
+        vlink_on_o[c]    <= links_on_next;
+      end
     end
   end
 

@@ -11,6 +11,7 @@ module bn_alloc
     input  port_e [NUM_PORTS-1:0][NUM_VCS-1:0] req_out_i,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_free_i,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_credit_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_credit_new_i,
     output logic  [NUM_PORTS-1:0]              in_grant_o,
     output logic  [NUM_PORTS-1:0][   VC_W-1:0] in_grant_vc_o,
     output logic  [NUM_PORTS-1:0]              out_grant_o,
@@ -28,10 +29,14 @@ module bn_alloc
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] out_vc_q;
 
   // Output VCs that are free and hold a credit
+  // A credit is either counted by the output stage or arrives in this cycle from a register of
+  // the unit that returns it (the vertical links), so both come from flops and meet only here.
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           credit;
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           usable;
   logic  [NUM_PORTS-1:0]                        usable_rsp;
 
-  assign usable = out_free_i & out_credit_i;
+  assign credit = out_credit_i | out_credit_new_i;
+  assign usable = out_free_i & credit;
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -75,7 +80,7 @@ module bn_alloc
           end
         end
         nonspec[i][v] = req_valid_i[i][v] && active_q[i][v]
-            && out_credit_i[out_port_q[i][v]][out_vc_q[i][v]];
+            && credit[out_port_q[i][v]][out_vc_q[i][v]];
         spec[i][v] = req_valid_i[i][v] && !active_q[i][v] && req_head_i[i][v] && kind_usable;
       end
     end

@@ -451,16 +451,16 @@ module bn_router
   end
 
   // Let a vertical credit be spent in the cycle it arrives
-  // The vertical link derives it from its synchronized credit count, and spending it at once
-  // keeps the vertical credit loop at eight cycles away from exact clock alignment. It reaches
-  // the allocator beside the output stage, which counts it like any other credit.
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit;
+  // The vertical link hands it over from a register, and spending it at once keeps the vertical
+  // credit loop to one cycle more than the synchronizers need. It reaches the allocator beside
+  // the output stage, which counts it like any other credit, and the allocator joins the two.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_new;
 
   always_comb begin
-    alloc_credit = out_credit_nz;
+    alloc_credit_new = '0;
     if (VERT_CREDIT_UNREG) begin
-      alloc_credit[PORT_UP]   = out_credit_nz[PORT_UP] | tx_credit[PORT_UP];
-      alloc_credit[PORT_DOWN] = out_credit_nz[PORT_DOWN] | tx_credit[PORT_DOWN];
+      alloc_credit_new[PORT_UP]   = tx_credit[PORT_UP];
+      alloc_credit_new[PORT_DOWN] = tx_credit[PORT_DOWN];
     end
   end
 
@@ -511,7 +511,8 @@ module bn_router
       .req_tail_i      (req_tail),
       .req_out_i       (req_out),
       .out_free_i      (out_open),
-      .out_credit_i    (alloc_credit),
+      .out_credit_i    (out_credit_nz),
+      .out_credit_new_i(alloc_credit_new),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),

@@ -96,6 +96,7 @@ module bn_xbar_out
 
   // Output registers
   logic  [NUM_PORTS-1:0]           out_valid_q;
+  logic  [NUM_PORTS-1:0]           out_valid_port_q;
   logic  [NUM_PORTS-1:0][VC_W-1:0] out_vc_q;
   flit_t [NUM_PORTS-1:0]           out_flit_q;
 
@@ -106,6 +107,7 @@ module bn_xbar_out
     port_e s2_in;
     logic [VC_W-1:0] s2_vc;
     logic out_valid;
+    logic out_valid_port;
     logic [VC_W-1:0] out_vc;
     flit_t out_flit;
 
@@ -113,6 +115,7 @@ module bn_xbar_out
     assign s2_vc_q[o]     = s2_vc;
     assign s2_flit[o]     = in_flit_i[s2_in];
     assign out_valid_q[o] = out_valid;
+    assign out_valid_port_q[o] = out_valid_port;
     assign out_vc_q[o]    = out_vc;
     assign out_flit_q[o]  = out_flit;
 
@@ -154,6 +157,17 @@ module bn_xbar_out
       end
     end
 
+    // A copy of the valid flop drives the output port alone, so the clock-gate enable and the
+    // status terms do not load the port's flop
+    (* keep *)
+    always_ff @(posedge out_clk) begin
+      if (!rst_n) begin
+        out_valid_port <= 1'b0;
+      end else begin
+        out_valid_port <= s2_valid;
+      end
+    end
+
     always_ff @(posedge out_clk) begin
       if (s2_valid) begin
         out_vc   <= s2_vc;
@@ -162,7 +176,7 @@ module bn_xbar_out
     end
   end
 
-  assign out_valid_o = out_valid_q;
+  assign out_valid_o = out_valid_port_q;
   assign out_vc_o    = out_vc_q;
   assign out_flit_o  = out_flit_q;
 

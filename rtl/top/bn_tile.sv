@@ -260,6 +260,16 @@ module bn_tile
   assign m_axi.rresp = m_rresp;
   assign m_axi.rlast = m_rlast;
 
+  // Isolation enables, one flop of bn_pwr for each link output port and each group of router
+  // edges, so the clamps of one port share a local enable and every link output leaves a flop and
+  // at most its clamp
+  localparam int unsigned ISO_FWD = 0;
+  localparam int unsigned ISO_BWD = NUM_HORIZ;
+  localparam int unsigned ISO_UP = 2 * NUM_HORIZ;
+  localparam int unsigned ISO_DOWN = 2 * NUM_HORIZ + 1;
+  localparam int unsigned ISO_NI = 2 * NUM_HORIZ + 2;
+  localparam int unsigned ISO_COPIES = 2 * NUM_HORIZ + 3;
+
   // Power control signals
   logic router_clk;
   logic router_en;
@@ -268,6 +278,9 @@ module bn_tile
   logic router_rst_n;
   logic pwr_rst_n;
   logic iso;
+  logic [ISO_COPIES-1:0] iso_copy;
+  logic [1:0] vlink_rst_n;
+  logic [1:0] vlink_on;
   logic arrive;
   logic wake;
   logic touch;
@@ -381,7 +394,7 @@ module bn_tile
     bn_iso_clamp #(
         .WIDTH($bits(link_fwd_t))
     ) u_iso_fwd (
-        .iso_en(iso),
+        .iso_en(iso_copy[ISO_FWD+d]),
         .d     (fwd_raw),
         .q     (fwd_iso)
     );
@@ -389,7 +402,7 @@ module bn_tile
     bn_iso_clamp #(
         .WIDTH($bits(link_bwd_t))
     ) u_iso_bwd (
-        .iso_en(iso),
+        .iso_en(iso_copy[ISO_BWD+d]),
         .d     (bwd_raw),
         .q     (bwd_iso)
     );
@@ -481,7 +494,7 @@ module bn_tile
   bn_link_iso #(
       .ROUTER_SENDS(1'b1)
   ) u_iso_to_init (
-      .iso_i      (iso),
+      .iso_i      (iso_copy[ISO_NI]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_to_init),
@@ -491,7 +504,7 @@ module bn_tile
   bn_link_iso #(
       .ROUTER_SENDS(1'b1)
   ) u_iso_to_tgt (
-      .iso_i      (iso),
+      .iso_i      (iso_copy[ISO_NI]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_to_tgt),
@@ -521,7 +534,7 @@ module bn_tile
   bn_link_iso #(
       .ROUTER_SENDS(1'b1)
   ) u_iso_out_up (
-      .iso_i      (iso),
+      .iso_i      (iso_copy[ISO_UP]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_out_up),
@@ -531,7 +544,7 @@ module bn_tile
   bn_link_iso #(
       .ROUTER_SENDS(1'b1)
   ) u_iso_out_down (
-      .iso_i      (iso),
+      .iso_i      (iso_copy[ISO_DOWN]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_out_down),
@@ -541,7 +554,7 @@ module bn_tile
   bn_iso_clamp #(
       .WIDTH($bits(vlink_ahead_t))
   ) u_iso_up_ahead (
-      .iso_en(iso),
+      .iso_en(iso_copy[ISO_UP]),
       .d     (r_up_ahead),
       .q     (up_ahead)
   );
@@ -549,7 +562,7 @@ module bn_tile
   bn_iso_clamp #(
       .WIDTH($bits(vlink_ahead_t))
   ) u_iso_down_ahead (
-      .iso_en(iso),
+      .iso_en(iso_copy[ISO_DOWN]),
       .d     (r_down_ahead),
       .q     (down_ahead)
   );
@@ -663,7 +676,10 @@ module bn_tile
   assign router_up = router_ready_raw && ((link_up | far_sleep | ~present) == '1);
 
   // Power controller
-  bn_pwr u_pwr (
+  bn_pwr #(
+      .ISO_COPIES  (ISO_COPIES),
+      .VLINK_COPIES(2)
+  ) u_pwr (
       .clk             (clk),
       .rst_n           (rst_n),
       .gate_threshold_i(cfg_i.gate_threshold),
@@ -677,9 +693,12 @@ module bn_tile
       .router_en_o     (pwr_router_en),
       .arrive_en_o     (pwr_arrive_en),
       .router_rst_n_o  (pwr_rst_n),
+      .vlink_rst_n_o   (vlink_rst_n),
       .iso_o           (iso),
+      .iso_copy_o      (iso_copy),
       .sleep_o         (sleep),
       .links_on_o      (links_on),
+      .vlink_on_o      (vlink_on),
       .state_o         (pwr_state_o),
       .pctl_off_req_o  (pctl_off_req_o),
       .pctl_off_ack_i  (pctl_off_ack_i)
@@ -747,8 +766,8 @@ module bn_tile
       .rst_link_n      (rst_link_n),
       .rst_n           (rst_n),
       .router_en_i     (router_en),
-      .router_on_i     (links_on),
-      .router_rst_n_i  (router_rst_n),
+      .router_on_i     (vlink_on[0]),
+      .router_rst_n_i  (rst_n && vlink_rst_n[0]),
       .router_drained_i(drained[PORT_UP]),
       .sleep_i         (sleep),
       .from_router     (up_out),
@@ -771,8 +790,8 @@ module bn_tile
       .rst_link_n      (rst_link_n),
       .rst_n           (rst_n),
       .router_en_i     (router_en),
-      .router_on_i     (links_on),
-      .router_rst_n_i  (router_rst_n),
+      .router_on_i     (vlink_on[1]),
+      .router_rst_n_i  (rst_n && vlink_rst_n[1]),
       .router_drained_i(drained[PORT_DOWN]),
       .sleep_i         (sleep),
       .from_router     (down_out),

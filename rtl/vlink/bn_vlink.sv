@@ -65,11 +65,23 @@ module bn_vlink
       && (bwd_i == '0);
 
   // Link state
-  // A router that powers off ends the session as a link reset of this end would.
+  // A router that powers off ends the session as a link reset of this end would. Its link flag
+  // is registered here first, so the bond's alive leaves a flop of this unit and the tier's link
+  // reset alone, and the session ends a cycle after the flag falls.
+  logic router_on_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      router_on_q <= 1'b0;
+    end else begin
+      router_on_q <= router_on_i;
+    end
+  end
+
   bn_vlink_ctrl u_ctrl (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rst_link_n (rst_link_n && router_on_i),
+      .rst_link_n (rst_link_n && router_on_q),
       .far_alive_i(fwd_i.alive),
       .bond_zero_i(bond_zero),
       .primed_i   (primed),

@@ -47,6 +47,7 @@ module tb_alloc;
       .req_out_i       (req_out),
       .out_free_i      (out_free),
       .out_credit_i    (out_credit),
+      .out_credit_new_i('0),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),

@@ -2,7 +2,10 @@
 
 module bn_alloc
   import bn_pkg::*;
-(
+#(
+    // Inputs whose slot freed by a grant is returned as a credit in the same cycle
+    parameter logic [NUM_PORTS-1:0] FREE_RETURN = '0
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_valid_i,
@@ -18,7 +21,9 @@ module bn_alloc
     output port_e [NUM_PORTS-1:0]              out_grant_in_o,
     output logic  [NUM_PORTS-1:0][   VC_W-1:0] out_grant_vc_o,
     output logic  [NUM_PORTS-1:0]              out_grant_tail_o,
-    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_alloc_o
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_alloc_o,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] in_owed_i,
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] in_credit_o
 );
 
   localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
@@ -267,6 +272,22 @@ module bn_alloc
       moved_in[i] = sa_in_won[i] && (sa_nonspec[i] || sa_va_ok[i]);
       in_grant_o[i] = moved_in[i];
       in_grant_vc_o[i] = sa_vc[i];
+    end
+  end
+
+  // Return the credits of the inputs that free their slot at once
+  // Such an input (a vertical one) drives only its registered owed flags, and the slot that this
+  // cycle's grant frees is added here, so the credit leaves this unit toward the vertical link's
+  // gray count and no logic of another unit lies between.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (FREE_RETURN[i]) begin
+          in_credit_o[i][v] = rst_n && (in_owed_i[i][v] || (moved_in[i] && (sa_vc[i] == VC_W'(v))));
+        end else begin
+          in_credit_o[i][v] = in_owed_i[i][v];
+        end
+      end
     end
   end
 

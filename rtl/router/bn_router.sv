@@ -435,17 +435,24 @@ module bn_router
   end
 
   // Complete the vertical inputs' credits
-  // Such an input drives only its registered owed flags, and the slot that S1 frees is added
-  // here from the allocator's grant, so the vertical link's lending is the only logic after it.
+  // Such an input drives only its registered owed flags, and the allocator adds the slot that S1
+  // frees from its grant, so the vertical link's lending is the only logic after it.
+  localparam port_mask_t FREE_RETURN = VERT_CREDIT_UNREG
+      ? port_mask_t'((1 << PORT_UP) | (1 << PORT_DOWN)) : '0;
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] in_credit;
+
+  assign up_credit   = in_credit[PORT_UP];
+  assign down_credit = in_credit[PORT_DOWN];
+
+  // The other inputs return their credits themselves
+  logic unused_in_credit;
+
   always_comb begin
-    up_credit   = rx_credit[PORT_UP];
-    down_credit = rx_credit[PORT_DOWN];
-    if (VERT_CREDIT_UNREG) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        up_credit[v] = rst_n && (rx_credit[PORT_UP][v]
-            || (in_grant[PORT_UP] && (in_grant_vc[PORT_UP] == VC_W'(v))));
-        down_credit[v] = rst_n && (rx_credit[PORT_DOWN][v]
-            || (in_grant[PORT_DOWN] && (in_grant_vc[PORT_DOWN] == VC_W'(v))));
+    unused_in_credit = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((port_e'(p) != PORT_UP) && (port_e'(p) != PORT_DOWN)) begin
+        unused_in_credit = unused_in_credit ^ (^in_credit[p]);
       end
     end
   end
@@ -503,7 +510,9 @@ module bn_router
   end
 
   // Allocation
-  bn_alloc u_alloc (
+  bn_alloc #(
+      .FREE_RETURN(FREE_RETURN)
+  ) u_alloc (
       .clk             (clk),
       .rst_n           (rst_n),
       .req_valid_i     (req_valid),
@@ -519,7 +528,9 @@ module bn_router
       .out_grant_in_o  (out_grant_in),
       .out_grant_vc_o  (out_grant_vc),
       .out_grant_tail_o(out_grant_tail),
-      .out_alloc_o     (out_alloc)
+      .out_alloc_o     (out_alloc),
+      .in_owed_i       (rx_credit),
+      .in_credit_o     (in_credit)
   );
 
   // Count the vertical outputs toward idle only while their session is up

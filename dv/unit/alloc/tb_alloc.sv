@@ -54,7 +54,9 @@ module tb_alloc;
       .out_grant_in_o  (out_grant_in),
       .out_grant_vc_o  (out_grant_vc),
       .out_grant_tail_o(out_grant_tail),
-      .out_alloc_o     (out_alloc)
+      .out_alloc_o     (out_alloc),
+      .in_owed_i       ('0),
+      .in_credit_o     ()
   );
 
   initial begin

@@ -261,8 +261,9 @@ arranged for this:
   writes its crossing FIFO from the output register.
 * A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) returns the credit
   of every freed slot at once, because ``bn_vlink`` does its own lending. It
-  drives only its registered owed flags, and ``bn_router`` adds the slot
-  that S1 frees from the allocator's grant. The receiver side of
+  drives only its registered owed flags, and ``bn_alloc`` adds the slot
+  that its S1 grant frees (``FREE_RETURN``, ``in_owed_i`` to
+  ``in_credit_o``). The receiver side of
   ``bn_vlink`` settles its lending rules from its own flops, so the grant
   passes only its last gates before its gray credit count.
 * A vertical output spends a credit in the cycle it reaches the router,
@@ -270,14 +271,16 @@ arranged for this:
   ``bn_vlink`` decides the credit from its synchronized gray count, its
   delivered count and its owe flags, counts it as the router's at once and
   hands it over from a register (``credit_q``) in the next cycle.
-  ``bn_router`` ORs it into the allocator's credit flag beside
-  ``bn_xbar_out``, which adds it to its count without a bypass.
+  The allocator takes it on a port of its own (``out_credit_new_i``) and
+  ORs it with the credit flag of ``bn_xbar_out``, which adds it to its count
+  without a bypass.
 
 The vertical credit return therefore no longer crosses three units in a
 cycle. It starts at the credit register of the sender side of ``bn_vlink``,
-passes the strap mask and the OR, both allocator levels, the router's
-completion of the vertical input's credit and the isolation clamp, and ends
-in the last gates of the receiver side before its gray credit count. The
+passes the strap mask, both allocator levels and the allocator's completion
+of the vertical input's credit, then the isolation clamp, and ends in the
+last gates of the receiver side before its gray credit count. No logic
+outside the units lies on it but the mask and the clamp. The
 register costs a cycle of the vertical credit loop, which one VC still
 covers at every phase except exact clock alignment (section Vertical
 links). The tier straps

@@ -4,9 +4,10 @@ module bn_pwr
   import bn_pkg::*;
 #(
     // Copies of the isolation enable, one for each group of clamps that the tile places apart
-    parameter int unsigned ISO_COPIES  = 1,
+    // (the defaults are the tile's, so the unit is laid out alone as it is used)
+    parameter int unsigned ISO_COPIES  = 11,
     // Copies of the router domain reset and the link flag for the vertical links
-    parameter int unsigned VLINK_COPIES = 1
+    parameter int unsigned VLINK_COPIES = 2
 ) (
     input  logic              clk,
     input  logic              rst_n,

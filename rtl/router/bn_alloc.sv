@@ -3,8 +3,9 @@
 module bn_alloc
   import bn_pkg::*;
 #(
-    // Inputs whose slot freed by a grant is returned as a credit in the same cycle
-    parameter logic [NUM_PORTS-1:0] FREE_RETURN = '0
+    // Inputs whose slot freed by a grant is returned as a credit in the same cycle (the vertical
+    // inputs of the tile, also when the unit is laid out alone)
+    parameter logic [NUM_PORTS-1:0] FREE_RETURN = NUM_PORTS'((1 << PORT_UP) | (1 << PORT_DOWN))
 ) (
     input  logic                               clk,
     input  logic                               rst_n,

@@ -2,7 +2,11 @@
 
 module bn_alloc
   import bn_pkg::*;
-(
+#(
+    // Inputs whose slot freed by a grant is returned as a credit in the same cycle (the vertical
+    // inputs of the tile, also when the unit is laid out alone)
+    parameter logic [NUM_PORTS-1:0] FREE_RETURN = NUM_PORTS'((1 << PORT_UP) | (1 << PORT_DOWN))
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] req_valid_i,
@@ -11,13 +15,16 @@ module bn_alloc
     input  port_e [NUM_PORTS-1:0][NUM_VCS-1:0] req_out_i,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_free_i,
     input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_credit_i,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_credit_new_i,
     output logic  [NUM_PORTS-1:0]              in_grant_o,
     output logic  [NUM_PORTS-1:0][   VC_W-1:0] in_grant_vc_o,
     output logic  [NUM_PORTS-1:0]              out_grant_o,
     output port_e [NUM_PORTS-1:0]              out_grant_in_o,
     output logic  [NUM_PORTS-1:0][   VC_W-1:0] out_grant_vc_o,
     output logic  [NUM_PORTS-1:0]              out_grant_tail_o,
-    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_alloc_o
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] out_alloc_o,
+    input  logic  [NUM_PORTS-1:0][NUM_VCS-1:0] in_owed_i,
+    output logic  [NUM_PORTS-1:0][NUM_VCS-1:0] in_credit_o
 );
 
   localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
@@ -28,10 +35,14 @@ module bn_alloc
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] out_vc_q;
 
   // Output VCs that are free and hold a credit
+  // A credit is either counted by the output stage or arrives in this cycle from a register of
+  // the unit that returns it (the vertical links), so both come from flops and meet only here.
+  logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           credit;
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           usable;
   logic  [NUM_PORTS-1:0]                        usable_rsp;
 
-  assign usable = out_free_i & out_credit_i;
+  assign credit = out_credit_i | out_credit_new_i;
+  assign usable = out_free_i & credit;
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -75,7 +86,7 @@ module bn_alloc
           end
         end
         nonspec[i][v] = req_valid_i[i][v] && active_q[i][v]
-            && out_credit_i[out_port_q[i][v]][out_vc_q[i][v]];
+            && credit[out_port_q[i][v]][out_vc_q[i][v]];
         spec[i][v] = req_valid_i[i][v] && !active_q[i][v] && req_head_i[i][v] && kind_usable;
       end
     end
@@ -262,6 +273,22 @@ module bn_alloc
       moved_in[i] = sa_in_won[i] && (sa_nonspec[i] || sa_va_ok[i]);
       in_grant_o[i] = moved_in[i];
       in_grant_vc_o[i] = sa_vc[i];
+    end
+  end
+
+  // Return the credits of the inputs that free their slot at once
+  // Such an input (a vertical one) drives only its registered owed flags, and the slot that this
+  // cycle's grant frees is added here, so the credit leaves this unit toward the vertical link's
+  // gray count and no logic of another unit lies between.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (FREE_RETURN[i]) begin
+          in_credit_o[i][v] = rst_n && (in_owed_i[i][v] || (moved_in[i] && (sa_vc[i] == VC_W'(v))));
+        end else begin
+          in_credit_o[i][v] = in_owed_i[i][v];
+        end
+      end
     end
   end
 

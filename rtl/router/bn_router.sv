@@ -437,32 +437,39 @@ module bn_router
   end
 
   // Complete the vertical inputs' credits
-  // Such an input drives only its registered owed flags, and the slot that S1 frees is added
-  // here from the allocator's grant, so the vertical link's lending is the only logic after it.
+  // Such an input drives only its registered owed flags, and the allocator adds the slot that S1
+  // frees from its grant, so the vertical link's lending is the only logic after it.
+  localparam port_mask_t FREE_RETURN = VERT_CREDIT_UNREG
+      ? port_mask_t'((1 << PORT_UP) | (1 << PORT_DOWN)) : '0;
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] in_credit;
+
+  assign up_credit   = in_credit[PORT_UP];
+  assign down_credit = in_credit[PORT_DOWN];
+
+  // The other inputs return their credits themselves
+  logic unused_in_credit;
+
   always_comb begin
-    up_credit   = rx_credit[PORT_UP];
-    down_credit = rx_credit[PORT_DOWN];
-    if (VERT_CREDIT_UNREG) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        up_credit[v] = rst_n && (rx_credit[PORT_UP][v]
-            || (in_grant[PORT_UP] && (in_grant_vc[PORT_UP] == VC_W'(v))));
-        down_credit[v] = rst_n && (rx_credit[PORT_DOWN][v]
-            || (in_grant[PORT_DOWN] && (in_grant_vc[PORT_DOWN] == VC_W'(v))));
+    unused_in_credit = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((port_e'(p) != PORT_UP) && (port_e'(p) != PORT_DOWN)) begin
+        unused_in_credit = unused_in_credit ^ (^in_credit[p]);
       end
     end
   end
 
   // Let a vertical credit be spent in the cycle it arrives
-  // The vertical link derives it from its synchronized credit count, and spending it at once
-  // keeps the vertical credit loop at eight cycles away from exact clock alignment. It reaches
-  // the allocator beside the output stage, which counts it like any other credit.
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit;
+  // The vertical link hands it over from a register, and spending it at once keeps the vertical
+  // credit loop to one cycle more than the synchronizers need. It reaches the allocator beside
+  // the output stage, which counts it like any other credit, and the allocator joins the two.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_new;
 
   always_comb begin
-    alloc_credit = out_credit_nz;
+    alloc_credit_new = '0;
     if (VERT_CREDIT_UNREG) begin
-      alloc_credit[PORT_UP]   = out_credit_nz[PORT_UP] | tx_credit[PORT_UP];
-      alloc_credit[PORT_DOWN] = out_credit_nz[PORT_DOWN] | tx_credit[PORT_DOWN];
+      alloc_credit_new[PORT_UP]   = tx_credit[PORT_UP];
+      alloc_credit_new[PORT_DOWN] = tx_credit[PORT_DOWN];
     end
   end
 
@@ -505,7 +512,9 @@ module bn_router
   end
 
   // Allocation
-  bn_alloc u_alloc (
+  bn_alloc #(
+      .FREE_RETURN(FREE_RETURN)
+  ) u_alloc (
       .clk             (clk),
       .rst_n           (rst_n),
       .req_valid_i     (req_valid),
@@ -513,14 +522,17 @@ module bn_router
       .req_tail_i      (req_tail),
       .req_out_i       (req_out),
       .out_free_i      (out_open),
-      .out_credit_i    (alloc_credit),
+      .out_credit_i    (out_credit_nz),
+      .out_credit_new_i(alloc_credit_new),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),
       .out_grant_in_o  (out_grant_in),
       .out_grant_vc_o  (out_grant_vc),
       .out_grant_tail_o(out_grant_tail),
-      .out_alloc_o     (out_alloc)
+      .out_alloc_o     (out_alloc),
+      .in_owed_i       (rx_credit),
+      .in_credit_o     (in_credit)
   );
 
   // Count the vertical outputs toward idle only while their session is up

@@ -278,24 +278,22 @@ The vertical ports are arranged for it as well:
   ``in_credit_o``). The receiver side of
   ``bn_vlink`` settles its lending rules from its own flops, so the grant
   passes only its last gates before its gray credit count.
-* A vertical output spends a credit in the cycle it reaches the router,
-  and the credit leaves a register of ``bn_vlink``. The sender side of
-  ``bn_vlink`` decides the credit from its synchronized gray count, its
-  delivered count and its owe flags, counts it as the router's at once and
-  hands it over from a register (``credit_q``) in the next cycle.
-  The allocator takes it on a port of its own (``out_credit_new_i``) and
-  ORs it with the credit flag of ``bn_xbar_out``, which adds it to its count
-  without a bypass.
+* A vertical output spends a credit in the cycle it reaches the router.
+  The sender side of ``bn_vlink`` decides the credit from flops only (its
+  synchronized gray count, its delivered count and the sign of its owe
+  count). The allocator takes it on a port of its own
+  (``out_credit_new_i``) and ORs it with the credit flag of
+  ``bn_xbar_out``, which adds it to its count without a bypass.
 
-The vertical credit return therefore no longer crosses three units in a
-cycle. It starts at the credit register of the sender side of ``bn_vlink``,
-passes the strap mask, both allocator levels and the allocator's completion
-of the vertical input's credit, then the isolation clamp, and ends in the
-last gates of the receiver side before its gray credit count. No logic
-outside the units lies on it but the mask and the clamp. The
-register costs a cycle of the vertical credit loop, which one VC still
-covers at every phase except exact clock alignment (section Vertical
-links). The tier straps
+The vertical credit return starts at flops of the sender side of
+``bn_vlink``, passes the strap mask, both allocator levels and the
+allocator's completion of the vertical input's credit, then the isolation
+clamp, and ends in the last gates of the receiver side before its gray
+credit count. No logic outside the units lies on it but the mask and the
+clamp, so each crossing starts at a flop of the sender or ends at flops of
+the receiver. The allocator's share of the period is therefore a through
+path from ``out_credit_new_i`` to ``in_credit_o``, which the port budgets
+give to ``bn_alloc`` alone. The tier straps
 (``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit and
 ready. They change only while the tile is in reset, so the constraints time
 them as false paths. The constraints are in ``syn/README.rst``.
@@ -350,21 +348,15 @@ A flit's credit comes back around this loop:
      - 2
    * - Credit count through the sender's synchronizer
      - 2 − *p*
-   * - Sender's credit register toward the router
-     - 1
 
 Here *p* is the part of a cycle by which the receiving clock lags the
-sending one (0 < *p* < 1). The loop is 8 cycles at every such phase. At
+sending one (0 < *p* < 1). The loop is 7 cycles at every such phase. At
 exact alignment the receiver's synchronizer misses the edge on which the
 write pointer changes, the pointer takes 2 cycles to cross and the loop
-takes 9. The eight flits per VC cover the loop at every phase but exact
-alignment. In the vertical link testbench one VC streams at full rate and
-the loop measures 8 cycles at the phases of ``vlink/loop_half``,
-``loop_quarter``, ``loop_three_quarters``, ``loop_lead`` and ``loop_lag``.
-At exact alignment (``vlink/loop_0``) the loop measures 9 cycles and one
-VC streams 2,666 flits in 2,999 cycles (eight in nine), so that test
-fails its 8-cycle limit. Before the credit register the loop was 7 cycles
-(8 at exact alignment) and one VC streamed at full rate at every phase.
+takes 8. The eight flits per VC cover the loop at every phase. In the
+vertical link testbench one VC streams at full rate at every fixed phase and
+the loop measures 8 cycles (``vlink/loop_0`` to ``loop_lag``), because a
+full-rate stream keeps the spare credit as a flit waiting in the receiver.
 
 ``bn_vlink`` hides link sessions from the router. Toward the router it is a
 receiver and sender that are up whenever the tier is out of link reset, so

@@ -721,9 +721,8 @@ far tier resets, the router's count plus the credits that the link still has
 to restore from the new session equals the depth. At the start of a session
 the link may send as many flits as the router's kept count before the
 matching credits arrive from the far end. The Up and Down inputs also return
-their credits without the register, to keep the vertical credit loop short.
-The link hands the Up and Down outputs their credits from a register, and
-they spend a credit in the cycle it arrives, like every output.
+their credits without the register, and the Up and Down outputs can spend a
+credit in the cycle it arrives, to keep the vertical credit loop short.
 
 Every sender's credit counters reset to zero. After a reset the receiver
 returns one credit per VC per cycle until it has advertised every free
@@ -749,9 +748,7 @@ count of credits received.
 
 The tier clocks share one frequency at any phase, and a slow drift is
 allowed. The target for the vertical credit loop is at most eight cycles,
-which eight flits per VC cover. The loop is eight cycles at every phase
-except exact clock alignment, where it is nine (Design Description, section
-Vertical links). The FIFO never overflows (an assertion
+which eight flits per VC cover. The FIFO never overflows (an assertion
 checks this).
 
 Link bring-up and link down

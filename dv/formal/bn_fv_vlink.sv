@@ -336,7 +336,7 @@ module bn_fv_vlink
       logic [CREDIT_W-1:0] lent_count;
       logic [CREDIT_W-1:0] delivered;
       logic [CREDIT_W-1:0] on_bond;
-      logic [CREDIT_W:0] router_credits;
+      logic [CREDIT_W-1:0] router_credits;
       logic signed [5:0] owed;
       logic [CREDIT_W-1:0] own;
       logic signed [CREDIT_W+1:0] lent;
@@ -364,10 +364,7 @@ module bn_fv_vlink
       assign lent_count = gray_to_bin(g_side[FAR].u_vlink.u_rx.credit_gray[v]);
       assign delivered = gray_to_bin(g_side[s].u_vlink.u_tx.delivered_gray[v]);
       assign on_bond = lent_count - delivered;
-      // A credit in the link's output register counts as the router's already
-      // (one bit wider than a count, so the sum cannot wrap)
-      assign router_credits = (CREDIT_W + 1)'(g_side[s].u_src.credit_q[v])
-          + (CREDIT_W + 1)'(g_side[s].u_vlink.u_tx.credit_q[v]);
+      assign router_credits = g_side[s].u_src.credit_q[v];
       assign owed = g_side[s].u_vlink.u_tx.owe[v];
       assign own = g_side[FAR].u_vlink.u_rx.own[v];
       assign lent = g_side[FAR].u_vlink.u_rx.lent[v];

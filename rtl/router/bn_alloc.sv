@@ -35,8 +35,8 @@ module bn_alloc
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] out_vc_q;
 
   // Output VCs that are free and hold a credit
-  // A credit is either counted by the output stage or arrives in this cycle from a register of
-  // the unit that returns it (the vertical links), so both come from flops and meet only here.
+  // A credit is either counted by the output stage or arrives in this cycle from flops of the
+  // unit that returns it (the vertical links), so both come from flops and meet only here.
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           credit;
   logic  [NUM_PORTS-1:0][NUM_VCS-1:0]           usable;
   logic  [NUM_PORTS-1:0]                        usable_rsp;

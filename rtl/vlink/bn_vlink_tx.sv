@@ -180,12 +180,12 @@ module bn_vlink_tx
     // Take one returned credit a cycle; a second one seen in the same cycle waits
     assign arrival[v]   = up_i && (credit_sync[v] != delivered_gray[v]);
 
-    // Pass a credit to the router when one is owed
+    // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
-    // The credit is counted as the router's here and reaches it from a register in the next
-    // cycle (credit_q), so the router's allocator spends it from a flop of this unit. Credits
-    // kept for a router that was powered off are repaid first, and they do not change the owe
-    // count because the far end already backs them.
+    // This path runs on into the router's allocator in the same cycle, so it starts only at
+    // flops of this unit (the sign of the owe count is kept in flops) and never at the router's
+    // flit. Credits kept for a router that was powered off are repaid first, and they do not
+    // change the owe count because the far end already backs them.
     assign refund_nz[v] = refund[v] != '0;
 
     always_comb begin
@@ -262,20 +262,7 @@ module bn_vlink_tx
     end
   end
 
-  // Hand the credits to the router from a register
-  // A credit in this register already counts in held, so a router reset that drops it hands it
-  // to the refund count with the rest.
-  logic [NUM_VCS-1:0] credit_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_q <= '0;
-    end else begin
-      credit_q <= pulse;
-    end
-  end
-
-  assign from_router.credit = credit_q;
+  assign from_router.credit = pulse;
   assign from_router.ready  = tier_up_i;
   assign from_router.hold   = 1'b0;
 
@@ -330,6 +317,6 @@ module bn_vlink_tx
     end
   end
 
-  assign quiet_o = router_rst_n_i && (credit_q == '0) && (quiet_up || quiet_edge || quiet_asleep);
+  assign quiet_o = router_rst_n_i && (quiet_up || quiet_edge || quiet_asleep);
 
 endmodule

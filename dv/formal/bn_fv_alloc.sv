@@ -2,7 +2,10 @@
 
 module bn_fv_alloc
   import bn_pkg::*;
-();
+#(
+    // Hold the chosen input's granted VCs ready, as the input port and output stage keep them
+    parameter bit SWITCH_BOUND = 1'b0
+);
 
   localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
   localparam int unsigned WAIT_W = 4;
@@ -184,6 +187,176 @@ module bn_fv_alloc
               || (u_alloc.va_grant_rsp[o] != '0))
           && onehot0(out_alloc[o][VC_RSP1:VC_RSP0]) &&
           ((out_alloc[o] & ~(out_free[o] & out_credit[o])) == '0);
+    end
+  end
+
+  // Follow the chosen input through switch allocation
+  // An input VC that owns its output VC and holds a flit with a credit bids at the high level.
+  // Its input port keeps the flit until it is read, and no other input VC spends the credit of
+  // an owned output VC, so such a VC keeps bidding until it moves.
+  localparam int unsigned SA_IN_RANK_MAX = NUM_VCS - 1;
+  localparam int unsigned SA_OUT_RANK_MAX = NUM_PORTS - 1;
+  localparam int unsigned STREAK_MAX = SA_OUT_RANK_MAX * NUM_VCS;
+  localparam int unsigned SWITCH_WAIT_MAX = (STREAK_MAX + 1) * SA_IN_RANK_MAX + STREAK_MAX;
+  localparam int unsigned SA_W = 8;
+
+  logic [NUM_VCS-1:0] chosen_bids;
+  logic [NUM_VCS-1:0] chosen_moves;
+  logic [NUM_VCS-1:0] chosen_held;
+  logic [NUM_VCS-1:0] chosen_held_q;
+  logic [NUM_VCS-1:0] chosen_pick;
+  logic chosen_in_won;
+  logic chosen_high;
+
+  assign chosen_bids    = u_alloc.nonspec[chosen_in];
+  assign chosen_pick    = u_alloc.sa_pick[chosen_in];
+  assign chosen_in_won  = u_alloc.sa_in_won[chosen_in];
+  assign chosen_high    = u_alloc.sa_nonspec[chosen_in];
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_chosen_vc
+    assign chosen_moves[v] = in_grant[chosen_in] && in_grant_vc[chosen_in] == VC_W'(v);
+    assign chosen_held[v]  = (chosen_bids[v] || u_alloc.va_win[chosen_in][v]) && !chosen_moves[v];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chosen_held_q <= '0;
+    else chosen_held_q <= chosen_held;
+  end
+
+  // Rank the input's pick among its VCs and the input at the pick's output
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] in_masks;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] out_masks;
+  logic [NUM_VCS-1:0] in_mask;
+  logic [NUM_PORTS-1:0] out_mask;
+  logic [VC_W-1:0] pick_vc;
+  logic [PORT_W-1:0] pick_out;
+  logic [SA_W-1:0] pick_in_rank;
+  logic [SA_W-1:0] chosen_in_rank;
+  logic [SA_W-1:0] pick_out_rank;
+
+  for (genvar k = 0; k < NUM_PORTS; k++) begin : g_sa_mask
+    assign in_masks[k]  = u_alloc.g_sa_in[k].u_rr.mask_q;
+    assign out_masks[k] = u_alloc.g_sa_out[k].u_rr.mask_q;
+  end
+
+  assign in_mask = in_masks[chosen_in];
+
+  always_comb begin
+    pick_vc = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (chosen_pick[v]) pick_vc = VC_W'(v);
+    end
+  end
+
+  assign pick_out = u_alloc.out_port_q[chosen_in][pick_vc];
+  assign out_mask = out_masks[pick_out];
+
+  always_comb begin
+    pick_in_rank   = '0;
+    chosen_in_rank = '0;
+    pick_out_rank  = '0;
+    for (int a = 0; a < NUM_VCS; a++) begin
+      if ((a != pick_vc) && ((in_mask[a] && !in_mask[pick_vc])
+          || ((in_mask[a] == in_mask[pick_vc]) && (a < pick_vc)))) begin
+        pick_in_rank = pick_in_rank + 1'b1;
+      end
+      if ((a != chosen_vc) && ((in_mask[a] && !in_mask[chosen_vc])
+          || ((in_mask[a] == in_mask[chosen_vc]) && (a < chosen_vc)))) begin
+        chosen_in_rank = chosen_in_rank + 1'b1;
+      end
+    end
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      if ((a != chosen_in) && ((out_mask[a] && !out_mask[chosen_in])
+          || ((out_mask[a] == out_mask[chosen_in]) && (a < chosen_in)))) begin
+        pick_out_rank = pick_out_rank + 1'b1;
+      end
+    end
+  end
+
+  // Count the cycles in a row that the input bids high and wins no output
+  logic [SA_W-1:0] streak_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !chosen_high || chosen_in_won) begin
+      streak_q <= '0;
+    end else if (streak_q != '1) begin
+      streak_q <= streak_q + 1'b1;
+    end
+  end
+
+  // Count the cycles the chosen VC bids high without moving, and the input's wins meanwhile
+  logic [SA_W-1:0] switch_wait_q;
+  logic [SA_W-1:0] other_wins_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !chosen_bids[chosen_vc] || chosen_moves[chosen_vc]) begin
+      switch_wait_q <= '0;
+      other_wins_q  <= '0;
+    end else begin
+      if (switch_wait_q != '1) switch_wait_q <= switch_wait_q + 1'b1;
+      if (chosen_in_won && other_wins_q != '1) other_wins_q <= other_wins_q + 1'b1;
+    end
+  end
+
+  function automatic logic upper_closed(input logic [31:0] mask, input int unsigned width);
+    logic [31:0] span;
+    span = (32'(1) << width) - 1;
+    return (((mask << 1) & ~mask) & span) == '0;
+  endfunction
+
+  logic [NUM_PORTS-1:0] masks_closed;
+
+  always_comb begin
+    for (int k = 0; k < NUM_PORTS; k++) begin
+      masks_closed[k] = upper_closed(32'(in_masks[k]), NUM_VCS)
+          && upper_closed(32'(out_masks[k]), NUM_PORTS);
+    end
+  end
+
+  logic streak_ranked;
+  logic switch_wait_ranked;
+  logic other_wins_ranked;
+
+  assign streak_ranked = !chosen_high
+      || (32'(streak_q) + 32'(pick_out_rank) + SA_OUT_RANK_MAX * 32'(pick_in_rank) <= STREAK_MAX);
+  assign other_wins_ranked = (switch_wait_q == '0)
+      || (32'(other_wins_q) + 32'(chosen_in_rank) <= SA_IN_RANK_MAX);
+  assign switch_wait_ranked = (switch_wait_q == '0)
+      || (32'(switch_wait_q) <= (STREAK_MAX + 1) * 32'(other_wins_q) + 32'(streak_q));
+
+  logic owned_ports_valid;
+
+  always_comb begin
+    owned_ports_valid = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (u_alloc.active_q[chosen_in][v] && (u_alloc.out_port_q[chosen_in][v] >= NUM_PORTS)) begin
+        owned_ports_valid = 1'b0;
+      end
+    end
+  end
+
+  if (SWITCH_BOUND) begin : g_switch_bound
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      always_comb begin
+        assume (req_out[chosen_in][v] < NUM_PORTS);
+        if (rst_n && chosen_held_q[v]) begin
+          assume (req_valid[chosen_in][v]);
+          assume (out_credit[u_alloc.out_port_q[chosen_in][v]][u_alloc.out_vc_q[chosen_in][v]]);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        alloc_sa_masks_closed : assert (&masks_closed);
+        alloc_sa_owned_port : assert (owned_ports_valid);
+        alloc_sa_streak_ranked : assert (streak_ranked);
+        alloc_sa_other_wins_ranked : assert (other_wins_ranked);
+        alloc_sa_wait_ranked : assert (switch_wait_ranked);
+        alloc_sa_wait_bound : assert (32'(switch_wait_q) <= SWITCH_WAIT_MAX);
+        alloc_sa_granted_bids : assert (!chosen_held_q[chosen_vc] || chosen_bids[chosen_vc]);
+        alloc_cover_sa_won_late : cover (chosen_moves[chosen_vc] && (switch_wait_q >= 8));
+      end
     end
   end
 

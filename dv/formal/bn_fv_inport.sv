@@ -354,9 +354,18 @@ module bn_fv_inport
     end
   end
 
+  // Note each read while the sender is advertised to, so its credit is due in the next cycle
+  logic [NUM_VCS-1:0] read_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_due_q <= '0;
+    else read_due_q <= u_inport.vc_read & advertise & ~restart;
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
+      inport_read_credit : assert (!CREDIT_REG || (read_due_q & ~u_inport.credit_q) == '0);
       inport_slots_conserved : assert (&slots_conserved);
       inport_credits_match_reads : assert (&credits_match_reads);
       inport_stored_match : assert (&stored_match);

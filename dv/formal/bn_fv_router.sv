@@ -9,6 +9,8 @@ module bn_fv_router
     parameter int unsigned NODE = 0,
     parameter int unsigned ROUTE_MODE = 0,
     parameter bit EAGER_ALL = 1'b0,
+    // Send responses only, with every request VC idle at the sources
+    parameter bit RSP_ONLY = 1'b0,
     parameter int unsigned BOUND = 6
 );
 
@@ -108,7 +110,8 @@ module bn_fv_router
 
   // Drive every port: sources and sinks where a neighbor exists, ties at the mesh edge
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    localparam logic [NUM_VCS-1:0] IN_VCS = (p == PORT_LOCAL) ? 4'b0011 : 4'b1111;
+    localparam logic [NUM_VCS-1:0] IN_VCS = ((p == PORT_LOCAL) ? 4'b0011 : 4'b1111)
+        & (RSP_ONLY ? 4'b1100 : 4'b1111);
     localparam logic [NUM_VCS-1:0] OUT_VCS = (p == PORT_LOCAL) ? 4'b0011 : 4'b1111;
     localparam int unsigned IN_DEPTH = in_depth(port_e'(p));
     localparam int unsigned OUT_DEPTH = out_depth(port_e'(p));

@@ -129,7 +129,7 @@ module bn_fv_src
     end
   end
 
-  assign valid_o = choice.send;
+  assign valid_o = choice.send && VC_MASK[choice.vc];
   assign vc_o = choice.vc;
   assign mark_start_o = mark_start;
 

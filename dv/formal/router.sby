@@ -3,7 +3,11 @@ rsp_any bmc any
 cover_any cover any
 full_node0_eager full n0e
 safety_node0 safety n0
-cover_ninth_node0_eager ninth n0e
+cover_ninth_node0_eager ninth n0e lean
+rsp_only_node0 deep n0r lean
+cover_ninth_rsp_node0 ninth n0r lean
+rsp_only_any deep anyr lean
+cover_ninth_rsp_any ninth anyr lean
 
 [options]
 bmc: mode bmc
@@ -15,7 +19,10 @@ full: depth 18
 safety: mode bmc
 safety: depth 22
 ninth: mode cover
-ninth: depth 30
+ninth: depth 34
+ninth: skip 24
+deep: mode bmc
+deep: depth 32
 multiclock on
 
 [engines]
@@ -24,16 +31,24 @@ cover: smtbmc yices
 full: abc bmc3
 safety: smtbmc bitwuzla
 ninth: smtbmc yices
+deep: abc bmc3
 
 [script]
 read_verilog -formal dv/formal/bn_fv_clock.v dv/formal/bn_fv_anyseq.v dv/formal/bn_fv_anyconst.v
 any: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64
 n0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
 n0e: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G EAGER_ALL=1
+n0r: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G RSP_ONLY=1
+anyr: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64 -G RSP_ONLY=1
 prep -top bn_fv_router
 memory_map
 opt -fast
 opt_clean
+lean: flatten
+lean: splitcells
+lean: splitnets -driver
+lean: opt_clean
+lean: opt -fast
 cover: chformal -cover -remove c:*chosen_ninth_leaves
 ninth: chformal -cover -remove c:* c:*chosen_ninth_leaves %d
 safety: chformal -assert -remove c:*chosen_progress

@@ -24,7 +24,14 @@ module bn_alloc_chk
     input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           va_grant_read,
     input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           va_grant_rsp,
     input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           va_req_rsp,
-    input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           rsp_mask_q
+    input logic  [NUM_PORTS-1:0][2*NUM_PORTS-1:0]           rsp_mask_q,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           nonspec,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           va_win,
+    input logic  [NUM_PORTS-1:0]                            sa_nonspec,
+    input logic  [NUM_PORTS-1:0]                            sa_in_won,
+    input port_e [NUM_PORTS-1:0][    NUM_VCS-1:0]           out_port_q,
+    input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           sa_in_mask_q,
+    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           sa_out_mask_q
 );
 
   localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
@@ -205,6 +212,135 @@ module bn_alloc_chk
     else $error("bn_alloc_chk %m: response requester %0d waited %0d cycles", r, wait_q);
   end
 
+  // Switch allocation wait
+  // An input VC that owns its output VC and holds a flit with a credit bids high until it moves.
+  // While an input bids high and wins nothing, each loss moves its pick's output arbiter past a
+  // winner ahead of it, and the pick changes only to a VC ahead of it, so the losing run plus
+  // the pick's output rank plus six times its input rank stays within 24. Each win by another
+  // VC of the input moves the input arbiter past it, so a bidding VC moves within 99 cycles.
+  localparam int unsigned SA_IN_RANK_MAX = NUM_VCS - 1;
+  localparam int unsigned SA_OUT_RANK_MAX = NUM_PORTS - 1;
+  localparam int unsigned STREAK_MAX = SA_OUT_RANK_MAX * NUM_VCS;
+  localparam int unsigned SWITCH_WAIT_MAX = (STREAK_MAX + 1) * SA_IN_RANK_MAX + STREAK_MAX;
+  localparam int unsigned SA_W = 8;
+
+  for (genvar k = 0; k < NUM_PORTS; k++) begin : g_sa_mask
+    a_sa_masks_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((sa_in_mask_q[k] << 1) & ~sa_in_mask_q[k]) == '0
+        && ((sa_out_mask_q[k] << 1) & ~sa_out_mask_q[k]) == '0)
+    else $error("bn_alloc_chk %m: switch arbiter mask of port %0d is not a priority boundary", k);
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_sa_wait
+    logic  [   VC_W-1:0] pick_vc;
+    port_e               pick_out;
+    logic  [   SA_W-1:0] pick_in_rank;
+    logic  [   SA_W-1:0] pick_out_rank;
+    logic  [   SA_W-1:0] streak_q;
+    logic  [NUM_VCS-1:0] moves;
+    logic  [NUM_VCS-1:0] held_q;
+
+    // Rank the pick among the input's VCs and the input at the pick's output
+    always_comb begin
+      pick_vc = '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (sa_pick[i][v]) pick_vc = VC_W'(v);
+      end
+      pick_out = out_port_q[i][pick_vc];
+      pick_in_rank = '0;
+      pick_out_rank = '0;
+      for (int a = 0; a < NUM_VCS; a++) begin
+        if ((a != pick_vc) && ((sa_in_mask_q[i][a] && !sa_in_mask_q[i][pick_vc])
+            || ((sa_in_mask_q[i][a] == sa_in_mask_q[i][pick_vc]) && (a < pick_vc)))) begin
+          pick_in_rank = pick_in_rank + 1'b1;
+        end
+      end
+      for (int a = 0; a < NUM_PORTS; a++) begin
+        if ((a != i) && ((sa_out_mask_q[pick_out][a] && !sa_out_mask_q[pick_out][i])
+            || ((sa_out_mask_q[pick_out][a] == sa_out_mask_q[pick_out][i]) && (a < i)))) begin
+          pick_out_rank = pick_out_rank + 1'b1;
+        end
+      end
+    end
+
+    // Count the cycles in a row that the input bids high and wins no output
+    always_ff @(posedge clk) begin
+      if (!rst_n || !sa_nonspec[i] || sa_in_won[i]) begin
+        streak_q <= '0;
+      end else if (streak_q != '1) begin
+        streak_q <= streak_q + 1'b1;
+      end
+    end
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign moves[v] = in_grant_o[i] && in_grant_vc_o[i] == VC_W'(v);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) held_q <= '0;
+      else held_q <= (nonspec[i] | va_win[i]) & ~moves;
+    end
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_owned_port
+      a_sa_owned_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          active_q[i][v] |-> (out_port_q[i][v] < NUM_PORTS))
+      else $error("bn_alloc_chk %m: input %0d VC %0d owns output %0d", i, v, out_port_q[i][v]);
+    end
+
+    a_sa_streak_ranked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sa_nonspec[i] |->
+        ((32'(streak_q) + 32'(pick_out_rank) + SA_OUT_RANK_MAX * 32'(pick_in_rank)) <= STREAK_MAX))
+    else $error("bn_alloc_chk %m: input %0d lost switch allocation %0d cycles", i, streak_q);
+
+    for (genvar c = 0; c < NUM_VCS; c++) begin : g_vc_wait
+      logic [SA_W-1:0] rank;
+      logic [SA_W-1:0] wait_q;
+      logic [SA_W-1:0] other_wins_q;
+
+      always_comb begin
+        rank = '0;
+        for (int a = 0; a < NUM_VCS; a++) begin
+          if ((a != c) && ((sa_in_mask_q[i][a] && !sa_in_mask_q[i][c])
+              || ((sa_in_mask_q[i][a] == sa_in_mask_q[i][c]) && (a < c)))) begin
+            rank = rank + 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !nonspec[i][c] || moves[c]) begin
+          wait_q <= '0;
+          other_wins_q <= '0;
+        end else begin
+          if (wait_q != '1) wait_q <= wait_q + 1'b1;
+          if (sa_in_won[i] && other_wins_q != '1) other_wins_q <= other_wins_q + 1'b1;
+        end
+      end
+
+      // A VC granted its output VC, or bidding high, keeps bidding until it moves
+      a_sa_held_bids :
+      assert property (@(posedge clk) disable iff (!rst_n) held_q[c] |-> nonspec[i][c])
+      else $error("bn_alloc_chk %m: input %0d VC %0d stopped bidding before it moved", i, c);
+
+      a_sa_other_wins_ranked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (wait_q != '0) |-> ((32'(other_wins_q) + 32'(rank)) <= SA_IN_RANK_MAX))
+      else $error("bn_alloc_chk %m: input %0d VC %0d passed %0d times", i, c, other_wins_q);
+
+      a_sa_wait_ranked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (wait_q != '0) |-> (32'(wait_q) <= ((STREAK_MAX + 1) * 32'(other_wins_q) + 32'(streak_q))))
+      else $error("bn_alloc_chk %m: input %0d VC %0d waited %0d cycles", i, c, wait_q);
+
+      a_sa_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= SWITCH_WAIT_MAX)
+      else $error("bn_alloc_chk %m: input %0d VC %0d waited %0d cycles", i, c, wait_q);
+    end
+  end
+
 endmodule
 
 bind bn_alloc bn_alloc_chk u_bn_alloc_chk (
@@ -237,5 +373,28 @@ bind bn_alloc bn_alloc_chk u_bn_alloc_chk (
       g_va[2].u_rsp.mask_q,
       g_va[1].u_rsp.mask_q,
       g_va[0].u_rsp.mask_q
+    }),
+    .nonspec(nonspec),
+    .va_win(va_win),
+    .sa_nonspec(sa_nonspec),
+    .sa_in_won(sa_in_won),
+    .out_port_q(out_port_q),
+    .sa_in_mask_q({
+      g_sa_in[6].u_rr.mask_q,
+      g_sa_in[5].u_rr.mask_q,
+      g_sa_in[4].u_rr.mask_q,
+      g_sa_in[3].u_rr.mask_q,
+      g_sa_in[2].u_rr.mask_q,
+      g_sa_in[1].u_rr.mask_q,
+      g_sa_in[0].u_rr.mask_q
+    }),
+    .sa_out_mask_q({
+      g_sa_out[6].u_rr.mask_q,
+      g_sa_out[5].u_rr.mask_q,
+      g_sa_out[4].u_rr.mask_q,
+      g_sa_out[3].u_rr.mask_q,
+      g_sa_out[2].u_rr.mask_q,
+      g_sa_out[1].u_rr.mask_q,
+      g_sa_out[0].u_rr.mask_q
     })
 );

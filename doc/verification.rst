@@ -2934,7 +2934,9 @@ Harnesses
        faces a neighbor has a
        formal source and a formal receiver. A port at the mesh edge carries
        no flit and no credit, with ``alive`` and ``ready`` low, as
-       ``bn_tier`` ties it. Balanced odd-even routing.
+       ``bn_tier`` ties it. Balanced odd-even routing. With
+       ``RSP_ONLY`` every source sends responses only, so the request VCs
+       stay empty.
    * - ``bn_fv_vlink``
      - Two ``bn_vlink`` joined through the bond, both directions, each on
        its own tier clock. Tier B runs in step with tier A (phase 0), half a
@@ -2984,6 +2986,14 @@ properties to traces in which responses drain.
   move the payload without reading anything but the header fields, so the
   cut bits are data to them (a data-independence argument taken from the
   specification, not checked in the RTL).
+* The router tasks tagged ``lean`` in ``router.sby`` then flatten the model,
+  split every multi-bit register and gate into single bits and drop every
+  bit that reaches no assertion, assumption or cover statement
+  (``splitcells``, ``splitnets -driver``, ``opt_clean``). This takes most of
+  the payload out of the input buffers and the crossbar, because neither a
+  property nor the control logic reads it, and cuts the register bits of
+  the node 0 model from about 24,900 to 11,200. Logic outside the cone of
+  every property cannot change a result, so this loses nothing.
 * Storage is the flop model behind ``bn_ram_1r1w`` and the crossing FIFO's
   own flops, mapped to registers (``memory_map``). ``BN_ASAP7`` is not
   set, so no macro is instanced. The macro branch of the wrapper keeps the
@@ -3313,14 +3323,16 @@ Results
      - No failure in 22 steps (about 25 minutes), then stopped, on the
        tree before the write pointer moved a cycle earlier.
    * - ``mesh_bmc`` (``make formal-full``)
-     - 19 steps (cycles 0 to 9)
+     - 17 steps (cycles 0 to 8)
      - Reset in cycles 0 and 1, and flits enter the routers from cycle 3. The
        vertical links come up in about cycle 19, so no flit crosses a tier
-       within the depth.
-     - No failure in 19 steps (about 29 minutes, 7 of them building the
-       model), then stopped. On an earlier tree ``abc bmc3`` passed the
-       5 GB memory limit while building the model, and ``smtbmc`` with
-       Yices reached 16 steps after a 32-minute model build.
+       within the depth, and no 9-flit packet crosses even one router.
+     - No failure in steps 0 to 16, from a copy of ``mesh.sby`` with a
+       larger depth, ``smtbmc`` with Yices, one process at a load average
+       of about 18. The model took 8 minutes 24 seconds to build, and the
+       solver had spent 36 minutes 35 seconds when the run was stopped,
+       5 minutes 32 seconds into step 17. The depth in ``mesh.sby`` is the
+       one that passed.
 
 Each clock cycle takes two solver steps, because the proofs run with
 ``multiclock on``. The times above are from this tree, with each proof run
@@ -3331,10 +3343,9 @@ proofs spend most of their time building the model. ``make formal`` ran
 as a whole with two proofs at a time (``FORMAL_JOBS=2``) in 5 minutes 1
 second, and all 12 of its proofs passed. ``make formal-full`` was not run
 as a whole on this tree.
-``mesh_bmc`` was not run after that change.
-``router_safety_node0`` and ``mesh_bmc`` ran on the tree before that
-change, from copies of their ``.sby`` files with a larger depth, and the
-depth in the repository is the one they passed.
+``router_safety_node0`` ran on the tree before that change, from a copy of
+its ``.sby`` file with a larger depth, and the depth in the repository is
+the one it passed. ``mesh_bmc`` ran on this RTL.
 
 The tasks in ``mode prove`` are proofs by k-induction and hold in every
 cycle after reset. The base case checks k steps from reset, and the
@@ -3570,6 +3581,11 @@ The harness stands in for the sender and the allocator:
      - In the vertical form, from the second cycle after reset, the credit
        output of a VC is set exactly while slots are owed.
      - ``a_owed_flag``
+   * - ``inport_read_credit``
+     - In the horizontal and split Local forms, a read of a VC whose sender
+       is advertised to and not restarting returns a credit in the next
+       cycle.
+     - None (the input port's checker has no form of it yet)
    * - ``inport_stored_match``
      - The occupied count equals the flits written less the flits read.
      - ``a_no_overflow``, ``a_no_underflow``
@@ -3655,8 +3671,22 @@ units.
        request VC one of its own number.
      - ``a_owned_class``
    * - ``alloc_rsp_wait_ranked``, ``alloc_rsp_wait_bound``
-     - The response bound below.
+     - The response VC bound below.
      - ``a_rsp_wait_ranked``, ``a_rsp_wait_bound``
+   * - ``alloc_sa_masks_closed``
+     - Every switch arbiter's mask holds exactly the requesters above its
+       last winner (all ones after reset) (``alloc_switch_*`` only).
+     - ``a_sa_masks_closed``
+   * - ``alloc_sa_granted_bids``
+     - An input VC granted its output VC, or bidding at the high level, that
+       did not move still bids at the high level in the next cycle
+       (``alloc_switch_*`` only).
+     - ``a_sa_held_bids``
+   * - ``alloc_sa_streak_ranked``, ``alloc_sa_other_wins_ranked``,
+       ``alloc_sa_wait_ranked``, ``alloc_sa_wait_bound``
+     - The switch bound below (``alloc_switch_*`` only).
+     - ``a_sa_streak_ranked``, ``a_sa_other_wins_ranked``,
+       ``a_sa_wait_ranked``, ``a_sa_wait_bound``
 
 A response VC asks for an output VC when it holds a head, owns no VC, and
 the output it chose has a response VC that is free and holds a credit. A
@@ -3669,11 +3699,33 @@ ahead of it, so its rank falls by at least one. Its run of lost cycles plus
 its rank therefore never exceeds 13, which is the invariant that the
 induction proves. The harness follows one response VC of one input and one
 output (all three free), and the checker follows every response VC at
-every output. The VC grant holds
-when the switch bid of the same cycle fails, so the flit then bids at the
-high priority level. The wait from the VC grant to the switch grant depends
-on the other inputs and outputs and is not part of this proof (see the
-known-issues list).
+every output.
+
+The VC grant holds when the switch bid of the same cycle fails, so the flit
+then bids at the high level. An input VC that owns its output VC and holds
+a flit with a credit bids high in every cycle until it moves, because its
+input port keeps the flit until it is read and no other input VC spends the
+credits of an owned output VC. The ``alloc_switch_prove`` task
+(``SWITCH_BOUND``) assumes exactly that of the chosen input's VCs, and the
+bound checker asserts it in simulation (``a_sa_held_bids``). Under it a VC
+that bids high moves within 100 cycles (at most 99 lost), by two rank
+arguments:
+
+* While the input bids high and wins no output, its input arbiter holds
+  still, so its pick changes only to a VC ahead of it. Each lost cycle moves
+  the pick's output arbiter past a winner ahead of the input, so the
+  input's rank there falls by at least one. The run of lost cycles plus
+  that rank (at most 6) plus 6 times the pick's rank at the input (at most
+  3) therefore never exceeds 24, and an input that bids high wins an output
+  within 25 cycles.
+* Each win of the input by another of its VCs moves the input arbiter past
+  a VC ahead of the chosen one. The wins by other VCs plus the chosen VC's
+  input rank therefore never exceed 3, and the chosen VC's wait is at most
+  25 cycles per such win plus the present run, 3 x 25 + 24 = 99.
+
+The proof follows one response VC of one input (both free) and holds every
+VC of that input to the rule above. The bound checker follows every input
+and VC, so in simulation request VCs are bounded the same way.
 
 Route function
 ^^^^^^^^^^^^^^
@@ -3734,7 +3786,9 @@ of one ``make formal`` run of these nine proofs alone, two at a time, on the
 8-core machine at a load average of about 38. A proof in ``prove`` mode
 holds at every depth. The depth given for it is the induction window, in
 solver steps. A cover task passes only when every cover statement is
-reached within its depth.
+reached within its depth. The ``alloc_switch`` tasks were run later, alone
+through ``sby`` beside one other proof at a load average of about 18, so
+their times are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -3756,6 +3810,10 @@ reached within its depth.
      - ``cover``, ``smtbmc`` Yices
      - 16 steps (cycles 0 to 7)
      - PASS (142 s), both reached by step 9
+   * - ``alloc_switch_prove``
+     - ``prove``, ``smtbmc`` Yices
+     - 8 steps (4 cycles)
+     - PASS (274 s, 116 s of CPU)
    * - ``inport_horiz_prove``
      - ``prove``, ``smtbmc`` Bitwuzla
      - 4 steps (2 cycles)
@@ -3891,8 +3949,24 @@ list is not discharged.
        cycle in which it holds the credit (response sources are eager)
      - every ``chosen_progress``
      - ``bn_ni_tgt`` at injection, the upstream router inside the mesh
-     - Not discharged. ``bn_ni_tgt`` injects only whole packets, but a
-       router holds a flit for up to its own bound.
+     - Not discharged as stated. Inside the mesh the upstream router sends
+       such a flit within 100 cycles (``alloc_switch_prove``) rather than
+       at once. At injection it is not discharged, because no proof covers
+       ``bn_ni_tgt``.
+   * - An input VC granted its output VC, or bidding at the high level,
+       keeps its flit and the credit of its output VC until it moves
+       (``alloc_sa_granted_bids``)
+     - ``alloc_switch_prove``
+     - ``bn_inport`` (the flit) and ``bn_xbar_out`` (the credit)
+     - Input buffer unit proof (``inport_stored_match``, a flit leaves only
+       when read) and ``xbar_out_prove`` (``vc_owned``, ``credit_held_out``,
+       so only the owner spends an owned VC's credits). In simulation,
+       ``a_sa_held_bids``.
+   * - A head's chosen output is one of the seven ports
+     - ``alloc_switch_prove``
+     - ``bn_inport`` with ``bn_route``
+     - Route unit proof (``route_pick``, ``route_nonempty``). In simulation,
+       ``a_sa_owned_port``.
 
 The proofs also share three limits rather than assumptions: power
 management is held Active, each end is reset once at the start, and the
@@ -3940,19 +4014,61 @@ A minimal route in the 2x2x2 mesh has at most three hops (the diameter),
 so it crosses at most four routers and at most one vertical link pair. A
 router's bound is measured from the flit on its input link to the flit on
 its output link, which is also the next router's input, so the per-hop
-bounds add with nothing between them. With the router's bound of 6 cycles
-and the link pair's bound of 9 cycles of the receiving tier, a response flit
-leaves the mesh at most 4 x 6 + 9 = 33 cycles after it enters the first
-router.
+bounds add with nothing between them.
 
-That sum holds only under the last two assumptions of the table. The
-initiator's reservation keeps the response class draining at the mesh
-edge, and it is the stated assumption of the bound. Inside the mesh each
-per-hop bound also needs a receiver that returns every response credit in
-the next cycle, and a router input returns it only when the flit wins
-switch allocation, within that router's own bound. Neither per-hop bound
-is proved beyond its depth either (section Results). The 33-cycle bound
-is therefore derived, not proved, and the known-issues list carries it.
+Inside one router a response flit waits at four points. The proofs bound
+each of them given the conditions in the second column, in cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 12 24
+
+   * - Wait
+     - Condition
+     - Bound
+     - Proof
+   * - A head asks its chosen output for a response VC
+     - A response VC of that output is free and holds a credit in every
+       cycle of the wait
+     - 14
+     - ``alloc_prove`` (``alloc_rsp_wait_bound``)
+   * - A flit that owns its output VC bids for the switch
+     - The flit is at the front of its VC and the output VC holds a credit
+     - 100
+     - ``alloc_switch_prove`` (``alloc_sa_wait_bound``)
+   * - The switch grant reaches the next router's input link
+     - None
+     - 2
+     - Input buffer proof (``inport_exit``, S2 a cycle after the grant)
+       and the output register
+   * - The flit's credit returns to the upstream sender
+     - The sender is awake
+     - 1 after the read
+     - Input buffer proof (``inport_read_credit``) on horizontal and Local
+       inputs. On Up and Down the router adds the read strobe to the owed
+       flag, which no proof checks.
+
+The conditions couple the routers. An output VC regains a credit only when
+the next router reads a flit of that VC, and it becomes free only when the
+packet that owns it has sent its tail, whose flits may still be upstream.
+The initiator's reservation ends the chain at the mesh edge, because a
+response receiver there accepts every flit and returns its credit at once.
+That is the one assumption the bound states. A mesh bound follows from the
+table by induction over the hops left to the initiator, but no closed form
+of it has been derived, and three pieces of it are still not proved:
+
+* The link pair's bound of 9 cycles of the receiving tier holds only to its
+  depth of 64 steps (``vlink_rsp_phase0``, ``vlink_rsp_half``).
+* ``bn_ni_tgt`` sends the next flit of an open response packet whenever it
+  holds a credit. It injects only whole packets, but no proof covers the
+  target NI.
+* The credit of a flit read from Up or Down leaves in the cycle of the read.
+
+The figure of 33 cycles (4 x 6 + 9) is the sum of the router's bound of 6
+cycles and the link pair's bound of 9 under draining receivers and eager
+sources at every hop, which the router and link pair harnesses assume. It
+holds to the depth of those proofs (section Results) and is not proved for
+the mesh. The known-issues list carries it.
 
 Cover points
 ------------

@@ -3788,7 +3788,9 @@ holds at every depth. The depth given for it is the induction window, in
 solver steps. A cover task passes only when every cover statement is
 reached within its depth. The ``alloc_switch`` tasks were run later, alone
 through ``sby`` beside one other proof at a load average of about 18, so
-their times are from that run.
+their times are from that run. With ``inport_read_credit`` added, the
+three ``_prove`` tasks of the input port were run again the same way and
+passed in 19 s, 29 s and 17 s.
 
 .. list-table::
    :header-rows: 1
@@ -3814,6 +3816,10 @@ their times are from that run.
      - ``prove``, ``smtbmc`` Yices
      - 8 steps (4 cycles)
      - PASS (274 s, 116 s of CPU)
+   * - ``alloc_switch_cover``
+     - ``cover``, ``smtbmc`` Yices
+     - 30 steps (cycles 0 to 14)
+     - PASS (142 s), reached in step 21
    * - ``inport_horiz_prove``
      - ``prove``, ``smtbmc`` Bitwuzla
      - 4 steps (2 cycles)
@@ -3844,6 +3850,8 @@ flits of its VC, a full VC, and a restart after the marked flit has left
 (in the vertical form, which ignores restarts, only the last). The
 allocator covers reach a response VC granted after losing three cycles in a
 row, and the switch grant of a response VC that owns its output VC.
+``alloc_switch_cover`` reaches a response VC that moves after bidding at
+the high level for at least 8 cycles.
 
 Before the vertical form's credit output became an owed flag, the input port
 proofs also passed with ``smtbmc`` Yices at a window of 6 steps, but the

@@ -20,7 +20,7 @@ safety: mode bmc
 safety: depth 22
 ninth: mode cover
 ninth: depth 34
-ninth: skip 24
+ninth: skip 27
 deep: mode bmc
 deep: depth 32
 multiclock on

@@ -3322,6 +3322,26 @@ Results
        enter and leave whole within the depth.
      - No failure in 22 steps (about 25 minutes), then stopped, on the
        tree before the write pointer moved a cycle earlier.
+   * - ``router_rsp_only_node0`` (``make formal-full``)
+     - 21 steps (cycles 0 to 10)
+     - The router at node 0 with responses only (``RSP_ONLY``), every
+       property, ``chosen_progress`` with its bound of 6 cycles included, on
+       the lean model with ``abc bmc3``. Four sources can aim responses at
+       one output from cycle 3, so from about cycle 9 a flit may have waited
+       its bound. A 9-flit packet's ninth flit can leave in about cycle 14
+       (step 28), so it does not enter and leave whole within the depth.
+     - PASS to 21 steps. From a copy with depth 32, steps 0 to 20 passed in
+       603 s of solver time after a 2-minute model build, step 21 was not
+       decided after a further 26 minutes, and the run was stopped. With
+       ``btor btormc`` instead, the same model reached only bound 2 in 6
+       minutes.
+   * - ``router_cover_ninth_rsp_node0`` (no list)
+     - Steps 27 to 34
+     - Cover of the ninth flit of a chosen response leaving, on the same
+       model, with ``smtbmc`` Yices checking from step 27.
+     - Not reached. Step 27 was not decided in 13 minutes, and the run was
+       stopped. A run that checked every step from 0 took 7 minutes to
+       reach step 21.
    * - ``mesh_bmc`` (``make formal-full``)
      - 17 steps (cycles 0 to 8)
      - Reset in cycles 0 and 1, and flits enter the routers from cycle 3. The

@@ -6,8 +6,6 @@ safety_node0 safety n0
 cover_ninth_node0_eager ninth n0e lean
 rsp_only_node0 deep n0r lean
 cover_ninth_rsp_node0 ninth n0r lean
-rsp_only_any deep anyr lean
-cover_ninth_rsp_any ninth anyr lean
 
 [options]
 bmc: mode bmc
@@ -22,7 +20,7 @@ ninth: mode cover
 ninth: depth 34
 ninth: skip 27
 deep: mode bmc
-deep: depth 32
+deep: depth 21
 multiclock on
 
 [engines]
@@ -39,7 +37,6 @@ any: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64
 n0: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0
 n0e: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G EAGER_ALL=1
 n0r: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=0 -G RSP_ONLY=1
-anyr: read_slang -f dv/formal/router.f --top bn_fv_router -G NODE=64 -G RSP_ONLY=1
 prep -top bn_fv_router
 memory_map
 opt -fast

@@ -4067,8 +4067,9 @@ each of them given the conditions in the second column, in cycles:
    * - The switch grant reaches the next router's input link
      - None
      - 2
-     - Input buffer proof (``inport_exit``, S2 a cycle after the grant)
-       and the output register
+     - Input buffer proof (``inport_exit``, S2 a cycle after the grant).
+       The output register a cycle later is in no proof by induction
+       (``ahead_up`` and ``ahead_down`` check it on Up and Down to 14 steps).
    * - The flit's credit returns to the upstream sender
      - The sender is awake
      - 1 after the read

@@ -3323,18 +3323,22 @@ Results
      - No failure in 22 steps (about 25 minutes), then stopped, on the
        tree before the write pointer moved a cycle earlier.
    * - ``router_rsp_only_node0`` (``make formal-full``)
-     - 21 steps (cycles 0 to 10)
+     - 22 steps (cycles 0 to 10)
      - The router at node 0 with responses only (``RSP_ONLY``), every
        property, ``chosen_progress`` with its bound of 6 cycles included, on
        the lean model with ``abc bmc3``. Four sources can aim responses at
        one output from cycle 3, so from about cycle 9 a flit may have waited
        its bound. A 9-flit packet's ninth flit can leave in about cycle 14
        (step 28), so it does not enter and leave whole within the depth.
-     - PASS to 21 steps. From a copy with depth 32, steps 0 to 20 passed in
-       603 s of solver time after a 2-minute model build, step 21 was not
-       decided after a further 26 minutes, and the run was stopped. With
-       ``btor btormc`` instead, the same model reached only bound 2 in 6
-       minutes.
+     - FAIL, listed in ``dv/known_failing.txt``. Steps 0 to 20 pass, and
+       ``chosen_progress`` fails for the chosen packet's head in step 21,
+       found after 1,676 s of solver time (32 minutes in all, 640 MB) from a
+       copy with depth 32. The trace could not be replayed, because the
+       split nets of the lean model do not match the witness map, so the
+       cause was not read from it. Both response VCs of an output can be
+       held by packets of up to 9 flits, so a head can wait far longer than
+       6 cycles for a VC. Every other property holds to step 20. With
+       ``btor btormc`` the same model reached only bound 2 in 6 minutes.
    * - ``router_cover_ninth_rsp_node0`` (no list)
      - Steps 27 to 34
      - Cover of the ninth flit of a chosen response leaving, on the same
@@ -4093,11 +4097,13 @@ of it has been derived, and three pieces of it are still not proved:
   target NI.
 * The credit of a flit read from Up or Down leaves in the cycle of the read.
 
-The figure of 33 cycles (4 x 6 + 9) is the sum of the router's bound of 6
+The figure of 33 cycles (4 x 6 + 9) is the sum of a router bound of 6
 cycles and the link pair's bound of 9 under draining receivers and eager
-sources at every hop, which the router and link pair harnesses assume. It
-holds to the depth of those proofs (section Results) and is not proved for
-the mesh. The known-issues list carries it.
+sources at every hop, which the router and link pair harnesses assume. The
+router bound of 6 cycles does not hold: ``router_rsp_only_node0`` finds a
+response head that waits 6 cycles in step 21 (cycle 10), because a head
+can wait for a whole packet to free an output VC. The 33-cycle figure is
+therefore not a bound, and the known-issues list carries it.
 
 Cover points
 ------------

@@ -20,7 +20,7 @@ ninth: mode cover
 ninth: depth 34
 ninth: skip 27
 deep: mode bmc
-deep: depth 21
+deep: depth 22
 multiclock on
 
 [engines]

@@ -4086,9 +4086,11 @@ the next router reads a flit of that VC, and it becomes free only when the
 packet that owns it has sent its tail, whose flits may still be upstream.
 The initiator's reservation ends the chain at the mesh edge, because a
 response receiver there accepts every flit and returns its credit at once.
-That is the one assumption the bound states. A mesh bound follows from the
-table by induction over the hops left to the initiator, but no closed form
-of it has been derived, and three pieces of it are still not proved:
+That is the one assumption the bound states. A mesh bound has to be built
+from the table by following these credits and VC releases from the
+initiator back along every route. That argument has not been written out,
+no closed form of the bound has been derived, and three of its pieces are
+still not proved:
 
 * The link pair's bound of 9 cycles of the receiving tier holds only to its
   depth of 64 steps (``vlink_rsp_phase0``, ``vlink_rsp_half``).
@@ -4101,8 +4103,9 @@ The figure of 33 cycles (4 x 6 + 9) is the sum of a router bound of 6
 cycles and the link pair's bound of 9 under draining receivers and eager
 sources at every hop, which the router and link pair harnesses assume. The
 router bound of 6 cycles does not hold: ``router_rsp_only_node0`` finds a
-response head that waits 6 cycles in step 21 (cycle 10), because a head
-can wait for a whole packet to free an output VC. The 33-cycle figure is
+response head that waits 6 cycles in step 21 (cycle 10). A head can wait
+for a whole packet to free an output VC, which is the likely cause, though
+the trace could not be replayed to confirm it. The 33-cycle figure is
 therefore not a bound, and the known-issues list carries it.
 
 Cover points

@@ -3529,8 +3529,10 @@ assertions of one expression each.
        (``DEPTH`` 5), vertical (``DEPTH`` 8, ``CREDIT_REG`` 0) and the split
        Local input (``SPLIT`` 1)
    * - ``bn_fv_alloc``
-     - ``alloc.sby``: ``prove``, ``cover``
-     - One ``bn_alloc`` with every input free in every step
+     - ``alloc.sby``: ``prove``, ``cover``, ``switch_prove``,
+       ``switch_cover``
+     - One ``bn_alloc`` with every input free in every step, except that
+       the ``switch`` tasks hold the chosen input's granted VCs ready
    * - ``bn_fv_route``
      - ``route.sby``: ``prove``
      - ``bn_route`` against a routing model written from the Interface

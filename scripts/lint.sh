@@ -33,5 +33,29 @@ for top in bn_tile bn_tier bn_noc; do
   fi
 done
 
+# Lint the flat layout wrappers on the tier list. A wrapper uses one unit, so the parameters
+# that the tier packages hold for the other units are waived for these builds only.
+printf '%s\n' '`verilator_config' \
+  'lint_off -rule UNUSEDPARAM -file "*rtl/top/bn_top_pkg.sv"' \
+  'lint_off -rule UNUSEDPARAM -file "*rtl/ni/bn_ni_tgt_pkg.sv"' >"$log_dir/flat.vlt"
+for wrapper in syn/flat/*_flat.sv; do
+  top=$(basename "$wrapper" .sv)
+  echo "lint   verilator $top"
+  if ! verilator --lint-only -Wall rtl/lint/waivers.vlt "$log_dir/flat.vlt" -f rtl/bn_tier.f "$wrapper" \
+      --top-module "$top" >"$log_dir/$top.verilator.log" 2>&1; then
+    cat "$log_dir/$top.verilator.log"
+    echo "lint   FAILED verilator $top"
+    status=1
+  fi
+
+  echo "lint   slang $top"
+  if ! slang -Werror -f rtl/bn_tier.f "$wrapper" --top "$top" \
+      >"$log_dir/$top.slang.log" 2>&1 || ! grep -q "^Build succeeded" "$log_dir/$top.slang.log"; then
+    cat "$log_dir/$top.slang.log"
+    echo "lint   FAILED slang $top"
+    status=1
+  fi
+done
+
 [ "$status" -eq 0 ] && echo "lint   clean"
 exit "$status"

@@ -4,3 +4,4 @@
 dv/top/noc_elab/noc_elab_harness.sv
 dv/top/noc_elab_full/tb_noc_elab_full.sv
 dv/common/bn_chk_count.cpp
+dv/top/mesh/bn_sat_mon.cpp

@@ -42,6 +42,10 @@ use_counters() {
 full_size=" mesh noc_elab_full "
 locked=" mesh noc_elab noc_elab_full "
 
+# Compile these testbenches at -O0 throughout. Their runs are short, so the time that -O1
+# saves in the runs is less than it costs in the build.
+brief_runs=" noc_elab noc_elab_full tile_rate "
+
 # Largest builds first, so that they overlap the many small ones. The builds that take the lock
 # run one after another in a lane of their own, so that none holds a build slot while it waits.
 build_order=" mesh noc_elab noc_elab_full mesh_small noc "
@@ -174,8 +178,9 @@ share_runtime() {
 
 # Verilate one testbench and compile it with the project's optimization levels
 build_one() {
-  local dir=$1 name work top obj log start status waited compile_jobs=2 groups=2 list tb_objs tb_rules headers
+  local dir=$1 name work top obj log start status waited compile_jobs=2 groups=2 list tb_objs tb_rules headers fast=-O1
   name=$(basename "$dir")
+  [[ "$brief_runs" == *" $name "* ]] && fast=-O0
   work=$(tb_dir "$name")
   top=tb_$name
   obj=$work/obj
@@ -243,9 +248,9 @@ build_one() {
     else
       headers+=("V${top}__pch.h.fast.gch")
     fi
-    make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 "${headers[@]}" || exit 1
+    make -C "$obj" -f "V$top.mk" OPT_FAST="$fast" OPT_SLOW=-O0 "${headers[@]}" || exit 1
     share_runtime "$obj" "V$top.mk" || exit 1
-    make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST=-O1 OPT_SLOW=-O0 "${tb_rules[@]}"
+    make -C "$obj" -f "V$top.mk" -j "$compile_jobs" OPT_FAST="$fast" OPT_SLOW=-O0 "${tb_rules[@]}"
   ) 9>>"$mesh_lock" >"$log" 2>&1
   status=$?
   waited=$(sed -n 's/^took the mesh lock after \([0-9]*\) s$/, \1 s of it waiting for the lock/p' "$log")

@@ -48,7 +48,7 @@ brief_runs=" noc_elab noc_elab_full tile_rate "
 
 # Largest builds first, so that they overlap the many small ones. The builds that take the lock
 # run one after another in a lane of their own, so that none holds a build slot while it waits.
-build_order=" mesh noc_elab noc_elab_full mesh_small noc "
+build_order=" mesh noc_elab noc_elab_full mesh_small tile_rate noc "
 
 # List a file list's sources with its -f includes expanded
 expand_list() {

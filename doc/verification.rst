@@ -200,14 +200,54 @@ had a ``MESH_LOCK`` of their own.
        started. Eight-core ``.ci/run`` on the same tree: 38 min 22 s,
        every step passing.
 
-The long pole of the last run is the lane of locked builds, which builds
-the 4x4x4 mesh (1,414 s, 984 s of CPU time), ``noc_elab`` (2,034 s, 1,722 s)
-and ``noc_elab_full`` (240 s, 328 s) one after another, 61 minutes in all.
-For the last 8 minutes only the lane and its own runs were left. ``noc_elab_full`` verilates a tile
-library of its own, because ``tile.f`` of the 4x4x4 mesh also binds the
-saturation monitor into the tile, so the two file lists differ. Proofs and
-testbenches added later lengthen the run by their own CPU time divided by
-about two.
+The longest chain of a run is the lane of locked builds, which builds the
+4x4x4 mesh, ``noc_elab`` and ``noc_elab_full`` one after another.
+``noc_elab_full`` lists the same tile sources as the 4x4x4 mesh, the
+saturation monitor included, so it links the tile library that the mesh
+build made earlier in the run and verilates only the tier logic and its
+harness. ``noc_elab``, ``noc_elab_full`` and ``tile_rate`` are compiled at
+-O0, because their runs are short and -O1 would cost more in the build than
+it saves in the runs. ``tile_rate`` starts with the first builds outside the
+lane.
+
+The table gives each large build of the present tree alone, as the build
+step of ``make test`` runs it, under ``/usr/bin/time -v`` at ``nice`` 10
+on four cores that other builds and a layout loaded (``taskset -c 4-7``,
+``JOBS=2``). Wall times on that load say little and are left out. The
+``noc_elab_full`` row is the build that takes the library from the 4x4x4
+mesh, and the library itself is counted with the mesh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 16 38
+
+   * - Build
+     - CPU time
+     - Largest process
+     - Notes
+   * - ``tile_rate``
+     - 382 s
+     - 1.9 GB
+     - Eight tiles at two mesh sizes, verilated inline
+   * - ``noc_elab_full``
+     - 152 s
+     - 0.5 GB
+     - The tile library was verilated and compiled by an earlier build.
+   * - 4x4x4 mesh
+     - not measured alone
+     - not measured
+     - 984 s within the stopped two-core run, its tile library included
+   * - Tile library of the 4x4x4 mesh
+     - 140 s
+     - 0.6 GB
+     - Built once per run by the mesh build, at -O1.
+   * - ``noc_elab``
+     - not measured
+     - over 4.5 GB
+     - Stopped while Verilator was still running, because the machine ran
+       short of memory.
+
+A two-core ``.ci/run`` has not been timed on the present tree.
 
 Each step was also timed alone on the same two cores, one after another, on
 the tree before coverage left CI and before ccache (commit 3ee5ddf). The

@@ -228,11 +228,13 @@ mesh, and the library itself is counted with the mesh.
    * - ``tile_rate``
      - 382 s
      - 1.9 GB
-     - Eight tiles at two mesh sizes, verilated inline
+     - Eight tiles at two mesh sizes, verilated inline. Its 13 runs took
+       502 s.
    * - ``noc_elab_full``
      - 152 s
      - 0.5 GB
      - The tile library was verilated and compiled by an earlier build.
+       Its four runs took 153 s.
    * - 4x4x4 mesh
      - not measured alone
      - not measured

@@ -42,8 +42,8 @@ use_counters() {
 full_size=" mesh noc_elab_full "
 locked=" mesh noc_elab noc_elab_full "
 
-# Compile these testbenches at -O0 throughout. Their runs are short, so the time that -O1
-# saves in the runs is less than it costs in the build.
+# Compile the models of these testbenches at -O0, the tile library excepted. Their runs are
+# short, so -O1 would cost more in the build than it saves in the runs.
 brief_runs=" noc_elab noc_elab_full tile_rate "
 
 # Largest builds first, so that they overlap the many small ones. The builds that take the lock

@@ -244,10 +244,10 @@ mesh, and the library itself is counted with the mesh.
      - 0.6 GB
      - Built once per run by the mesh build, at -O1.
    * - ``noc_elab``
-     - not measured
-     - over 4.5 GB
-     - Stopped while Verilator was still running, because the machine ran
-       short of memory.
+     - 1,253 s
+     - 4.6 GB
+     - Two networks with 24 tiles verilated inline. Verilator takes about
+       430 s of it, and the two precompiled headers 241 s.
 
 A two-core ``.ci/run`` has not been timed on the present tree.
 

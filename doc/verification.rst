@@ -247,7 +247,8 @@ mesh, and the library itself is counted with the mesh.
      - 1,253 s
      - 4.6 GB
      - Two networks with 24 tiles verilated inline. Verilator takes about
-       430 s of it, and the two precompiled headers 241 s.
+       430 s of it, and the two precompiled headers 241 s. Its seven runs
+       took 111 s.
 
 A two-core ``.ci/run`` has not been timed on the present tree.
 

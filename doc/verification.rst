@@ -213,7 +213,8 @@ lane.
 The table gives each large build of the present tree alone, as the build
 step of ``make test`` runs it, under ``/usr/bin/time -v`` at ``nice`` 10
 on four cores that other builds and a layout loaded (``taskset -c 4-7``,
-``JOBS=2``). Wall times on that load say little and are left out. The
+``JOBS=2``) and without ccache. Wall times on that load say little and
+are left out. The
 ``noc_elab_full`` row is the build that takes the library from the 4x4x4
 mesh, and the library itself is counted with the mesh.
 
@@ -242,7 +243,9 @@ mesh, and the library itself is counted with the mesh.
    * - Tile library of the 4x4x4 mesh
      - 140 s
      - 0.6 GB
-     - Built once per run by the mesh build, at -O1.
+     - Built once per run by the mesh build, at -O1. Taken as the
+       difference between ``noc_elab_full`` with and without its own
+       library (292 s and 152 s).
    * - ``noc_elab``
      - 1,253 s
      - 4.6 GB

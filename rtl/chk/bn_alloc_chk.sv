@@ -251,8 +251,8 @@ module bn_alloc_chk
       pick_in_rank = '0;
       pick_out_rank = '0;
       for (int a = 0; a < NUM_VCS; a++) begin
-        if ((a != pick_vc) && ((sa_in_mask_q[i][a] && !sa_in_mask_q[i][pick_vc])
-            || ((sa_in_mask_q[i][a] == sa_in_mask_q[i][pick_vc]) && (a < pick_vc)))) begin
+        if ((VC_W'(a) != pick_vc) && ((sa_in_mask_q[i][a] && !sa_in_mask_q[i][pick_vc])
+            || ((sa_in_mask_q[i][a] == sa_in_mask_q[i][pick_vc]) && (VC_W'(a) < pick_vc)))) begin
           pick_in_rank = pick_in_rank + 1'b1;
         end
       end
@@ -285,7 +285,7 @@ module bn_alloc_chk
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_owned_port
       a_sa_owned_port :
       assert property (@(posedge clk) disable iff (!rst_n)
-          active_q[i][v] |-> (out_port_q[i][v] < NUM_PORTS))
+          active_q[i][v] |-> (32'(out_port_q[i][v]) < NUM_PORTS))
       else $error("bn_alloc_chk %m: input %0d VC %0d owns output %0d", i, v, out_port_q[i][v]);
     end
 

@@ -19,6 +19,8 @@ module bn_inport_chk
     input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q,
     input logic  [NUM_VCS-1:0]                  credit_q,
     input logic  [NUM_VCS-1:0]                  credit_o,
+    input logic  [NUM_VCS-1:0]                  advertise_i,
+    input logic  [NUM_VCS-1:0]                  restart_i,
     input logic  [NUM_VCS-1:0]                  front_head_q,
     input logic  [NUM_VCS-1:0]                  front_tail_q,
     input logic  [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_head_q,
@@ -193,6 +195,13 @@ module bn_inport_chk
     end
   end
 
+  // Return a read's credit in the next cycle while the sender is advertised to
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_read_credit
+    a_read_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        CREDIT_REG && vc_read[v] && advertise_i[v] && !restart_i[v] |=> credit_q[v]);
+  end
+
 endmodule
 
 bind bn_inport bn_inport_chk #(
@@ -208,6 +217,8 @@ bind bn_inport bn_inport_chk #(
     .owed_q      (owed_q),
     .credit_q    (credit_q),
     .credit_o    (credit_o),
+    .advertise_i (advertise_i),
+    .restart_i   (restart_i),
     .front_head_q(front_head_q),
     .front_tail_q(front_tail_q),
     .slot_head_q (slot_head_q),

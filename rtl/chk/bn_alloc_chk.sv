@@ -321,8 +321,13 @@ module bn_alloc_chk
       end
 
       // A VC granted its output VC, or bidding high, keeps bidding until it moves
+      // A sender restart may empty the VC and a link restart may take back the output's credits,
+      // which the proofs rule out by resetting each end once at the start. In simulation the
+      // check therefore holds while the flit is still offered and its output VC holds a credit.
       a_sa_held_bids :
-      assert property (@(posedge clk) disable iff (!rst_n) held_q[c] |-> nonspec[i][c])
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_q[c] && req_valid_i[i][c] && out_credit_i[out_port_q[i][c]][out_vc_q[i][c]]
+          |-> nonspec[i][c])
       else $error("bn_alloc_chk %m: input %0d VC %0d stopped bidding before it moved", i, c);
 
       a_sa_other_wins_ranked :

@@ -692,40 +692,84 @@ module tb_mesh
     run_reset(4'b0010, 1'b0, nodes);
   endtask
 
+  // Zero-load bounds of the Interface Specification, section Latency
+  localparam int HOP_H_MAX = 3;
+  localparam int HOP_V_MAX = 6;
+  localparam int NI_MAX = 4;
+
+  // Worst figures of one latency pass over the four paths
+  typedef struct {
+    int per_hop[3];
+    int step[3];
+    int ni_min;
+    int ni_max;
+    int far;
+    int far_bound;
+  } latency_figures_t;
+
+  // Cycles of the receiving clock from one stamp to another, rounded up
+  function automatic int ceil_cycles(longint span);
+    if (span <= 0) return -int'((-span) / longint'(PERIOD));
+    return int'((span + longint'(PERIOD) - 1) / longint'(PERIOD));
+  endfunction
+
   // Zero-load latency from the ports at several distances, in the current routing mode
-  task automatic measure_latency(string label);
+  task automatic measure_latency(string label, output latency_figures_t figures);
     int unsigned dests[$];
-    int lat[4][$];
+    int step_axis[$];
+    int step_from[$];
+    longint lat[4][$];
     int first[3];
     int last[3];
     int hops[3];
-    int rise[3];
-    int per_hop[3];
-    int ni;
+    int limit[3];
+    int far_index;
     string path[4];
     string axis[3];
 
-    // Walk x, then y, then z from node 0, one hop at a time
+    // Walk x, then y, then z from node 0, one hop at a time, and end at the far corner
     dests.delete();
+    step_axis.delete();
+    step_from.delete();
     foreach (lat[p]) lat[p].delete();
     dests.push_back(0);
+    step_axis.push_back(-1);
+    step_from.push_back(0);
     for (int x = 1; x < int'(MESH_X); x++) begin
+      step_from.push_back(dests.size() - 1);
       dests.push_back(x);
+      step_axis.push_back(0);
     end
     for (int y = 1; y < int'(MESH_Y); y++) begin
+      step_from.push_back(dests.size() - 1);
       dests.push_back(y * MESH_X + MESH_X - 1);
+      step_axis.push_back(1);
     end
     for (int z = 1; z < int'(MESH_Z); z++) begin
+      step_from.push_back(z == 1 ? 0 : dests.size() - 1);
       dests.push_back(z * T);
+      step_axis.push_back(2);
     end
+    far_index = dests.size();
+    step_from.push_back(0);
+    dests.push_back(N - 1);
+    step_axis.push_back(3);
 
     path = '{"read request", "read response", "write request", "write response"};
     axis = '{"x", "y", "z"};
-    $display("latency method: one packet in flight, phase 0 on every tier, source node 0.");
-    $display("latency method: one-way cycles from the completing handshake at one port to the");
-    $display("latency method: first valid cycle at the other. Per hop is the rise over every hop");
-    $display("latency method: of one axis divided by their number, rounded up; per NI is half");
-    $display("latency method: of the distance-0 figure less one horizontal hop.");
+    limit = '{HOP_H_MAX, HOP_H_MAX, HOP_V_MAX};
+    $display("latency method: one packet in flight, source node 0, tier phases %0d %0d %0d %0d ps,",
+             plusarg_uint("phase0", 0), plusarg_uint("phase1", 0), plusarg_uint("phase2", 0),
+             plusarg_uint("phase3", 0));
+    $display("latency method: drift every %0d %0d %0d %0d edges. One-way time from the completing",
+             plusarg_uint("drift_every0", 0), plusarg_uint("drift_every1", 0),
+             plusarg_uint("drift_every2", 0), plusarg_uint("drift_every3", 0));
+    $display("latency method: handshake at one port to the first valid cycle at the other, in");
+    $display("latency method: cycles of the receiving clock rounded up. Per hop is the rise over");
+    $display("latency method: every hop of one axis divided by their number, rounded up, and a");
+    $display("latency method: step is the rise over one hop. Per NI is half of the distance-0");
+    $display("latency method: figure less one hop in x. The far corner is judged against the sum");
+    $display("latency method: of the bounds with the ejection taken as one horizontal hop.");
     foreach (dests[i]) begin
       bn_axi_txn   rd;
       bn_axi_txn   wr;
@@ -734,44 +778,79 @@ module tb_mesh
       rd = make_read(node_addr(node_id(d), 32'h0000_0400), 0, 0);
       run_txn(node_id(0), rd);
       wait_cycles(20);
-      lat[0].push_back(int'((m_ar_first[d] - s_ar_hs[0]) / time'(PERIOD)));
-      lat[1].push_back(int'((s_r_first[0] - m_rlast_hs[d]) / time'(PERIOD)));
+      check(rd.resp[0] == RESP_OKAY, $sformatf("%s: timed read to node %0d answered OKAY", label,
+                                               node_id(d)));
+      lat[0].push_back(longint'(m_ar_first[d]) - longint'(s_ar_hs[0]));
+      lat[1].push_back(longint'(s_r_first[0]) - longint'(m_rlast_hs[d]));
       wr = make_write(node_addr(node_id(d), 32'h0000_0800), 0, 0);
       run_txn(node_id(0), wr);
       wait_cycles(20);
-      lat[2].push_back(int'((m_aw_first[d] - s_wlast_hs[0]) / time'(PERIOD)));
-      lat[3].push_back(int'((s_b_first[0] - m_b_hs[d]) / time'(PERIOD)));
+      check(wr.resp[0] == RESP_OKAY, $sformatf("%s: timed write to node %0d answered OKAY", label,
+                                               node_id(d)));
+      lat[2].push_back(longint'(m_aw_first[d]) - longint'(s_wlast_hs[0]));
+      lat[3].push_back(longint'(s_b_first[0]) - longint'(m_b_hs[d]));
       $display("latency %s to node %0d (%0d horizontal, %0d vertical hops): %0d %0d %0d %0d cycles",
-               label, node_id(d), (d % MESH_X) + ((d / MESH_X) % MESH_Y), d / T, lat[0][i],
-               lat[1][i], lat[2][i], lat[3][i]);
+               label, node_id(d), (d % MESH_X) + ((d / MESH_X) % MESH_Y), d / T,
+               ceil_cycles(lat[0][i]), ceil_cycles(lat[1][i]), ceil_cycles(lat[2][i]),
+               ceil_cycles(lat[3][i]));
     end
 
     // Find where each axis starts and ends in the walk
     first = '{0, MESH_X - 1, 0};
     last  = '{MESH_X - 1, MESH_X + MESH_Y - 2, MESH_X + MESH_Y + MESH_Z - 3};
     hops  = '{MESH_X - 1, MESH_Y - 1, MESH_Z - 1};
+    figures.per_hop = '{0, 0, 0};
+    figures.step = '{0, 0, 0};
+    figures.ni_min = 1 << 30;
+    figures.ni_max = 0;
+    figures.far = 0;
+    figures.far_bound = 2 * NI_MAX + HOP_H_MAX * (hops[0] + hops[1] + 1) + HOP_V_MAX * hops[2];
 
-    // Divide the rise over each axis by its hops
+    // Judge each path by axis, by single hop, per NI and to the far corner
     for (int p = 0; p < 4; p++) begin
+      int per_hop[3];
+      int step[3];
+      int ni;
+      int far;
+      longint rise[3];
+      step = '{0, 0, 0};
+      for (int i = 1; i < far_index; i++) begin
+        int cycles;
+        cycles = ceil_cycles(lat[p][i] - lat[p][step_from[i]]);
+        if (cycles > step[step_axis[i]]) step[step_axis[i]] = cycles;
+      end
       for (int a = 0; a < 3; a++) begin
         rise[a] = lat[p][last[a]] - lat[p][first[a]];
-        per_hop[a] = hops[a] == 0 ? 0 : (rise[a] + hops[a] - 1) / hops[a];
+        per_hop[a] = hops[a] == 0 ? 0 : ceil_cycles((rise[a] + hops[a] - 1) / hops[a]);
+        if (per_hop[a] > figures.per_hop[a]) figures.per_hop[a] = per_hop[a];
+        if (step[a] > figures.step[a]) figures.step[a] = step[a];
       end
-      ni = (lat[p][0] - per_hop[0] + 1) / 2;
-      $display("latency %s, %s: %0d cycles per hop in x, %0d in y, %0d in z, %0d per NI", label,
-               path[p], per_hop[0], per_hop[1], per_hop[2], ni);
-      for (int a = 0; a < 2; a++)
-        check(per_hop[a] <= 3, $sformatf("%s %s: %0d cycles per hop in %s <= 3 (%0d over %0d hops)",
-                                         label, path[p], per_hop[a], axis[a], rise[a], hops[a]));
-      check(per_hop[2] <= 6, $sformatf("%s %s: %0d cycles per vertical hop <= 6 (%0d over %0d hops)",
-                                       label, path[p], per_hop[2], rise[2], hops[2]));
-      check(ni <= 4, $sformatf("%s %s: %0d cycles per NI <= 4", label, path[p], ni));
+      ni = (ceil_cycles(lat[p][0]) - per_hop[0] + 1) / 2;
+      if (ni < figures.ni_min) figures.ni_min = ni;
+      if (ni > figures.ni_max) figures.ni_max = ni;
+      far = ceil_cycles(lat[p][far_index]);
+      if (far > figures.far) figures.far = far;
+      $display(
+          "latency %s, %s: %0d cycles per hop in x, %0d in y, %0d in z, longest single hop %0d %0d %0d, %0d per NI, %0d to node %0d",
+          label, path[p], per_hop[0], per_hop[1], per_hop[2], step[0], step[1], step[2], ni, far,
+          node_id(N - 1));
+      for (int a = 0; a < 3; a++) begin
+        check(per_hop[a] <= limit[a], $sformatf(
+              "%s %s: %0d cycles per hop in %s <= %0d (%0d ps over %0d hops)", label, path[p],
+              per_hop[a], axis[a], limit[a], rise[a], hops[a]));
+        check(step[a] <= limit[a], $sformatf("%s %s: longest single hop in %s %0d cycles <= %0d",
+                                             label, path[p], axis[a], step[a], limit[a]));
+      end
+      check(ni <= NI_MAX, $sformatf("%s %s: %0d cycles per NI <= %0d", label, path[p], ni, NI_MAX));
+      check(far <= figures.far_bound, $sformatf("%s %s: %0d cycles to node %0d <= %0d", label,
+                                                path[p], far, node_id(N - 1), figures.far_bound));
     end
   endtask
 
   task automatic run_latency();
+    latency_figures_t figures;
     wait_cycles(plusarg_uint("start_delay", 200));
-    measure_latency("balanced cost");
+    measure_latency("balanced cost", figures);
   endtask
 
   // Hold responses until every selected initiator has filled its read and write slots

@@ -5,6 +5,7 @@
     int unsigned routes[5];
     int unsigned sels[5];
     string labels[5];
+    latency_figures_t figures[5];
     routes = '{bn_csr_map_pkg::ROUTE_BALANCED, bn_csr_map_pkg::ROUTE_BALANCED,
                bn_csr_map_pkg::ROUTE_CONVENTIONAL, bn_csr_map_pkg::ROUTE_CONVENTIONAL,
                bn_csr_map_pkg::ROUTE_XYZ};
@@ -16,10 +17,27 @@
     foreach (routes[m]) begin
       if (m != 0) set_mode_all(routes[m], sels[m]);
 
+      // Confirm the mode in every tier before timing it
+      for (int z = 0; z < int'(MESH_Z); z++) begin
+        logic [31:0] mode;
+        apb_read_ok(z, bn_csr_map_pkg::REG_MODE, mode);
+        check(mode == bn_csr_map_pkg::mode_value(routes[m], sels[m]), $sformatf(
+              "tier %0d MODE reads %08h for %s", z, mode, labels[m]));
+      end
+
       // Let the cost tables settle after the mode change
       wait_cycles(plusarg_uint("mode_settle", 1000));
-      measure_latency(labels[m]);
+      measure_latency(labels[m], figures[m]);
     end
+
+    // Print the worst figures of every mode
+    $display("latency table (%0dx%0dx%0d, cycles): mode, per hop x y z, longest hop x y z, NI, far corner/bound",
+             MESH_X, MESH_Y, MESH_Z);
+    foreach (labels[m])
+      $display("latency table: %-20s %0d %0d %0d   %0d %0d %0d   %0d to %0d   %0d/%0d", labels[m],
+               figures[m].per_hop[0], figures[m].per_hop[1], figures[m].per_hop[2],
+               figures[m].step[0], figures[m].step[1], figures[m].step[2], figures[m].ni_min,
+               figures[m].ni_max, figures[m].far, figures[m].far_bound);
   endtask
 
   // Node number from coordinates

@@ -1121,9 +1121,16 @@ fails if any initiator has more than 32 of either kind open at once.
      - R
    * - mesh ``latency_modes``, mesh_small ``latency_modes``
      - Zero-load latency with one packet in flight, over three hops in x, in
-       y and in z at 4x4x4, in each of the five routing and selection modes
-       set by ``set_mode_all``
+       y and in z at 4x4x4 (one in x and y at 2x2x4), and to the far corner,
+       in each of the five routing and selection modes set by
+       ``set_mode_all`` and read back from ``MODE`` in every tier
      - A3
+   * - mesh_small ``latency_modes_half``, ``latency_modes_sweep``,
+       ``latency_modes_drift``, mesh ``latency_modes_half``
+     - The same with every bond at half a cycle, at three other fixed
+       phases, and with three tier clocks drifting, since the vertical hop
+       bound holds at any phase
+     - A3, A5
    * - mesh ``turn_corner``, mesh_small ``turn_corner``
      - Writes on the fixed path, then adaptive reads, between node pairs
        whose plane rules forbid a turn the packet would need later: toward
@@ -1147,6 +1154,17 @@ fails if any initiator has more than 32 of either kind open at once.
        row saturated with 8-beat reads in both directions. The write must
        complete with OKAY while the 32 reads stay open, then the reads drain
        in ID order.
+     - C2
+   * - mesh_small ``write_behind_mesh``, mesh ``write_behind_mesh``
+     - Two same-ID 8-beat (9-flit) writes from node 0 to the far corner, so
+       the fixed path turns in x, y and z, while every other initiator loads
+       the far corner with reads of up to 8 beats and the far corner reads
+       node 0. Node 0 first fills its 32 read slots with 8-beat reads and
+       holds RREADY low until read data waits at its port, and the load is
+       then given a second quota just before the writes. Both writes must
+       complete with OKAY, in order, while the 32 reads stay open and the
+       load keeps completing reads, and a read of the line afterwards
+       returns the second write.
      - C2
    * - mesh ``local_recovery``, ``local_recovery_por``
      - A write held at its slice while its own tier resets (``rst_n`` of
@@ -1199,6 +1217,23 @@ fails if any initiator has more than 32 of either kind open at once.
    * - mesh_small ``phase_half``, ``phase_sweep``, ``phase_drift``
      - Traffic at half a cycle, at swept phases and drifting
      - A5
+   * - mesh_small ``phase_drift_cover``
+     - Random traffic in rounds while tier 1 drifts forward by 1 ps an edge,
+       tier 2 back by 1 ps every second edge and tier 3 forward by 1 ps an
+       edge, until every bond has passed through all 20 offset bins of a
+       period with transactions open. The run fails unless every bin is hit
+       under traffic and tier 1 passes exactly half a cycle against tier 0
+       with transactions open.
+     - A5
+   * - mesh_small ``reset_alone_rst_0``, ``_rst_2``, ``_rst_3``,
+       ``reset_alone_por_0``, ``_por_1``, ``_por_3``
+     - ``rst_n`` or ``por_n`` of one tier alone in mid-traffic, two release
+       points each, with the checks of ``reset_skew``. With
+       ``reset_skew_pulse_rst_busy`` (``rst_n`` of tier 1) and
+       ``reset_skew_por_tier_busy`` (``por_n`` of tier 2) every reset pin of
+       every tier is covered alone, each with every request taken in the
+       first open cycle answered OKAY.
+     - R
    * - mesh ``cost_convergence``, mesh_small ``cost_convergence``
      - A hotspot burst to the central tiles of the top tier raises the
        tables. The testbench rebuilds every router's count from the tile's
@@ -1246,18 +1281,65 @@ Latency method
 ~~~~~~~~~~~~~~
 
 The ``latency_modes`` run sends one read and one write at a time from node 0
-to each node along x, then y, then z, with zero-latency slices and no ready
-stalls, in each routing and selection mode in turn. It measures each one-way
-path in cycles, from the handshake that completes at one port to the first
-valid cycle at the other. The figure per hop is the rise over every hop of
-one axis divided by the number of hops, rounded up (three hops in x, in y
-and in z at 4x4x4). The figure per NI is half of the distance-0 figure less
-one hop in x. The run prints every figure and fails if one exceeds 3 cycles
-per horizontal hop, 6 per vertical hop or 4 per NI. The table gives the
-largest figure over the four paths (read request, read response, write
-request, write response). On the 2x2x4 mesh (``make test``, mesh_small
-``latency_modes``) every mode gives 3 cycles for the one hop in x and in y,
-5 per hop over the three hops in z, and 2 to 3 per NI.
+to each node along x, then y, then z, and then to the far corner, with
+zero-latency slices and no ready stalls, in each routing and selection mode
+in turn. It reads ``MODE`` back from every tier before it times a mode. It
+measures each one-way path from the handshake that completes at one port to
+the first valid cycle at the other, in cycles of the receiving clock rounded
+up, so that a path between tiers at different phases counts the receiving
+tier's edges. The figure per hop is the rise over every hop of one axis
+divided by the number of hops, rounded up (three hops in x, in y and in z at
+4x4x4, one in x and y at 2x2x4). The longest single hop is the rise from the
+node one hop back on the same axis, so a slow hop cannot hide in the
+average. The figure per NI is half of the distance-0 figure less one hop in
+x. The far corner is judged against the sum of the bounds, with the
+ejection at the destination taken as one horizontal hop (35 cycles at
+2x2x4, 47 at 4x4x4).
+
+The run prints every figure and a table per mode, and fails if a figure per
+hop or a single hop exceeds 3 cycles in x or y or 6 in z, an NI exceeds 4,
+or the far corner exceeds its sum. Each figure is the largest over the four
+paths (read request, read response, write request, write response). The
+vertical bound holds at any phase, so ``mesh_small`` also runs the
+measurement with every bond at half a cycle (``latency_modes_half``), at
+phases of 625, 1,875 and 2,187 ps (``latency_modes_sweep``) and with three
+tier clocks drifting (``latency_modes_drift``).
+
+.. list-table:: Zero-load latency at 2x2x4 (``make test``, mesh_small ``latency_modes*``)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run
+     - Hop in x and y
+     - Hop in z, per hop and longest
+     - NI
+     - Far corner (node 53)
+   * - Requirement
+     - 3 or fewer
+     - 6 or fewer
+     - 4 or fewer
+     - 35 or fewer
+   * - ``latency_modes``, phase 0, every mode
+     - 3
+     - 5 and 5
+     - 2 to 3
+     - 29
+   * - ``latency_modes_half``, every mode
+     - 3
+     - 5 and 5
+     - 2 to 3
+     - 28
+   * - ``latency_modes_sweep``, every mode
+     - 3
+     - 5 and 5
+     - 2 to 3
+     - 29
+   * - ``latency_modes_drift``
+     - 3
+     - 5, and a longest hop of 6 with balanced cost selection and with XYZ
+       (5 in the other modes)
+     - 2 to 3
+     - 28
 
 .. list-table:: Zero-load latency at 4x4x4 (``make test``, mesh ``latency_modes``)
    :header-rows: 1
@@ -2579,6 +2661,28 @@ far end's synchronizer.
        router awake, and a later one must find the commit in the calibrated
        cycle. Every read completes, and both cover counts (a request in the
        commit cycle and one just past the last abort point) must be non-zero.
+     - C1
+   * - ``commit_neighbor_gate``, ``commit_neighbor_west_off``,
+       ``commit_neighbor_below_off``
+     - As ``pwr_commit_*``, but the swept request is a write from a
+       neighbor (node 16 west of node 17, or node 1 below it) into the
+       committing router's slice, so the wake reaches it over a link. The
+       power-off runs set ``COST_CFG.CLAMP`` to 0 and have the source read
+       its own slice every 200 cycles until 400 cycles before the write, so
+       that the source's router does not drain beside the committing one. A
+       monitor takes the cycle in which the committing router sees the
+       ``wake`` from the source: on the tier's link nets for the west
+       neighbor, and on the bond plus two synchronizer cycles for the one
+       below. If that cycle is earlier than the one before ``pctl_off_req``
+       rises, the run fails, because a wake in the commit cycle or the cycle
+       after it aborts the sequence. Every write completes with OKAY and a
+       read-back returns it, and the gated run keeps the wake penalty to 10
+       cycles. The sweep must hold a trial that stayed awake and one whose
+       write was already issued when the router committed, and in the
+       power-off runs some aborted trial must have had its wake seen in the
+       calibrated commit cycle or later. The power controller models and the
+       bond handshake monitor must report no error. The two power-off runs
+       are in ``mesh_small/tests_full.txt``.
      - C1
    * - ``pwr_wake_off``
      - Every tile is Off with its request acknowledged. A corner-to-corner

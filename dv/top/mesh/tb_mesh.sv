@@ -1070,6 +1070,7 @@ module tb_mesh
 `include "tb_mesh_scn_dr17.svh"
 `include "tb_mesh_flow.svh"
 `include "tb_mesh_scn_reset.svh"
+`include "tb_mesh_scn_corner.svh"
 
   // Hold assertions until power-on reset
   // From random initial state the reset synchronizers start random too, so every assertion stays
@@ -1155,6 +1156,7 @@ module tb_mesh
         if (!found) run_dr17_scenario(scenario, found);
         if (!found) run_flow_scenario(scenario, found);
         if (!found) run_reset_scenario(scenario, found);
+        if (!found) run_corner_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

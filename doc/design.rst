@@ -189,11 +189,8 @@ the instance count in buffers, which is short of what the 291-bit write of
 ``bn_inport`` and ``bn_inport_vert`` needs. For these two units
 ``syn/config.mk`` sets ``BN_REPAIR_BUFFER_PERCENT`` to 100 (50 for the
 other units), and ``syn/repair_limit.tcl`` passes it to every timing repair
-of clock tree synthesis and global routing. The repair can place a delay on the input
-side of a bit that also leaves the unit, so the header bits that pass
-straight through to ``rank_dst_o`` leave later (about 80 ps at the slow
-corner in the horizontal unit). The delays also cost area and switching
-power, because every flit passes through them.
+of clock tree synthesis and global routing. The delays also cost area and
+switching power, because every flit passes through them.
 
 The output port chosen at LT, and the next router's route fields computed
 in the cycle after LT, are stored per buffer slot beside the flit rather
@@ -226,10 +223,10 @@ next hop and by both NIs for the first hop. It returns the admissible set and
 the fixed pick for a packet entering a router. Write requests and all XYZ
 traffic take the pick. Reads and responses select at LT among the admissible
 ports by credits (buffer-level selection) or by cost (cost selection).
-Cost selection reads the rank of the head's destination from ``bn_cost`` in
-the LT cycle and stores the chosen port with the flit, as buffer-level
-selection does. The rules are in the Interface Specification, section
-Routing.
+For cost selection the input port looks up the head's destination in the
+rank table of ``bn_cost`` in the LT cycle, applies the sleep flags, and
+stores the chosen port with the flit, as buffer-level selection does. The
+rules are in the Interface Specification, section Routing.
 
 Timing
 ~~~~~~
@@ -249,33 +246,54 @@ enables decoded from the grants. Four choices keep it inside the period:
   latest), enter allocation through an AND-OR on the decoded route of each
   input VC.
 * The cost unit spreads its minimum, add and compare over four stages, and
-  its rank lookups read stored compares only.
+  the rank table holds stored compares only.
 
 The tile is laid out unit by unit, so a path between units should start at
 a flop of the sending unit or end at flops of the receiving unit, with at
-most an isolation clamp or a strap mask between them. The vertical ports are
-arranged for this:
+most an isolation clamp or a strap mask between them. The input ports and
+the cost unit are arranged for this:
+
+* ``bn_cost`` hands its whole rank table (64 entries of 6 bits) and a
+  registered copy of the sleep flags to every input port, straight from
+  flops. Each input port looks up its heads' destinations itself, so the
+  selection at LT runs from the link input to the slot registers inside
+  the port and no path passes through ``bn_cost``.
+* ``wake_o`` of an input port is a flop, loaded at LT with the decoded
+  output of each arriving head, so the link ``wake`` still rises in the
+  cycle after LT.
+* An input port reports its owed credits per VC (``owed_o``) beside
+  ``idle_o``, and ``bn_router`` masks them with the restart flags of
+  senders that are down. ``restart_i`` therefore reaches no output of the
+  port.
+
+The vertical ports are arranged for it as well:
 
 * Every output is registered, the Up and Down outputs too. A flit read from
   an input array crosses only the crossbar before a flop, and ``bn_vlink``
   writes its crossing FIFO from the output register.
 * A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) returns the credit
   of every freed slot at once, because ``bn_vlink`` does its own lending. It
-  drives only its registered owed flags, and ``bn_router`` adds the slot
-  that S1 frees from the allocator's grant. The receiver side of
+  drives only its registered owed flags, and ``bn_alloc`` adds the slot
+  that its S1 grant frees (``FREE_RETURN``, ``in_owed_i`` to
+  ``in_credit_o``). The receiver side of
   ``bn_vlink`` settles its lending rules from its own flops, so the grant
   passes only its last gates before its gray credit count.
-* A vertical output spends a credit in the cycle it arrives. The sender side
-  of ``bn_vlink`` derives the credit from its synchronized gray count, its
-  delivered count and its owe flags, and never from the router's flit.
-  ``bn_router`` ORs it into the allocator's credit flag beside
+* A vertical output spends a credit in the cycle it reaches the router.
+  The sender side of ``bn_vlink`` decides the credit from flops only (its
+  synchronized gray count, its delivered count and the sign of its owe
+  count). The allocator takes it on a port of its own
+  (``out_credit_new_i``) and ORs it with the credit flag of
   ``bn_xbar_out``, which adds it to its count without a bypass.
 
-The vertical credit return is then the one path that crosses three units in
-a cycle. It starts at flops of the sender side of ``bn_vlink`` and passes a
-4-bit compare and a multiplexer there, both allocator levels, and the last
-gates of the receiver side. Taking it from a flop instead costs a cycle of
-the vertical credit loop (section Vertical links). The tier straps
+The vertical credit return starts at flops of the sender side of
+``bn_vlink``, passes the strap mask, both allocator levels and the
+allocator's completion of the vertical input's credit, then the isolation
+clamp, and ends in the last gates of the receiver side before its gray
+credit count. No logic outside the units lies on it but the mask and the
+clamp, so each crossing starts at a flop of the sender or ends at flops of
+the receiver. The allocator's share of the period is therefore a through
+path from ``out_credit_new_i`` to ``in_credit_o``, which the port budgets
+give to ``bn_alloc`` alone. The tier straps
 (``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit and
 ready. They change only while the tile is in reset, so the constraints time
 them as false paths. The constraints are in ``syn/README.rst``.
@@ -501,7 +519,7 @@ Cost network
 ``bn_cost`` holds the router's cost-to-go table V (64 entries of 8 bits), a
 copy of each of the six neighbors' tables, the value last sent for every
 entry and a rank table of 64 entries of 6 bits. All of them are flops,
-because the rank table is read by eight lookups at once and the copies are
+because every input port reads the whole rank table and the copies are
 written by six links at once. Each table is a ``bn_cost_array``, which
 clocks a group of eight entries only in a cycle that writes one of them. The
 rules it implements are in the Interface Specification, section Cost network.
@@ -551,9 +569,12 @@ T1 is recording.
 
 A change of the count or of the mode marks every entry dirty, so under
 steady load every entry is recomputed every 64 cycles and sent only when it
-moves by the hysteresis. Rank lookups apply the sleep and no-direction rule
-to the stored compares without a register, because the asleep input can
-change at any time and the compares can not.
+moves by the hysteresis. The rank table holds the three axis compares of
+each destination. The input port applies the no-direction rule and the
+sleep flags when it looks an entry up. ``bn_cost`` registers the sleep
+flags before it hands them on, because the router decodes them from the
+far flags and its own wake requests, so selection sees a change of them
+one cycle later.
 
 The vertical link's FIFO takes a cost-only entry whenever the link is up,
 without a credit. The FIFO is written at most once a cycle and read once a
@@ -583,10 +604,6 @@ Ports
    * - ``MESH_X``, ``MESH_Y``, ``MESH_Z``
      - parameter
      - Mesh size, used for the edge and the hop-count reset values
-   * - ``LOOKUPS``
-     - parameter
-     - Rank lookups, 8 in the router: index 0 and 1 for the two halves of
-       the Local input, index ``p`` + 1 for link input ``p``
    * - ``clk``, ``rst_n``
      - input
      - Router clock and synchronous reset
@@ -622,16 +639,15 @@ Ports
    * - ``cost_i`` (``cost_msg_t`` [``NUM_PORTS``-1:0])
      - input
      - Entry arriving from neighbor ``p`` in this cycle. Bit 0 is unused.
-   * - ``lookup_dst_i`` (``node_t`` [``LOOKUPS``-1:0])
-     - input
-     - Destinations to rank
    * - ``cost_o`` (``cost_msg_t``)
      - output
      - Entry sent to all six neighbors in this cycle, from a register
-   * - ``rank_o`` (``rank_t`` [``LOOKUPS``-1:0])
+   * - ``rank_o`` (``rank_t`` [``NUM_NODES``-1:0])
      - output
-     - Rank of each lookup, combinational from ``lookup_dst_i``,
-       ``asleep_i`` and the rank table
+     - Rank table, entry ``d`` for destination ``d``, from flops
+   * - ``asleep_o`` (``port_mask_t``)
+     - output
+     - ``asleep_i`` of the previous cycle, from flops. Bit 0 is 0.
    * - ``idle_o``
      - output
      - Nothing dirty, nothing held back, nothing to resend, the pipeline
@@ -648,8 +664,8 @@ saturate, then judge it against the value last sent. The send stage takes
 one entry a cycle from the send, resend and flush masks and reads V in the
 next cycle into the ``cost_o`` register. ``routed_i`` is added to the count
 at the end of its cycle. A rising edge of ``link_up_i`` sets the resend mask
-in the next cycle. ``rank_o`` has no register between ``lookup_dst_i`` and
-the output.
+in the next cycle. A rank written by S2 appears on ``rank_o`` in the next
+cycle, and ``asleep_o`` follows ``asleep_i`` one cycle later.
 
 Power
 -----
@@ -688,7 +704,7 @@ still reaches the gated flops.
        take it, or a sender that went down must be owed its depth again
    * - Input slot table (head, tail, output, next-hop route)
      - A flit is written or its next-hop route is stored
-   * - Lookahead registers
+   * - Lookahead registers and wake flags
      - A head arrives or its route is being computed
    * - Input storage array, per half
      - A flit is written or read, and one cycle after a read
@@ -707,6 +723,8 @@ still reaches the gated flops.
      - The arbiter grants
    * - Cost tables (V, last sent, rank, neighbor copies), per eight entries
      - One of the eight entries is written
+   * - Sleep flags of the cost unit
+     - A flag changes
    * - Vertical link data path
      - The router clock runs or the link has work
 
@@ -807,9 +825,12 @@ may still pass after it. An output clears its credit counter while its
 receiver is not
 ready. The vertical ports are the exception, because the vertical link
 keeps its own account across bond sessions: a router power-off ends the
-session as a link reset of that end would, the link's count of the
-router's credits moves to a refund count during the router reset, and the
-refund is paid back one credit a cycle once the router is out of reset.
+session as a link reset of that end would, one cycle after ``links_on_o``
+falls (the link registers its copy of the flag, ``vlink_on_o``, before its
+state machine), the link's count of the router's credits, with a credit
+still in its register toward the router, moves to a refund count during
+the router reset, and the refund is paid back one credit a cycle once the
+router is out of reset.
 The tile clocks a stopped router for one cycle after any flag change it
 must see, without touching the idle count.
 
@@ -888,10 +909,23 @@ Power controller ports
      - out
      - 1
      - Router domain reset for power-up (active low, ANDed with ``rst_n``)
+   * - ``vlink_rst_n_o``
+     - out
+     - ``VLINK_COPIES``
+     - Copies of ``router_rst_n_o``, one for each vertical link, so the
+       router's reset net drives no link logic
    * - ``iso_o``
      - out
      - 1
-     - Isolation of the router domain outputs
+     - Isolation of the router domain edges that have no copy of their own
+       (the NI and vertical link credits toward the router and the status)
+   * - ``iso_copy_o``
+     - out
+     - ``ISO_COPIES``
+     - Copies of ``iso_o``. The tile gives one to the clamps of each
+       horizontal link output port (forward and backward half apart), one to
+       each of the Up and Down outputs and one to both NI outputs, so every
+       link output leaves a flop of its own and its clamp
    * - ``sleep_o``
      - out
      - 1
@@ -899,8 +933,11 @@ Power controller ports
    * - ``links_on_o``
      - out
      - 1
-     - ``alive`` and ``ready`` on every link of the router, and the
-       vertical link sessions
+     - ``alive`` and ``ready`` on every link of the router
+   * - ``vlink_on_o``
+     - out
+     - ``VLINK_COPIES``
+     - Copies of ``links_on_o``, one for each vertical link session
    * - ``state_o``
      - out
      - 2

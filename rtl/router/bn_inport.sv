@@ -24,8 +24,8 @@ module bn_inport
     input  flit_t       [   HALVES-1:0]                            link_flit_i,
     output logic        [  NUM_VCS-1:0]                            credit_o,
     input  logic        [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_count_i,
-    output node_t       [   HALVES-1:0]                            rank_dst_o,
-    input  logic        [   HALVES-1:0][ RANK_W-1:0]               rank_i,
+    input  rank_t       [NUM_NODES-1:0]                            rank_i,
+    input  port_mask_t                                             asleep_i,
     output logic        [  NUM_VCS-1:0]                            req_valid_o,
     output logic        [  NUM_VCS-1:0]                            req_head_o,
     output logic        [  NUM_VCS-1:0]                            req_tail_o,
@@ -35,7 +35,8 @@ module bn_inport
     output logic                                                   flit_valid_o,
     output flit_t                                                  flit_o,
     output port_mask_t                                             wake_o,
-    output logic                                                   idle_o
+    output logic                                                   idle_o,
+    output logic        [  NUM_VCS-1:0]                            owed_o
 );
 
   localparam int unsigned SCORE_W = CREDIT_W + 1;
@@ -54,6 +55,14 @@ module bn_inport
 
   function automatic addr_t ptr_step(input int unsigned vc, input addr_t ptr);
     return (ptr == vc_base(vc) + addr_t'(DEPTH - 1)) ? vc_base(vc) : ptr + addr_t'(1);
+  endfunction
+
+  function automatic coord_t axis_coord(input node_t node, input int unsigned axis);
+    case (axis)
+      0:       return node.x;
+      1:       return node.y;
+      default: return node.z;
+    endcase
   endfunction
 
   // Per-VC pointers and occupancy
@@ -115,7 +124,6 @@ module bn_inport
     assign lt_addr[h]    = wr_ptr_q[link_vc_i[h]];
     assign lt_head[h]    = link_write[h] && link_flit_i[h].head;
     assign rsp_kind      = link_vc_i[h][1];
-    assign rank_dst_o[h] = lt_hdr[h].dst;
 
     // Free credits of the packet's kind per output
     always_comb begin
@@ -156,14 +164,36 @@ module bn_inport
       end
     end
 
-    // Cost selection: keep the admissible axes that no other admissible axis beats
+    // Look up the rank of the destination
+    // An axis with no minimal direction, or whose neighbor sleeps, loses to any real cost.
+    rank_t       stored;
+    logic  [2:0] live;
     rank_t       rank;
-    logic  [2:0] beaten;
-    logic  [2:0] unbeaten;
-    logic        pick_unbeaten;
-    port_e       cost_choice;
 
-    assign rank = rank_t'(rank_i[h]);
+    assign stored = rank_i[lt_hdr[h].dst];
+
+    always_comb begin
+      for (int a = 0; a < 3; a++) begin
+        if (axis_coord(lt_hdr[h].dst, a) > axis_coord(node_i, a)) begin
+          live[a] = !asleep_i[2*a+1];
+        end else if (axis_coord(lt_hdr[h].dst, a) < axis_coord(node_i, a)) begin
+          live[a] = !asleep_i[2*a+2];
+        end else begin
+          live[a] = 1'b0;
+        end
+      end
+    end
+
+    assign rank.xy = (live[0] && live[1]) ? stored.xy : {live[1] && !live[0], live[0] && !live[1]};
+    assign rank.xz = (live[0] && live[2]) ? stored.xz : {live[2] && !live[0], live[0] && !live[2]};
+    assign rank.yz = (live[1] && live[2]) ? stored.yz : {live[2] && !live[1], live[1] && !live[2]};
+
+    // Cost selection: keep the admissible axes that no other admissible axis beats
+    logic [2:0] beaten;
+    logic [2:0] unbeaten;
+    logic       pick_unbeaten;
+    port_e      cost_choice;
+
     assign beaten[0] = (cand_valid[1] && (rank.xy == 2'b10)) || (cand_valid[2] && (rank.xz == 2'b10));
     assign beaten[1] = (cand_valid[0] && (rank.xy == 2'b01)) || (cand_valid[2] && (rank.yz == 2'b10));
     assign beaten[2] = (cand_valid[0] && (rank.xz == 2'b01)) || (cand_valid[1] && (rank.yz == 2'b01));
@@ -203,6 +233,7 @@ module bn_inport
   addr_t [HALVES-1:0] la_addr_q;
   node_t [HALVES-1:0] la_dst_q;
   port_e [HALVES-1:0] la_out_q;
+  port_mask_t wake_q;
 
   // LT: slot fields, clocked only when a flit or its route fields are written
   logic slot_clk;
@@ -237,11 +268,23 @@ module bn_inport
       .gclk   (la_clk)
   );
 
+  // Decode the wake toward each chosen output at LT, so the wake leaves a flop
+  port_mask_t wake_next;
+
+  always_comb begin
+    wake_next = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      if (lt_head[h]) wake_next[lt_choice[h]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge la_clk) begin
     if (!rst_n) begin
       la_valid_q <= '0;
+      wake_q     <= '0;
     end else begin
       la_valid_q <= lt_head;
+      wake_q     <= wake_next;
     end
   end
 
@@ -277,12 +320,7 @@ module bn_inport
   end
 
   // Wake toward the chosen next hop
-  always_comb begin
-    wake_o = '0;
-    for (int h = 0; h < HALVES; h++) begin
-      if (la_valid_q[h]) wake_o[la_out_q[h]] = 1'b1;
-    end
-  end
+  assign wake_o = wake_q;
 
   // Per-VC pointers and counts
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -539,11 +577,14 @@ module bn_inport
   logic unused_credit_link;
   assign unused_credit_link = ^credit_link;
 
-  // Port idle
+  // Port idle apart from owed credits
+  // The router masks the owed flags of a VC whose sender is down, because those slots wait for
+  // it to come back, so restart_i does not pass through to idle_o.
   always_comb begin
     idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0);
     for (int v = 0; v < NUM_VCS; v++) begin
-      idle_o = idle_o && (count_q[v] == '0) && ((owed_q[v] == '0) || (CREDIT_REG && restart_i[v]));
+      idle_o    = idle_o && (count_q[v] == '0);
+      owed_o[v] = owed_q[v] != '0;
     end
   end
 

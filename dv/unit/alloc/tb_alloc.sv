@@ -47,13 +47,16 @@ module tb_alloc;
       .req_out_i       (req_out),
       .out_free_i      (out_free),
       .out_credit_i    (out_credit),
+      .out_credit_new_i('0),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),
       .out_grant_in_o  (out_grant_in),
       .out_grant_vc_o  (out_grant_vc),
       .out_grant_tail_o(out_grant_tail),
-      .out_alloc_o     (out_alloc)
+      .out_alloc_o     (out_alloc),
+      .in_owed_i       ('0),
+      .in_credit_o     ()
   );
 
   initial begin

@@ -1289,6 +1289,13 @@ with ``TEST PASSED`` and no scoreboard fault, and every failure of the
 assertion falls on that edge of one of the resets. Every ``por_n`` run
 passes.
 
+On the 4x4x4 mesh, ``latency_modes``, ``reset_skew_poweron_por_rst``,
+``reset_skew_poweron_tier`` and ``reset_skew_por_tier_busy`` of
+``tests.txt`` and ``latency_modes_half``, ``write_behind_mesh`` and
+``commit_neighbor_gate`` of ``tests_full.txt`` pass on the present RTL (a
+build of 369 s, 4.6 GB at most). The other 4x4x4 lines, including every
+``rst_n`` run in mid-traffic, were not run on it.
+
 ``make test-full`` adds three soak runs at 4x4x4 (``random_soak``,
 ``random_soak_errors`` and ``full_reset_soak``) with quotas four to ten
 times longer.
@@ -1357,45 +1364,62 @@ tier clocks drifting (``latency_modes_drift``).
      - 2 to 3
      - 28
 
-.. list-table:: Zero-load latency at 4x4x4 (``make test``, mesh ``latency_modes``)
+.. list-table:: Zero-load latency at 4x4x4 (``make test``, mesh ``latency_modes``; ``make test-full``, mesh ``latency_modes_half``)
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 28 14 14 16 12 16
 
    * - Mode
      - Hop in x
      - Hop in y
-     - Hop in z
+     - Hop in z, per hop and longest
      - NI
+     - Far corner (node 63)
    * - Requirement
      - 3 or fewer
      - 3 or fewer
      - 6 or fewer
      - 4 or fewer
+     - 47 or fewer
    * - Balanced, cost selection
      - 3
      - 3
-     - 5
+     - 5 and 5
      - 2 to 3
+     - 41
    * - Balanced, buffer-level selection
      - 3
      - 3
-     - 5
+     - 5 and 5
      - 2 to 3
+     - 41
    * - Conventional, cost selection
      - 3
      - 3
-     - 5
+     - 5 and 5
      - 2 to 3
+     - 41
    * - Conventional, buffer-level selection
      - 3
      - 3
-     - 5
+     - 5 and 5
      - 2 to 3
+     - 41
    * - XYZ
      - 3
      - 3
-     - 5
+     - 5 and 5
      - 2 to 3
+     - 41
+   * - Every mode, every bond at half a cycle
+     - 3
+     - 3
+     - 5 and 5
+     - 2 to 3
+     - 40
+
+Every figure in both tables was measured on the present RTL. The longest
+single hop equals the figure per hop in every axis and mode except under
+drift at 2x2x4, where one vertical hop took 6 cycles.
 
 Sustained load and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

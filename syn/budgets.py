@@ -14,6 +14,13 @@ WIRE = 100.0
 TILE_DELAY = 750.0
 SPREAD = 25.0
 
+# Earliest settle time of an output that only the unit's own registers drive
+# It holds the 50 ps uncertainty, a slow-corner clock-to-output of about 100 ps and 50 ps to drive
+# the pin. Where a path is too long for the period, sharing its slack would leave such an output
+# less than its flop can give, so the receiving side takes the rest. budgets.tcl sorts the outputs
+# that settle before 500 ps by their launch.
+REGISTER_SETTLE = 200.0
+
 # Vertical and Local input ports of the router (bn_pkg PORT_UP, PORT_DOWN, PORT_LOCAL)
 PORT_LOCAL = 0
 VERTICAL_PORTS = (5, 6)
@@ -35,9 +42,11 @@ STATIC_REASON = "static strap, set only while por_n is asserted, so a false path
 
 # Ports that face another tile or tier, as the settle time after the clock of an output and the
 # input delay of an input
-# An output here is driven from a flop. The forward half of the bond is slower, because the far
-# read pointer selects its crossing FIFO entry in the same cycle.
-LINK_SETTLE = 250.0
+# An output here is driven from a flop in a unit, and LINK_SETTLE holds that flop's REGISTER_SETTLE,
+# the wire allowance to the tile edge and 100 ps for an isolation clamp and the gate before it. The
+# forward half of the bond is slower, because the far read pointer selects its crossing FIFO entry
+# in the same cycle.
+LINK_SETTLE = REGISTER_SETTLE + WIRE + 100.0
 LINK_INPUT = LINK_SETTLE + WIRE
 BOND_SETTLE = 900.0
 BOND_INPUT = BOND_SETTLE + WIRE
@@ -68,24 +77,81 @@ def link_budget(port):
 
 def check_links(rows):
     """Check that the budgets of every link between tiles or tiers fit in the period."""
-    delay = {(row[0], row[1]): float(row[3]) for row in rows if row[1] != "*" and row[3] != "static"}
-    failures, checked = [], 0
+    delay, failures, checked = {}, [], 0
+    for row in rows:
+        if row[1] != "*":
+            delay[(row[0], row[1])] = row[3]
+
+    # Read a port's maximum delay, failing the link where it has no usable one
+    def budget(top, port):
+        value = delay.get((top, port))
+        try:
+            number = float(value)
+        except (TypeError, ValueError):
+            failures.append(f"{top} {port} has no maximum delay in the table ({value})")
+            return None
+        if not 0 <= number <= PERIOD:
+            failures.append(f"{top} {port} has a maximum delay of {number:.0f} ps, outside the period")
+            return None
+        return number
+
     for top, pairs in LINKS.items():
         for sender, receiver in pairs:
-            total = (PERIOD - delay[(top, sender)]) + WIRE + PERIOD - delay[(top, receiver)]
             checked += 1
+            out_delay, in_delay = budget(top, sender), budget(top, receiver)
+            if out_delay is None or in_delay is None:
+                continue
+            total = (PERIOD - out_delay) + WIRE + PERIOD - in_delay
             if total > PERIOD:
                 failures.append(f"{top} {sender} to {receiver}, {total:.0f} ps")
         for pointer, entry in READS[top]:
+            checked += 1
             far_pointer = next(sender for sender, receiver in pairs if receiver == pointer)
             far_entry = next(receiver for sender, receiver in pairs if sender == entry)
-            select = PERIOD - delay[(top, pointer)] - delay[(top, entry)]
-            total = (PERIOD - delay[(top, far_pointer)]) + WIRE + select + WIRE + PERIOD - delay[(top, far_entry)]
-            checked += 1
+            values = [budget(top, port) for port in (pointer, entry, far_pointer, far_entry)]
+            if None in values:
+                continue
+            pointer_delay, entry_delay, far_pointer_delay, far_entry_delay = values
+            select = PERIOD - pointer_delay - entry_delay
+            total = (PERIOD - far_pointer_delay) + WIRE + select + WIRE + PERIOD - far_entry_delay
             if select <= 0 or total > PERIOD:
                 failures.append(f"{top} read of {entry} by {far_pointer}, {select:.0f} ps to select, "
                                 f"{total:.0f} ps round trip")
     return checked, failures
+
+
+def top_rows(fastest):
+    """Rows of the tops timed whole, with the minimum delays from the fastest register."""
+    rows = []
+
+    # Whole tops keep their own budgets at every port, and their straps are false paths
+    # Ports that face another tile or tier get the link split, and their inputs keep the fastest
+    # register's clock-to-output as the minimum, since flops of the same cells drive them
+    for top in TOPS:
+        for strap in STRAPS.get(top, ()):
+            rows.append((top, strap, "input", "static", "static", STATIC_REASON))
+        for sender, receiver in LINKS.get(top, ()):
+            rows.append((top, sender, "output", f"{link_budget(sender):.0f}", f"{UNCERTAINTY - fastest:.0f}",
+                         f"settles {PERIOD - link_budget(sender):.0f} ps after the clock for {receiver} "
+                         f"of the next {top.removeprefix('bn_')}, minimum from the fastest register "
+                         f"clock-to-output"))
+            rows.append((top, receiver, "input", f"{link_budget(receiver):.0f}", f"{fastest:.0f}",
+                         f"from {sender} of the next {top.removeprefix('bn_')} after the wire allowance, "
+                         f"minimum from the fastest register clock-to-output"))
+        rows.append((top, "*", "input", f"{TILE_DELAY:.0f}", f"{fastest:.0f}",
+                     f"{top}'s own port budget, minimum from the fastest register clock-to-output"))
+        rows.append((top, "*", "output", f"{TILE_DELAY:.0f}", f"{UNCERTAINTY - fastest:.0f}",
+                     f"{top}'s own port budget, minimum from the fastest register clock-to-output"))
+    return rows
+
+
+def write_table(path, rows):
+    """Write a budget table that bn_tile.sdc reads."""
+    with open(path, "w") as table:
+        table.write("# Port budgets of the tile units in ps, written by syn/budgets.py during make synth\n")
+        table.write("# unit\tport\tdirection\tmax\tmin\treason\n")
+        for row in rows:
+            table.write("\t".join(row) + "\n")
 
 
 def unit_of(path, module):
@@ -134,24 +200,26 @@ def owner(pin, instances, top):
 
 def read_pins(path, kept_module):
     """Read the top name, unit, pin and hold lines that budgets.tcl writes."""
-    top, pins, holds, vias = "", [], [], []
+    top, pins, holds, vias, exits = "", [], [], [], []
     for line in Path(path).read_text().splitlines():
         field = line.split()
         if field[:1] == ["top"] and len(field) == 2:
             top = field[1]
         elif field[:1] == ["unit"] and len(field) == 3:
             kept_module[field[1]] = field[2]
-        elif field[:1] == ["pin"] and len(field) == 11:
+        elif field[:1] == ["pin"] and len(field) == 12:
             pins.append(field[1:])
         elif field[:1] == ["hold"] and len(field) == 6:
             holds.append(field[1:])
         elif field[:1] == ["via"] and len(field) == 4:
             vias.append(field[1:])
+        elif field[:1] == ["exit"] and len(field) == 5:
+            exits.append(field[1:])
         else:
             sys.exit(f"ERROR: unparsed line in {path}: {line}")
     if not top:
         sys.exit(f"ERROR: no top named in {path}")
-    return top, pins, holds, vias
+    return top, pins, holds, vias, exits
 
 
 def instance_of(pin):
@@ -159,16 +227,41 @@ def instance_of(pin):
     return pin.rsplit("/", 1)[0]
 
 
+def check_ports(rtlil, tops, root):
+    """Check that every port of the unit modules in a front-end RTLIL file is a port of its layout top."""
+    module, path, missing, found = None, None, [], 0
+    for line in Path(rtlil).read_text().splitlines():
+        if line.startswith("module ") or line == "end":
+            match = re.match(r"^module \\(bn_[a-z_]+)\$(\S+)$", line)
+            module, path = (match.group(1), match.group(2)) if match else (None, None)
+            module = module if module and unit_of(path, module) in tops else None
+            continue
+        match = re.match(r"^  wire .*\b(?:input|output) \d+ \\(\S+)$", line)
+        if module and match and match.group(1) != "clk":
+            unit = unit_of(path, module)
+            port = layout_name(module, match.group(1))
+            found += 1
+            if port not in layout_ports(root, tops[unit]):
+                missing.append(f"{unit} pin {port} ({path}) is not a port of {tops[unit]}")
+    if not found:
+        sys.exit(f"ERROR: no unit module ports in {rtlil}")
+    for line in missing:
+        print(f"budgets {line}")
+    if missing:
+        sys.exit(f"ERROR: {len(missing)} unit pins have no port on their layout top")
+    print(f"budgets {found} unit module ports in {rtlil} found on their layout tops")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("output", help="budget table to write")
-    parser.add_argument("timing", nargs="+", help="setup and hold files of budgets.tcl, in pairs per top")
+    parser.add_argument("output", nargs="?", help="budget table to write")
+    parser.add_argument("timing", nargs="*", help="setup and hold files of budgets.tcl, in pairs per top")
     parser.add_argument("--report", help="per-group detail to write")
     parser.add_argument("--kept", help="folder for the table with the port names of the kept unit modules")
+    parser.add_argument("--tops", help="write only the rows of the tops timed whole, and check their links")
+    parser.add_argument("--ports", help="check the unit module ports of a front-end RTLIL file against the layout tops")
     args = parser.parse_args()
     root = Path(__file__).resolve().parent.parent
-    if len(args.timing) % 2:
-        sys.exit("ERROR: give a setup and a hold file for each top")
 
     # Layout tops from units.txt
     tops = {}
@@ -177,6 +270,27 @@ def main():
             unit, top = line.split()[:2]
             tops[unit] = top
 
+    # Check the unit ports ahead of synthesis
+    if args.ports:
+        check_ports(args.ports, tops, root)
+        return
+
+    # Write the rows of the tops alone for the timing before the budgets
+    # Only their maximum delays are read there, so the minimum delays are left at 0.
+    if args.tops:
+        rows = top_rows(0.0)
+        links_checked, link_failures = check_links(rows)
+        write_table(args.tops, rows)
+        print(f"budgets {links_checked} links between tiles and tiers checked, {len(link_failures)} over the period")
+        for failure in link_failures:
+            print(f"budgets over the period: {failure}")
+        if link_failures or not links_checked:
+            sys.exit(f"ERROR: {len(link_failures)} links between tiles and tiers sum past the period")
+        return
+
+    if not args.output or not args.timing or len(args.timing) % 2:
+        sys.exit("ERROR: give the table to write and a setup and a hold file for each top")
+
     bits = defaultdict(list)
     clock_to_output = defaultdict(list)
     kept_names = {}
@@ -184,17 +298,18 @@ def main():
     kept_module = {}
     nets = []
     pin_key = {}
+    floored = set()
     for setup_file, hold_file in zip(args.timing[0::2], args.timing[1::2]):
-        top, pins, _, vias = read_pins(setup_file, kept_module)
-        hold_top, _, holds, _ = read_pins(hold_file, kept_module)
+        top, pins, _, vias, exits = read_pins(setup_file, kept_module)
+        hold_top, _, holds, _, _ = read_pins(hold_file, kept_module)
         if not pins or not holds or hold_top != top:
             sys.exit(f"ERROR: no pin timing of {top} in {setup_file} and {hold_file}")
         modules = {pin[0]: pin[1] for pin in pins}
         instances = sorted(modules)
-        nets.append((pins, vias))
+        nets.append((top, pins, vias, exits))
 
         # Collect the time of every pin bit with its charged arrival and required time
-        for path, module, name, direction, arrival, required, source, near, far, time in pins:
+        for path, module, name, direction, arrival, required, source, near, far, time, launch in pins:
             unit = unit_of(path, module)
             if unit not in tops:
                 sys.exit(f"ERROR: {path} ({module}) is not a unit in units.txt")
@@ -212,7 +327,14 @@ def main():
                 continue
             other = owner(near if direction == "input" else far, instances, top)
             other = unit_of(other, modules[other]) if other in modules else other
-            bits[key].append((other, float(time), f"{path}/{name}", float(arrival), float(required)))
+            value = float(time)
+            if direction == "output" and value < REGISTER_SETTLE:
+                if launch not in ("register", "logic"):
+                    sys.exit(f"ERROR: {path}/{name} settles at {value} ps with no launch in {setup_file}")
+                if launch == "register":
+                    floored.add(f"{path}/{name}")
+                    value = REGISTER_SETTLE
+            bits[key].append((other, value, f"{path}/{name}", float(arrival), float(required)))
 
         # Register clock-to-output at the fast corner, per port over every instance
         for path, module, name, value, source in holds:
@@ -313,28 +435,53 @@ def main():
 
     # Collect the crossings between units, straight over a net or through the logic between them
     # (isolation clamps and strap masks), as the exit pin, the entry pin and the logic delay
-    crossings = []
-    for pins, vias in nets:
+    # Collect the unit outputs that reach an output port of the top, as the exit pin, the port, its
+    # settle time and the logic delay (none when wired straight)
+    crossings, port_exits = [], []
+    for top, pins, vias, exits in nets:
         drivers = defaultdict(list)
         instances = {pin[0] for pin in pins}
         outer = {instance for instance in instances
                  if not any(instance.startswith(other + "/") for other in instances)}
-        for path, module, name, direction, *_, near, far, time in pins:
+        for path, module, name, direction, *_, near, far, time, launch in pins:
             if direction == "output" and path in outer:
                 drivers[near].append(f"{path}/{name}")
-        for path, module, name, direction, *_, near, far, time in pins:
+        for path, module, name, direction, *_, near, far, time, launch in pins:
             if direction == "input" and path in outer:
                 crossings += [(exit_pin, f"{path}/{name}", None) for exit_pin in drivers[near]
                               if instance_of(exit_pin) != path]
         for start, entry, delay in vias:
             if instance_of(entry) in outer:
                 crossings += [(exit_pin, entry, float(delay)) for exit_pin in drivers[start]]
+        for start, port, kind, delay in exits:
+            base = re.sub(r"\[\d+\]$", "", port)
+            senders = dict(LINKS.get(top, ()))
+            settle = PERIOD - (link_budget(base) if base in senders else TILE_DELAY)
+            logic = None if kind == "straight" else float(delay)
+            port_exits += [(exit_pin, f"{top} {port}", settle, logic) for exit_pin in drivers[start]]
+        if not exits:
+            sys.exit(f"ERROR: no unit output of {top} reaches a port of the top")
+
+    # Let the receiver take the rest where an output held at REGISTER_SETTLE no longer fits a
+    # straight crossing, since sharing the slack would have made room for the sender alone
+    held = {group_of[pin_key[pin]] for pin in floored}
+    yielded = defaultdict(int)
+    for exit_pin, entry, logic in crossings:
+        sender, receiver = group_of[pin_key[exit_pin]], group_of[pin_key[entry]]
+        if logic is not None or sender not in held or exit_pin not in group_value or entry not in group_value:
+            continue
+        excess = (PERIOD - delays[sender]) + WIRE + (PERIOD - delays[receiver]) - PERIOD
+        if excess > 0:
+            yielded[receiver] = max(yielded[receiver], math.ceil(excess))
+    for number, value in yielded.items():
+        delays[number] += value
 
     # Fit every crossing through logic: where the sender's settle time, the logic, two wire
     # allowances and the receiver's time sum past the period, both units give up the excess in
     # proportion to their time, as the slack is shared along a path
     # Sharing along the path shrinks the logic and the allowances with the units on a path that is
-    # too long for the period, and these cannot shrink.
+    # too long for the period, and these cannot shrink. An output held at REGISTER_SETTLE gives up
+    # nothing, and its receiver takes the whole excess.
     tightened, fitted = defaultdict(int), []
     for exit_pin, entry, logic in crossings:
         sender, receiver = group_of[pin_key[exit_pin]], group_of[pin_key[entry]]
@@ -344,8 +491,10 @@ def main():
         excess = settle + 2 * WIRE + logic + receive - PERIOD
         if excess > 0 and settle > 0 and receive > 0:
             fitted.append((exit_pin, entry, excess))
-            tightened[sender] = max(tightened[sender], math.ceil(excess * settle / (settle + receive)))
-            tightened[receiver] = max(tightened[receiver], math.ceil(excess * receive / (settle + receive)))
+            share = 0.0 if sender in held else settle / (settle + receive)
+            if share > 0:
+                tightened[sender] = max(tightened[sender], math.ceil(excess * share))
+            tightened[receiver] = max(tightened[receiver], math.ceil(excess * (1 - share)))
     for number, value in tightened.items():
         delays[number] += value
 
@@ -364,7 +513,26 @@ def main():
         settle, receive = PERIOD - delays[sender], PERIOD - delays[receiver]
         total = settle + WIRE + (0.0 if logic is None else logic + WIRE) + receive
         if total > PERIOD or settle < 0 or receive < 0:
-            over_period.append((exit_pin, entry, kind, total))
+            over_period.append(f"{exit_pin} to {entry} {kind}, {total:.1f} ps")
+
+    # Check every unit output that reaches an output port of the top: its settle time, and through
+    # logic the wire allowance and the logic, must fit in the port's settle time
+    # The port's budget is fixed, so an output that does not fit lies on a path too long for the
+    # period. It is listed like the groups under their synthesized delay, and it does not stop the
+    # run.
+    past_port = []
+    for exit_pin, port, port_settle, logic in port_exits:
+        if exit_pin not in group_value:
+            untimed += 1
+            continue
+        kind = "straight to a port" if logic is None else "through logic to a port"
+        checked[kind] += 1
+        settle = PERIOD - delays[group_of[pin_key[exit_pin]]]
+        total = settle + (0.0 if logic is None else WIRE + logic)
+        if total > port_settle:
+            past_port.append((total - port_settle, f"{exit_pin} to {port} {kind}, settles at {total:.1f} ps "
+                              f"against the port's {port_settle:.0f} ps"))
+    past_port.sort(reverse=True)
 
     rows, detail, over = [], [], 0
     for number, (unit, port, name, direction, sources, records, indices) in enumerate(groups):
@@ -379,7 +547,7 @@ def main():
         cq = min(clock_to_output.get((unit, port), [fastest]))
         margin = margins.get(number)
         if margin is not None:
-            margin -= tightened.get(number, 0)
+            margin -= tightened.get(number, 0) + yielded.get(number, 0)
         side = "from" if direction == "input" else "to"
         delay_max = delays[number]
         if records:
@@ -388,6 +556,10 @@ def main():
                 reason = f"{side} {names} at the top's own budget"
             else:
                 reason = f"worst paths {side} {names}, slack shared by delay"
+            if number in held:
+                reason += f", held at {REGISTER_SETTLE:.0f} ps after the clock because only registers drive it"
+            if yielded.get(number):
+                reason += f", {yielded[number]} ps less to fit an output held at {REGISTER_SETTLE:.0f} ps"
             if tightened.get(number):
                 reason += f", {tightened[number]} ps less to fit a crossing through logic"
             if margin is not None and margin < 0:
@@ -406,30 +578,8 @@ def main():
                       f"min {delay_min:6.1f} margin {'-' if margin is None else f'{margin:.1f}':>8} "
                       f"{' '.join(sources) or '-'}")
 
-    # Whole tops keep their own budgets at every port, and their straps are false paths
-    # Ports that face another tile or tier get the link split, and their inputs keep the fastest
-    # register's clock-to-output as the minimum, since flops of the same cells drive them
-    for top in TOPS:
-        for strap in STRAPS.get(top, ()):
-            rows.append((top, strap, "input", "static", "static", STATIC_REASON))
-        for sender, receiver in LINKS.get(top, ()):
-            rows.append((top, sender, "output", f"{link_budget(sender):.0f}", f"{UNCERTAINTY - fastest:.0f}",
-                         f"settles {PERIOD - link_budget(sender):.0f} ps after the clock for {receiver} "
-                         f"of the next {top.removeprefix('bn_')}, minimum from the fastest register "
-                         f"clock-to-output"))
-            rows.append((top, receiver, "input", f"{link_budget(receiver):.0f}", f"{fastest:.0f}",
-                         f"from {sender} of the next {top.removeprefix('bn_')} after the wire allowance, "
-                         f"minimum from the fastest register clock-to-output"))
-        rows.append((top, "*", "input", f"{TILE_DELAY:.0f}", f"{fastest:.0f}",
-                     f"{top}'s own port budget, minimum from the fastest register clock-to-output"))
-        rows.append((top, "*", "output", f"{TILE_DELAY:.0f}", f"{UNCERTAINTY - fastest:.0f}",
-                     f"{top}'s own port budget, minimum from the fastest register clock-to-output"))
-
-    with open(args.output, "w") as table:
-        table.write("# Port budgets of the tile units in ps, written by syn/budgets.py during make synth\n")
-        table.write("# unit\tport\tdirection\tmax\tmin\treason\n")
-        for row in rows:
-            table.write("\t".join(row) + "\n")
+    rows += top_rows(fastest)
+    write_table(args.output, rows)
     # Write the table again with the port names of the kept modules, and the unit of each module
     if args.kept:
         kept = Path(args.kept)
@@ -444,8 +594,10 @@ def main():
     links_checked, link_failures = check_links(rows)
     for exit_pin, entry, excess in fitted:
         detail.append(f"fitted through logic: {exit_pin} to {entry}, {excess:.1f} ps over before")
-    for exit_pin, entry, kind, total in over_period:
-        detail.append(f"over the period: {exit_pin} to {entry} {kind}, {total:.1f} ps")
+    for failure in over_period:
+        detail.append(f"over the period: {failure}")
+    for _, line in past_port:
+        detail.append(f"past the port: {line}")
     for failure in link_failures:
         detail.append(f"over the period: {failure}")
     if args.report:
@@ -457,12 +609,20 @@ def main():
           f"through logic checked ({untimed} with an untimed pin), {len(fitted)} through logic fitted "
           f"by tightening {len(tightened)} groups, "
           f"{len(over_period)} over the period")
+    print(f"budgets {len(held)} output groups held at {REGISTER_SETTLE:.0f} ps, {len(yielded)} receiving groups "
+          f"gave up time for them")
+    print(f"budgets {checked['straight to a port']} unit outputs straight and "
+          f"{checked['through logic to a port']} through logic to an output port of the tile or tier checked, "
+          f"{len(past_port)} past the port's settle time")
+    for _, line in past_port[:10]:
+        print(f"budgets past the port: {line}")
     print(f"budgets {links_checked} links between tiles and tiers checked, {len(link_failures)} over the period")
-    for exit_pin, entry, kind, total in over_period[:20]:
-        print(f"budgets over the period: {exit_pin} to {entry} {kind}, {total:.1f} ps")
+    for failure in over_period[:20]:
+        print(f"budgets over the period: {failure}")
     for failure in link_failures:
         print(f"budgets over the period: {failure}")
-    if not checked["straight"] or not checked["through logic"] or not links_checked:
+    if not all(checked[kind] for kind in ("straight", "through logic", "straight to a port",
+                                          "through logic to a port")) or not links_checked:
         sys.exit("ERROR: a kind of crossing was not found, so it was not checked")
     if over_period or link_failures:
         sys.exit(f"ERROR: {len(over_period) + len(link_failures)} crossings sum past the period")

@@ -153,12 +153,39 @@ proc pin_owners {name} {
   return $owners
 }
 
+# Tell whether only registers of the unit drive a pin, straps aside
+proc pin_is_launched {pin path} {
+  global register_cells static_names
+  set starts [get_fanin -to $pin -flat -startpoints_only]
+  if {[llength $starts] == 0} {
+    return 0
+  }
+  set registers 0
+  foreach start $starts {
+    if {[get_property $start is_port]} {
+      if {[dict exists $static_names [get_full_name $start]]} {
+        continue
+      }
+      return 0
+    }
+    set cell [get_full_name [lindex [get_cells -of_objects $start] 0]]
+    if {![dict exists $register_cells $cell]
+        || ![string equal -length [string length $path/] $path/ $cell]} {
+      return 0
+    }
+    incr registers
+  }
+  return [expr {$registers > 0}]
+}
+
 # Find the unit instances
 set kind $::env(KIND)
 set period $clk_period
 set uncertainty 50.0
 set wire 100.0
 set top_budget 750.0
+# Outputs that settle before this time are sorted by what launches them (budgets.py REGISTER_SETTLE)
+set launch_check 500.0
 set instance_names [dict create]
 foreach unit $units {
   lassign $unit path module ref
@@ -284,8 +311,9 @@ proc share {arrival slack} {
 }
 
 # Write one line per unit pin bit: instance, module, pin, direction, arrival and required time at
-# the limiting load with the charges, whether a port drives it, its driver, the limiting load and
-# the time that the budget takes from it (input delay of an input, settle time of an output)
+# the limiting load with the charges, whether a port drives it, its driver, the limiting load, the
+# time that the budget takes from it (input delay of an input, settle time of an output) and, for
+# an early output, whether only the unit's registers launch it
 # For an output, the arrival and required time are those at the load less the wire allowance.
 set register_cells [dict create]
 foreach cell [all_registers -cells] {
@@ -317,7 +345,7 @@ foreach unit $units {
     set direction [get_property $pin direction]
     set net [get_nets -quiet -of_objects $pin]
     if {$net eq ""} {
-      puts $out "pin $path $module $name $direction - - unconnected - - -"
+      puts $out "pin $path $module $name $direction - - unconnected - - - -"
       continue
     }
     set drivers [sta::net_driver_pins $net]
@@ -401,10 +429,14 @@ foreach unit $units {
     if {$driver_arrival eq "" && [pin_is_static $pin]} {
       set source "static"
     }
-    puts $out [format "pin %s %s %s %s %s %s %s %s %s %s" $path $module $name $direction \
+    set launch "-"
+    if {$direction eq "output" && $time ne "" && $time < $launch_check} {
+      set launch [expr {[pin_is_launched $pin $path] ? "register" : "logic"}]
+    }
+    puts $out [format "pin %s %s %s %s %s %s %s %s %s %s %s" $path $module $name $direction \
       [expr {$arrival eq "" ? "-" : [format %.1f $arrival]}] \
       [expr {$required eq "" ? "-" : [format %.1f $required]}] $source $near $far \
-      [expr {$time eq "" ? "-" : [format %.1f $time]}]]
+      [expr {$time eq "" ? "-" : [format %.1f $time]}] $launch]
   }
   if {$kind eq "min"} {
     dict for {port pins} $ports {
@@ -416,6 +448,35 @@ foreach unit $units {
 foreach line $crossings {
   puts $out $line
 }
+
+# List the unit outputs behind every output port of the top, wired straight or through logic
+# A port's net carries the port's name in these netlists.
+set exits 0
+set unwired 0
+if {$kind eq "max"} {
+  foreach port [all_outputs] {
+    set net [get_nets -quiet [get_full_name $port]]
+    if {$net eq ""} {
+      incr unwired
+      continue
+    }
+    foreach driver [sta::net_driver_pins $net] {
+      if {[get_property $driver is_port]} {
+        continue
+      }
+      set name [get_full_name $driver]
+      if {[llength [pin_owners $name]]} {
+        puts $out [format "exit %s %s straight 0.0" $name [get_full_name $port]]
+        incr exits
+      } elseif {[pin_label $driver] ne "tile"} {
+        dict for {start delay} [logic_sources $driver] {
+          puts $out [format "exit %s %s through %.1f" $start [get_full_name $port] $delay]
+          incr exits
+        }
+      }
+    }
+  }
+}
 close $out
-puts "crossings through logic [llength $crossings]"
+puts "crossings through logic [llength $crossings], unit outputs to ports $exits, output ports without a net $unwired"
 puts BN_BUDGETS_DONE

@@ -13,6 +13,15 @@ if [ ! -f "$flow/Makefile" ]; then
   exit 1
 fi
 
+# Write and check the link split of the tile and tier ports
+# The timing before the budgets reads this table, so a change of the split takes effect in the
+# same run rather than from the committed syn/budgets.tsv.
+tops_table=$work/tops.tsv
+if ! "$root/syn/budgets.py" --tops "$tops_table"; then
+  echo "budgets FAILED: link split"
+  exit 1
+fi
+
 # Run the flow's synthesis step on one top in its own folder, up to the given goal
 run_flow() {
   local name=$1 top=$2 goal=$3 dir=$work/$1
@@ -48,7 +57,7 @@ pin_timing() {
   shift 5
   echo "sta    $top unit pins, $kind at $corner (log $out.log)"
   env "$@" FLOW_HOME="$flow" TOP="$top" DESIGN_NICKNAME="$top" NETLIST="$netlist" KIND="$kind" \
-    CORNER="$corner" SDC="$root/syn/bn_tile.sdc" OUT="$out" \
+    CORNER="$corner" SDC="$root/syn/bn_tile.sdc" BN_BUDGETS="$tops_table" OUT="$out" \
     sta -no_init -exit "$root/syn/budgets.tcl" >"$out.log" 2>&1
   if ! grep -q "^BN_BUDGETS_DONE" "$out.log"; then
     tail -20 "$out.log"
@@ -73,6 +82,10 @@ tile_dir=$work/bn_tile
 units_dir=$work/bn_tile_units
 tile_rtlil=$tile_dir/results/asap7/bn_tile/base/1_1_yosys_canonicalize.rtlil
 run_flow bn_tile bn_tile "$tile_rtlil"
+if ! "$root/syn/budgets.py" --ports "$tile_rtlil"; then
+  echo "budgets FAILED: layout tops"
+  exit 1
+fi
 tile_units=$(unit_modules "$tile_rtlil" "bn_pwr|bn_route|bn_alloc|bn_vlink|bn_cost|bn_xbar_out|bn_inport|bn_ni_tgt|bn_ni_init")
 echo "synth  keeping $(echo "$tile_units" | wc -w) unit instances in bn_tile_units"
 run_flow bn_tile bn_tile synth &
@@ -85,7 +98,7 @@ wait $units_job || exit 1
 # Time the flat tile and write its timing model for the tier
 echo "sta    bn_tile at the slow corner (log $tile_dir/sta.log)"
 FLOW_HOME=$flow TOP=bn_tile NETLIST=$tile_dir/results/asap7/bn_tile/base/1_2_yosys.v \
-  SDC=$root/syn/bn_tile.sdc PATHS=$tile_dir/paths.txt MODEL=$tile_dir/bn_tile_model.lib \
+  SDC=$root/syn/bn_tile.sdc BN_BUDGETS=$tops_table PATHS=$tile_dir/paths.txt MODEL=$tile_dir/bn_tile_model.lib \
   sta -no_init -exit "$root/syn/sta.tcl" >"$tile_dir/sta.log" 2>&1
 if ! grep -q "^BN_STA_DONE" "$tile_dir/sta.log" || [ ! -s "$tile_dir/bn_tile_model.lib" ]; then
   tail -20 "$tile_dir/sta.log"
@@ -107,6 +120,10 @@ tier_dir=$work/bn_tier
 tier_rtlil=$tier_dir/results/asap7/bn_tier/base/1_1_yosys_canonicalize.rtlil
 tier_yosys=$tier_dir/results/asap7/bn_tier/base/1_2_yosys.v
 run_flow bn_tier bn_tier "$tier_rtlil" SYNTH_BLACKBOXES=bn_tile
+if ! "$root/syn/budgets.py" --ports "$tier_rtlil"; then
+  echo "budgets FAILED: layout tops"
+  exit 1
+fi
 SYNTH_KEEP_MODULES=$(unit_modules "$tier_rtlil" bn_csr) \
   run_flow bn_tier bn_tier "$tier_yosys" SYNTH_BLACKBOXES=bn_tile
 
@@ -123,7 +140,7 @@ fi
 # Time the tier with every tile replaced by the tile's timing model
 echo "sta    bn_tier at the slow corner with tile models (log $tier_dir/sta.log)"
 FLOW_HOME=$flow TOP=bn_tier DESIGN_NICKNAME=bn_tier NETLIST=$tier_netlist MODELS=$tile_dir/bn_tile_model.lib \
-  SDC=$root/syn/bn_tile.sdc sta -no_init -exit "$root/syn/sta.tcl" >"$tier_dir/sta.log" 2>&1
+  SDC=$root/syn/bn_tile.sdc BN_BUDGETS=$tops_table sta -no_init -exit "$root/syn/sta.tcl" >"$tier_dir/sta.log" 2>&1
 if ! grep -q "^BN_STA_DONE" "$tier_dir/sta.log"; then
   tail -20 "$tier_dir/sta.log"
   echo "sta    FAILED bn_tier"

@@ -27,12 +27,17 @@ scripts/enable_flops.py "$work/tile_flops.json" >"$work/flops.txt" || fail "no f
 echo "yosys  $(wc -l <"$work/flops.txt") clock sources, table in $work/flops.txt"
 
 # Build the 2x2x4 mesh with an enable counter on every clock gate and a VCD of one tile
+# Verilate first and compile after Verilator has exited, one file at a time by default, because
+# Verilator stays resident during its own build and each compile of this mesh takes about 3 GB.
 if [ ! -x "$work/sim" ] || [ -n "${REBUILD:-}" ]; then
   echo "build  mesh_small with enable counters (log $work/build.log)"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --trace \
+  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --trace \
     rtl/lint/waivers.vlt -DBN_PWR_VCD -f dv/top/mesh_small/tb.f dv/common/bn_clk_gate_count.sv \
     --top-module tb_mesh_small -Mdir "$work/obj" -o ../sim >"$work/build.log" 2>&1 \
     || fail "testbench build (see $work/build.log)"
+  make -C "$work/obj" -f Vtb_mesh_small.mk -j "${COMPILE_JOBS:-1}" OPT_FAST=-O1 OPT_SLOW=-O0 \
+    >>"$work/build.log" 2>&1 || fail "testbench compile (see $work/build.log)"
+  [ -x "$work/sim" ] || fail "the build left no $work/sim"
 fi
 
 # Run the load and collect one count per gate instance

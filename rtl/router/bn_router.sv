@@ -356,13 +356,13 @@ module bn_router
   logic       [NUM_PORTS-1:0]                            s2_valid;
   port_mask_t [NUM_PORTS-1:0]                            port_wake;
   logic       [NUM_PORTS-1:0]                            port_idle;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               port_owed;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               port_restart;
   logic                                                  xbar_idle;
 
-  // Rank lookups: the two Local halves first, then link input p at p + 1
-  localparam int unsigned LOOKUPS = NUM_PORTS + 1;
-
-  node_t [LOOKUPS-1:0] lookup_dst;
-  rank_t [LOOKUPS-1:0] lookup_rank;
+  // Rank table and sleep flags for selection, from flops of the cost unit
+  rank_t      [NUM_NODES-1:0] rank_table;
+  port_mask_t                 rank_asleep;
 
   // Input ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
@@ -384,8 +384,8 @@ module bn_router
           .link_flit_i ({from_ni_tgt.flit, rx_flit[p]}),
           .credit_o    (rx_credit[p]),
           .out_count_i (out_count),
-          .rank_dst_o  (lookup_dst[1:0]),
-          .rank_i      ({lookup_rank[1], lookup_rank[0]}),
+          .rank_i      (rank_table),
+          .asleep_i    (rank_asleep),
           .req_valid_o (req_valid[p]),
           .req_head_o  (req_head[p]),
           .req_tail_o  (req_tail[p]),
@@ -395,7 +395,8 @@ module bn_router
           .flit_valid_o(s2_valid[p]),
           .flit_o      (s2_flit[p]),
           .wake_o      (port_wake[p]),
-          .idle_o      (port_idle[p])
+          .idle_o      (port_idle[p]),
+          .owed_o      (port_owed[p])
       );
     end else begin : g_link
       localparam bit VERTICAL = (p == PORT_UP) || (p == PORT_DOWN);
@@ -418,8 +419,8 @@ module bn_router
           .link_flit_i (rx_flit[p]),
           .credit_o    (rx_credit[p]),
           .out_count_i (out_count),
-          .rank_dst_o  (lookup_dst[p+1]),
-          .rank_i      (lookup_rank[p+1]),
+          .rank_i      (rank_table),
+          .asleep_i    (rank_asleep),
           .req_valid_o (req_valid[p]),
           .req_head_o  (req_head[p]),
           .req_tail_o  (req_tail[p]),
@@ -429,38 +430,46 @@ module bn_router
           .flit_valid_o(s2_valid[p]),
           .flit_o      (s2_flit[p]),
           .wake_o      (port_wake[p]),
-          .idle_o      (port_idle[p])
+          .idle_o      (port_idle[p]),
+          .owed_o      (port_owed[p])
       );
     end
   end
 
   // Complete the vertical inputs' credits
-  // Such an input drives only its registered owed flags, and the slot that S1 frees is added
-  // here from the allocator's grant, so the vertical link's lending is the only logic after it.
+  // Such an input drives only its registered owed flags, and the allocator adds the slot that S1
+  // frees from its grant, so the vertical link's lending is the only logic after it.
+  localparam port_mask_t FREE_RETURN = VERT_CREDIT_UNREG
+      ? port_mask_t'((1 << PORT_UP) | (1 << PORT_DOWN)) : '0;
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] in_credit;
+
+  assign up_credit   = in_credit[PORT_UP];
+  assign down_credit = in_credit[PORT_DOWN];
+
+  // The other inputs return their credits themselves
+  logic unused_in_credit;
+
   always_comb begin
-    up_credit   = rx_credit[PORT_UP];
-    down_credit = rx_credit[PORT_DOWN];
-    if (VERT_CREDIT_UNREG) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        up_credit[v] = rst_n && (rx_credit[PORT_UP][v]
-            || (in_grant[PORT_UP] && (in_grant_vc[PORT_UP] == VC_W'(v))));
-        down_credit[v] = rst_n && (rx_credit[PORT_DOWN][v]
-            || (in_grant[PORT_DOWN] && (in_grant_vc[PORT_DOWN] == VC_W'(v))));
+    unused_in_credit = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((port_e'(p) != PORT_UP) && (port_e'(p) != PORT_DOWN)) begin
+        unused_in_credit = unused_in_credit ^ (^in_credit[p]);
       end
     end
   end
 
   // Let a vertical credit be spent in the cycle it arrives
-  // The vertical link derives it from its synchronized credit count, and spending it at once
-  // keeps the vertical credit loop at eight cycles away from exact clock alignment. It reaches
-  // the allocator beside the output stage, which counts it like any other credit.
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit;
+  // The vertical link hands it over from a register, and spending it at once keeps the vertical
+  // credit loop to one cycle more than the synchronizers need. It reaches the allocator beside
+  // the output stage, which counts it like any other credit, and the allocator joins the two.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_new;
 
   always_comb begin
-    alloc_credit = out_credit_nz;
+    alloc_credit_new = '0;
     if (VERT_CREDIT_UNREG) begin
-      alloc_credit[PORT_UP]   = out_credit_nz[PORT_UP] | tx_credit[PORT_UP];
-      alloc_credit[PORT_DOWN] = out_credit_nz[PORT_DOWN] | tx_credit[PORT_DOWN];
+      alloc_credit_new[PORT_UP]   = tx_credit[PORT_UP];
+      alloc_credit_new[PORT_DOWN] = tx_credit[PORT_DOWN];
     end
   end
 
@@ -503,7 +512,9 @@ module bn_router
   end
 
   // Allocation
-  bn_alloc u_alloc (
+  bn_alloc #(
+      .FREE_RETURN(FREE_RETURN)
+  ) u_alloc (
       .clk             (clk),
       .rst_n           (rst_n),
       .req_valid_i     (req_valid),
@@ -511,14 +522,17 @@ module bn_router
       .req_tail_i      (req_tail),
       .req_out_i       (req_out),
       .out_free_i      (out_open),
-      .out_credit_i    (alloc_credit),
+      .out_credit_i    (out_credit_nz),
+      .out_credit_new_i(alloc_credit_new),
       .in_grant_o      (in_grant),
       .in_grant_vc_o   (in_grant_vc),
       .out_grant_o     (out_grant),
       .out_grant_in_o  (out_grant_in),
       .out_grant_vc_o  (out_grant_vc),
       .out_grant_tail_o(out_grant_tail),
-      .out_alloc_o     (out_alloc)
+      .out_alloc_o     (out_alloc),
+      .in_owed_i       (rx_credit),
+      .in_credit_o     (in_credit)
   );
 
   // Count the vertical outputs toward idle only while their session is up
@@ -579,10 +593,9 @@ module bn_router
   logic cost_idle;
 
   bn_cost #(
-      .MESH_X (MESH_X),
-      .MESH_Y (MESH_Y),
-      .MESH_Z (MESH_Z),
-      .LOOKUPS(LOOKUPS)
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .MESH_Z(MESH_Z)
   ) u_cost (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -595,15 +608,26 @@ module bn_router
       .link_up_i    (~closed & ~port_mask_t'(1 << PORT_LOCAL)),
       .asleep_i     (closed & ~tx_wake),
       .cost_i       (cost_in),
-      .lookup_dst_i (lookup_dst),
       .cost_o       (cost_out),
-      .rank_o       (lookup_rank),
+      .rank_o       (rank_table),
+      .asleep_o     (rank_asleep),
       .idle_o       (cost_idle)
   );
+
+  // Count the slots owed to a sender that is down as idle
+  // Such a slot is returned only once the sender is back, and the restart reloads the count.
+  logic [NUM_PORTS-1:0] port_quiet;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_restart[p] = (port_e'(p) == PORT_LOCAL) ? local_restart : {NUM_VCS{restart[p]}};
+      port_quiet[p]   = port_idle[p] && ((port_owed[p] & ~port_restart[p]) == '0);
+    end
+  end
 
   // Router idle
   logic unused_s2_valid;
   assign unused_s2_valid = ^s2_valid;
-  assign idle_o = (&port_idle) && xbar_idle && cost_idle;
+  assign idle_o = (&port_quiet) && xbar_idle && cost_idle;
 
 endmodule

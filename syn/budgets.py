@@ -569,9 +569,10 @@ def main():
                     reason += f" on a path {too_long[number]:.0f} ps too long for the period"
         else:
             reason = "no timed path in the tile or tier, so the top's port budget"
+        # Check the clock-to-output, since an output's minimum of 0 ps is a fair result
+        if round(cq) <= 0:
+            sys.exit(f"ERROR: {unit} {name} has no clock-to-output for its minimum delay ({cq})")
         delay_min = cq if direction == "input" else UNCERTAINTY - cq
-        if round(delay_min) == 0:
-            sys.exit(f"ERROR: {unit} {name} would get a zero minimum delay")
         reason += f", minimum from a {cq:.0f} ps clock-to-output"
         rows.append((unit, name, direction, f"{delay_max:.0f}", f"{delay_min:.0f}", reason))
         detail.append(f"{unit:16} {name:30} {direction:6} {width:5} max {delay_max:7.1f} "

@@ -82,8 +82,8 @@ Two parts of a build are made once and copied:
   as a prerequisite of those units. This is the case for most unit
   testbenches.
 
-``mesh``, ``noc_elab_full`` and ``noc_elab`` take several GB each to build,
-so the runner holds ``/tmp/bn_mesh444.lock`` (or the file named by
+``mesh`` and ``noc_elab_full`` take several GB each to build, so the runner
+holds ``/tmp/bn_mesh444.lock`` (or the file named by
 ``MESH_LOCK``) while it builds any of them, and only one of them builds at
 a time on a machine. They build one after another in a lane of their own,
 beside the ``JOBS`` build slots, so that none holds a slot while it waits.
@@ -189,8 +189,8 @@ had a ``MESH_LOCK`` of their own.
        with 1.91 cores busy on average. The test builds took 4,385 s of it
        and the test runs 1,092 s. 7.0 GB at most over all processes
        (sampled every 15 s) and 4.2 GB in one.
-   * - Present tree: 21 proofs, the tile rate testbench, registers at the
-       unit boundaries
+   * - 21 proofs, the tile rate testbench, registers at the unit
+       boundaries, ``noc_elab`` with both mesh sizes in one build
      - 2
      - stopped after 55 min
      - Formal ended after 15 min 44 s, elab after 16 min 32 s and lint
@@ -201,22 +201,26 @@ had a ``MESH_LOCK`` of their own.
        every step passing.
 
 The longest chain of a run is the lane of locked builds, which builds the
-4x4x4 mesh, ``noc_elab`` and ``noc_elab_full`` one after another.
-``noc_elab_full`` lists the same tile sources as the 4x4x4 mesh, the
-saturation monitor included, so it links the tile library that the mesh
-build made earlier in the run and verilates only the tier logic and its
-harness. ``noc_elab``, ``noc_elab_full`` and ``tile_rate`` are compiled at
--O0, because their runs are short and -O1 would cost more in the build than
-it saves in the runs. ``tile_rate`` starts with the first builds outside the
-lane.
+4x4x4 mesh and ``noc_elab_full`` one after another. ``noc_elab_full`` lists
+the same tile sources as the 4x4x4 mesh, the saturation monitor included,
+so it links the tile library that the mesh build made earlier in the run
+and verilates only the tier logic and its harness. ``noc_elab`` and
+``noc_elab_z4`` build ``tb_noc_elab`` at 2x2x2 and 2x2x4 (its ``MESH_Z``
+parameter) around a tile library. ``noc_elab_z4`` lists the same tile
+sources as ``mesh_small`` and links its library, and ``noc_elab`` builds a
+library of its own at 2x2x2. Neither takes more than 0.6 GB, so both build
+in the ordinary slots after ``mesh_small``. ``noc_elab``, ``noc_elab_z4``,
+``noc_elab_full`` and ``tile_rate`` are compiled at -O0, because their runs
+are short and -O1 would cost more in the build than it saves in the runs.
+``tile_rate`` starts with the first builds outside the lane.
 
 The table gives each large build of the present tree alone, as the build
 step of ``make test`` runs it, under ``/usr/bin/time -v`` at ``nice`` 10
 on four cores that other builds and a layout loaded (``taskset -c 4-7``,
 ``JOBS=2``) and without ccache. Wall times on that load say little and
-are left out. The
-``noc_elab_full`` row is the build that takes the library from the 4x4x4
-mesh, and the library itself is counted with the mesh.
+are left out. The ``noc_elab_full`` and ``noc_elab_z4`` rows are the builds
+that take the library from the 4x4x4 and 2x2x4 mesh, and each library is
+counted in a row of its own.
 
 .. list-table::
    :header-rows: 1
@@ -247,11 +251,20 @@ mesh, and the library itself is counted with the mesh.
        difference between ``noc_elab_full`` with and without its own
        library (292 s and 152 s).
    * - ``noc_elab``
-     - 1,253 s
-     - 4.6 GB
-     - Two networks with 24 tiles verilated inline. Verilator takes about
-       430 s of it, and the two precompiled headers 241 s. Its seven runs
-       took 111 s.
+     - 134 s
+     - 0.6 GB
+     - Eight tiles at 2x2x2, its own tile library included. Its three runs
+       took 2 s.
+   * - ``noc_elab_z4``
+     - 34 s
+     - 0.4 GB
+     - Sixteen tiles at 2x2x4. The tile library was built by an earlier
+       build. Its four runs took 11 s.
+   * - Tile library of the 2x2x4 mesh
+     - 97 s
+     - 0.6 GB
+     - Built once per run by ``mesh_small`` or ``noc_elab_z4``, whichever
+       takes it first, at -O1. Timed alone.
 
 A two-core ``.ci/run`` has not been timed on the present tree.
 
@@ -1037,10 +1050,12 @@ parameters, and the wrapper stops the run if a tier passes other values
 than the library was built for. The tier and testbench are built around
 the wrapper with ``-fno-inline``. The ``mesh`` build holds the lock
 ``/tmp/bn_mesh444.lock`` from the library to the link, so that only one
-4x4x4 build runs on a machine at a time. ``noc_elab_full`` lists the same
-tile but not the saturation monitor that ``mesh`` binds into it, so it
-verilates a library of its own. The runner would share one library between
-builds whose ``tile.f`` lists the same sources. The ``mesh_small`` build takes 3
+4x4x4 build runs on a machine at a time. The runner keys each library by
+the expanded source list of its ``tile.f`` and shares it among the builds of
+one run whose ``tile.f`` expands the same. ``noc_elab_full`` lists the same
+tile sources as ``mesh`` and ``noc_elab_z4`` the same as ``mesh_small``, the
+saturation monitor included, so they link those libraries. The
+``mesh_small`` build takes 3
 minutes 10 seconds (1.4 GB peak), against 28 minutes when it was built as
 a whole.
 
@@ -2183,12 +2198,12 @@ Other top-level testbenches
    * - noc ``noc_smoke``
      - A short random mix through ``bn_noc``
      - A1
-   * - noc_elab ``noc_elab_2x2x2``, ``noc_elab_2x2x4``
+   * - noc_elab ``noc_elab_2x2x2``, noc_elab_z4 ``noc_elab_2x2x4``
      - The network at 2x2x2 and 2x2x4 with directed writes and reads
        between nodes
      - A1
    * - noc_elab ``first_cycle_2x2x2_phase0``, ``first_cycle_2x2x2_phase3``,
-       ``first_cycle_2x2x4_phase0``, ``first_cycle_2x2x4_phase2``,
+       noc_elab_z4 ``first_cycle_2x2x4_phase0``, ``first_cycle_2x2x4_phase2``,
        ``first_cycle_2x2x4_half``
      - Requests presented in the first cycle after power-on and after each
        tier's ``rst_n``, at several tier phases
@@ -3179,8 +3194,8 @@ breaks it.
 and is bound to every ``bn_router`` by ``rtl/chk/bn_flow_binds.sv``, which
 ``rtl/bn_chk.f`` lists. It therefore runs in the router testbench and in
 every build that contains routers: the tile library of ``mesh`` and
-``mesh_small``, ``noc``, ``noc_elab``, ``noc_elab_full``, ``tile_pair``,
-``tile_pwr`` and ``tile_stack``. Simulation has no chosen packet, so the SVA
+``mesh_small``, ``noc``, ``noc_elab``, ``noc_elab_z4``, ``noc_elab_full``,
+``tile_pair``, ``tile_pwr`` and ``tile_stack``. Simulation has no chosen packet, so the SVA
 forms of the chosen-packet rules count flits per class at the router's
 ports: no more flits or heads leave than entered (``flit_no_duplicate``),
 and the router reports idle only with every flit gone (``flit_no_loss``).

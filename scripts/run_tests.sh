@@ -37,18 +37,19 @@ use_counters() {
   fi
 }
 
-# Full-size testbenches take several GB each, and so does noc_elab, which builds the whole
-# network at two sizes. Only one of them builds at a time per lock (MESH_LOCK).
+# Full-size testbenches take several GB each. Only one of them builds at a time per lock
+# (MESH_LOCK).
 full_size=" mesh noc_elab_full "
-locked=" mesh noc_elab noc_elab_full "
+locked=" mesh noc_elab_full "
 
 # Compile the models of these testbenches at -O0, the tile library excepted. Their runs are
 # short, so -O1 would cost more in the build than it saves in the runs.
-brief_runs=" noc_elab noc_elab_full tile_rate "
+brief_runs=" noc_elab noc_elab_z4 noc_elab_full tile_rate "
 
 # Largest builds first, so that they overlap the many small ones. The builds that take the lock
 # run one after another in a lane of their own, so that none holds a build slot while it waits.
-build_order=" mesh noc_elab noc_elab_full mesh_small tile_rate noc "
+# Put noc_elab_z4 after mesh_small, whose tile library it links.
+build_order=" mesh noc_elab_full mesh_small tile_rate noc_elab_z4 noc_elab noc "
 
 # List a file list's sources with its -f includes expanded
 expand_list() {

@@ -1,56 +1,41 @@
-// Mesh smoke and reset tests at 2x2x2 and 2x2x4
+// Network smoke and first-cycle tests at 2x2xZ
 
-module tb_noc_elab;
+module tb_noc_elab #(
+    parameter int unsigned MESH_Z = 2
+);
 
   string test_name;
   string mesh;
-  logic  run_small;
-  logic  run_tall;
-  logic  done_small;
-  logic  done_tall;
-  int    errors_small;
-  int    errors_tall;
+  string built;
+  logic  run;
+  logic  done;
   int    errors;
 
   noc_elab_harness #(
       .MESH_X(2),
       .MESH_Y(2),
-      .MESH_Z(2)
-  ) u_small (
-      .run   (run_small),
-      .done  (done_small),
-      .errors(errors_small)
-  );
-
-  noc_elab_harness #(
-      .MESH_X(2),
-      .MESH_Y(2),
-      .MESH_Z(4)
-  ) u_tall (
-      .run   (run_tall),
-      .done  (done_tall),
-      .errors(errors_tall)
+      .MESH_Z(MESH_Z)
+  ) u_harness (
+      .run   (run),
+      .done  (done),
+      .errors(errors)
   );
 
   initial begin
+    built = $sformatf("2x2x%0d", MESH_Z);
     if (!$value$plusargs("test=%s", test_name)) test_name = "noc_elab";
-    if (!$value$plusargs("mesh=%s", mesh)) mesh = "2x2x2";
-    run_small = 1'b0;
-    run_tall  = 1'b0;
+    if (!$value$plusargs("mesh=%s", mesh)) mesh = built;
+    run = 1'b0;
 
-    // Run one mesh; the other keeps its clocks stopped
-    if (mesh == "2x2x4") begin
-      $display("%s: 2x2x4 mesh", test_name);
-      run_tall = 1'b1;
-      wait (done_tall);
-      errors = errors_tall;
-    end else begin
-      $display("%s: 2x2x2 mesh", test_name);
-      run_small = 1'b1;
-      wait (done_small);
-      errors = errors_small;
+    // Stop a run that asks for the other mesh size
+    if (mesh != built) begin
+      $display("TEST FAILED %s: asks for a %s mesh, testbench built at %s", test_name, mesh, built);
+      $fatal(1);
     end
 
+    $display("%s: %s mesh", test_name, built);
+    run = 1'b1;
+    wait (done);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;

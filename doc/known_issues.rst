@@ -15,15 +15,13 @@ Features not yet built
    * - Item
      - Reason and effect
    * - Formal proof on the 2x2x2 mesh
-     - Checked only by bounded model checking, to 19 solver steps (cycle
-       9). That covers reset and the first flits through the routers, far
-       short of the depth at which a 9-flit packet crosses the diameter and
-       its response comes back (about 140 steps, with the vertical links up
-       in about cycle 19). ``mesh_bmc`` had stopped elaborating, because
-       ``dv/formal/mesh.f`` missed three library files added since, and the
-       list is now fixed. This run was on the tree before the write pointer moved a cycle earlier. The harness now drives each vertical link's ``ahead_valid_i`` and ``ahead_vc_i`` from its router and elaborates, but ``mesh_bmc`` was not run after that change. ``mesh.sby`` task ``bmc`` keeps depth 19. The mesh
-       rules rest on the composition of the unit and link proofs instead
-       (Verification Plan, section Composition of the proofs).
+     - Checked only by bounded model checking, to 17 solver steps (cycles 0
+       to 8) on the present RTL, before any flit crosses a tier or a 9-flit
+       packet crosses a router (``mesh.sby`` task ``bmc``, 8 minutes to
+       build the model and 37 minutes of solver time, stopped in step 17).
+       Conservation and no loss per link rest on the composition of the
+       unit and link proofs instead (Verification Plan, section Composition
+       of the proofs).
 
 Missed targets
 --------------
@@ -247,21 +245,28 @@ Weaknesses found and not yet fixed
        packet enter and leave (about 28 steps) or any flit wait its bound of
        6 cycles. With ``chosen_progress``, ``abc bmc3`` did not finish step
        19 in 13 minutes (Bitwuzla in 4), and the run without it was stopped
-       after 25 minutes while on step 22.
+       after 25 minutes while on step 22. With responses only and a model
+       cut to the bits that the properties read, the router at node 0
+       passes 21 steps with ``abc bmc3``, and ``chosen_progress`` fails in
+       step 21 (``router_rsp_only_node0``, below).
        The link pair's packet, class and chosen-packet rules and its bound
        of 9 cycles: 64 steps (cycle 31) at phase 0, half a cycle and with a
        late bond, which reaches the first flits after the link comes up in
        about cycle 20. With a late bond the bond conservation rules are also
        bounded at 64 steps, and ``fifo_fill`` at 80 steps (cycle 39). Drift
-       is run for the FIFO occupancy only. The whole mesh is at 19 steps.
+       is run for the FIFO occupancy only. The whole mesh is at 17 steps.
        A fault that needs fuller buffers, longer packets or more cycles in
        the router or the mesh is outside these depths.
    * - Switch allocation wait in the allocator proof
-     - The allocator unit proof bounds the wait of a response VC for an
-       output VC at 14 cycles, but not the wait from that VC grant to the
-       switch grant, which depends on the credits and routes of the other
-       input VCs. Only the bounded router proof and the simulation check
-       ``rsp_progress`` cover that stage.
+     - ``alloc_switch_prove`` bounds the wait from a VC's output VC grant to
+       its switch grant at 100 cycles by induction, assuming that a granted
+       or high-bidding VC keeps its flit and credit until it moves. The
+       input port, output stage and route proofs discharge that assumption
+       only within their own limit of one reset at the start. A sender
+       restart can empty such a VC and a link restart can take its credit
+       back, so the simulation twin ``a_sa_held_bids`` is checked only in
+       cycles in which the flit is still offered and its output VC holds a
+       credit.
    * - Scope of the input port proofs
      - The proofs leave out the route fields that the port writes into a
        head (``adm`` and ``pick``) and its choice of output. They take a
@@ -270,14 +275,21 @@ Weaknesses found and not yet fixed
        model behind ``bn_ram_1r1w``, not the macros used under
        ``BN_ASAP7``.
    * - Response progress across the mesh
-     - The mesh bound of 33 cycles (Verification Plan, section Composition
-       of the proofs) is derived, not proved. Each per-hop bound assumes a
-       receiver that returns every response credit in the next cycle and a
-       sender that sends an open response packet's next flit whenever it
-       holds the credit. A router input returns a credit only when the flit
-       wins switch allocation, so neither holds inside the mesh. The
-       per-hop bounds are themselves bounded results, and the initiator's
-       reservation, the stated assumption at the mesh edge, has no proof.
+     - The 33-cycle mesh response figure (Verification Plan, section
+       Response bound on the 2x2x2 mesh) is not a bound. The router's
+       6-cycle bound fails in ``router_rsp_only_node0`` (``make
+       formal-full``) in step 21 (cycle 10), where a response head waits
+       longer than 6 cycles. The likely cause, worked out from the design
+       and not read from the trace, is that whole packets of up to 9 flits
+       can hold both response VCs of an output, so the bound in the harness
+       is wrong rather than the RTL. The run is listed in
+       ``dv/known_failing.txt``. Per router, VC allocation (14 cycles),
+       switch allocation (100 cycles) and the credit return of horizontal
+       and Local inputs (the next cycle, ``inport_read_credit``) are proved
+       by induction. The link pair's 9-cycle bound is bounded only, the
+       target NI's eager sending of an open packet and the credit return on
+       Up and Down are in no proof, and no mesh bound has been derived from
+       these pieces.
    * - Formal coverage of power, reset and modes
      - Every proof holds power management Active and resets both ends once
        at the start. Sleep, power-off, wake, a link brought up again after a

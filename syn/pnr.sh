@@ -94,7 +94,7 @@ for unit in $units; do
         split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
         n += range[1] - range[2] + 1
       } else n += 1
-    } /^ *\);/ { exit } END { print n + 0 }' "$netlist")
+    } /^endmodule/ { exit } END { print n + 0 }' "$netlist")
   printf '%-16s %8s %6s %10s %6s\n' "$unit" "$cells" "$macros" "$area" "$ports" >>"$list"
 done
 sort -k2,2n -o "$list" "$list"

@@ -63,7 +63,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Measure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
 | Horizontal hop, zero load | 3 or fewer | 3 per hop over three hops in x and in y on the 4x4x4 mesh, in each of the five routing and selection modes | `make test`, mesh/latency_modes |
-| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z on the 2x2x4 mesh with balanced cost selection; the 4x4x4 run in every mode has not been repeated since (2 in the link at fixed phase, 3 under drift or with skewed bond bits) | `make test`, mesh_small/latency, vlink/phase_0 to phase_lag, drift_forward and drift_back; 5 per hop Up and Down at six bond phases, timed at the tile ports, in tile_rate/hop_phase_* |
+| Vertical hop, zero load | 6 or fewer | 5 per hop over three hops in z and no single hop over 5 on the 4x4x4 mesh in each of the five routing and selection modes, at phase 0 and at half a cycle, and on the 2x2x4 mesh at phase 0, half a cycle and swept phases. Under drift on the 2x2x4 mesh the longest single hop is 6 (2 in the link at fixed phase, 3 under drift or with skewed bond bits) | `make test`, mesh/latency_modes, mesh_small/latency_modes, latency_modes_half, latency_modes_sweep, latency_modes_drift; `make test-full`, mesh/latency_modes_half; vlink/phase_0 to phase_lag, drift_forward and drift_back; 5 per hop Up and Down at six bond phases, timed at the tile ports, in tile_rate/hop_phase_* |
 | NI latency, each way | 4 or fewer | 2 to 3 in every mode | `make test`, mesh/latency_modes, ni_init/ni_init_latency |
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
@@ -85,12 +85,12 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle (36 to 51 with ramps of 3 to 20 cycles, 18 to an active tile); 668 cycles added to a read from node 0 to node 63 after a whole-mesh power-off | `make test`, tile_pwr/tile_off_fast and tile_off; `make test-full`, mesh/pwr_wake_off |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
-| Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | 2,516 requests at 114 release points on the 2x2x4 mesh, all OKAY with their data; the three 4x4x4 runs were not run on this tree | `make test`, mesh_small/reset_skew_* |
+| Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | every request taken in a first open cycle answered OKAY with its data, at every release point of the twelve 2x2x4 `reset_skew` runs and the three 4x4x4 runs; every reset pin of every tier is also released alone in mid-traffic (mesh_small/reset_alone_rst_* and reset_alone_por_*) | `make test`, mesh_small/reset_skew_*, reset_alone_*, mesh/reset_skew_* |
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
-| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M13's line went with the early vertical write pointer, so the row left the table and the draw added M36 in the vertical link (killed by vlink/load_full). M29 and M34 were moved to the registered lines of the power unit and register block and are killed | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`, 13 s), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle, with the write pointer advanced as the flit enters the output register (`vlink_prove_phase0`, `vlink_prove_half`, 96 s and 52 s). Per link and VC, conservation and no loss follow from these where the unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded: the router at any of the eight nodes to 14 steps (cycle 6) and at node 0 with draining receivers to 18 steps (cycle 8), short of a 9-flit packet (about 28 steps), and without the progress bound to 22 steps (cycle 10) on the tree before the write pointer moved; the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 19 steps (cycle 9) on the tree before the write pointer moved, before any flit crosses a tier (its harness elaborates on this tree). The mesh response bound (33 cycles) is derived from the per-hop bounds under stated assumptions and is not proved. The unit proofs of the input port, allocator and route function were run at a load average of about 38 before the two link and router changes were merged; the link, output stage and router proofs at a load average of 13 to 19 on the final RTL, where `make formal` (then 12 proofs) passed as a whole in 5 min 1 s with two proofs at a time | `make formal`, `make formal-full` |
+| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M07's line in the allocator was rewritten when the allocator took the vertical credit on a port of its own, so the row left the table and a draw added M37 in the allocator's arbiter, killed by alloc/alloc_random | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, a read's credit returned in the next cycle, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles, and a VC that owns its output VC granted the switch within 100 cycles, `alloc_switch_prove`), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle (`vlink_prove_phase0`, `vlink_prove_half`). Per link and VC, conservation and no loss follow from these where the unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded only: the router at any of the eight nodes to 14 steps (cycle 6), and at node 0 with responses only to 21 steps (cycle 10), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 17 steps (cycle 8) on the present RTL, before any flit crosses a tier. The response bound is missed: the router's 6-cycle bound fails in step 21 at node 0 (`router_rsp_only_node0`, listed as known failing), so the 33-cycle mesh figure is not a bound (doc/known_issues.rst). `make formal` holds 23 proofs | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME (298 test runs with 297 passed and 1 known failing, 30 mutants, 21 proofs, lint and elab, every step passing), 4.6 GB in the largest process, while a two-core `.ci/run` on cores 6 and 7, `make synth`, a gate-level run and a layout shared the machine. Formal ended after 6 min 19 s, elab after 9 min 40 s, lint after 10 min 54 s, the mutants after 23 min 9 s and the test step after 38 min 19 s. The tree differed from this one only in documents, the unit budget table and a layout wrapper | `.ci/run` under `/usr/bin/time -v`; `make ci` |

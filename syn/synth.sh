@@ -206,12 +206,19 @@ mesh_dir=$work/bn_noc
 run_flow bn_noc bn_noc "$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v" SYNTH_BLACKBOXES=bn_tile
 
 # Check that every tile instance has the same parameters as the synthesized tile
-# The slang front end also writes the tile's module-level genvars (d) on the boxed instances.
-# They are not parameters, so the check skips them and the link below unsets them with the rest.
+# The slang front end also writes the tile's module-level genvars (d) and localparams (ISO_UP) on
+# the boxed instances. They are not parameters, so the check takes only the parameters declared in
+# the tile's header, and the link below unsets every name with the rest.
 mesh_netlist=$mesh_dir/results/asap7/bn_noc/base/1_2_yosys.v
+declared=$(sed -n '/^module bn_tile/,/^) (/p' "$root/rtl/top/bn_tile.sv" \
+  | grep -oE "^ *parameter [^=]*=" | grep -oE "[A-Za-z_][A-Za-z0-9_]* *=$" | tr -d ' =' | paste -sd '|')
+if [ -z "$declared" ]; then
+  echo "synth  FAILED mesh: no parameters found in the header of rtl/top/bn_tile.sv"
+  exit 1
+fi
 instance_parameters=$(awk '/^ *bn_tile #\(/ { inside = 1; next } inside && /^ *\)/ { inside = 0 } inside' \
   "$mesh_netlist" | sort -u)
-tile_parameters=$(echo "$instance_parameters" | grep -o "^ *\.[A-Z_]*([^)]*)" | sort -u)
+tile_parameters=$(echo "$instance_parameters" | grep -oE "^ *\.($declared)\([^)]*\)" | sort -u)
 unset_parameters=$(echo "$instance_parameters" | grep -o "^ *\.[A-Za-z_][A-Za-z_0-9]*" | tr -d ' .' \
   | sort -u | sed 's/^/-unset /' | tr '\n' ' ')
 expected_parameters=".MAP_BASE(32'b10000000000000000000000000000000)

@@ -57,7 +57,6 @@ module bn_vlink_tx
   logic [NUM_VCS-1:0] discard;
   logic [NUM_VCS-1:0] drop;
   logic [NUM_VCS-1:0] arrival;
-  logic [NUM_VCS-1:0] offer;
   logic [NUM_VCS-1:0] pulse;
   count_t delivered_gray[NUM_VCS];
   count_t credit_sync[NUM_VCS];
@@ -190,21 +189,18 @@ module bn_vlink_tx
     assign refund_nz[v] = refund[v] != '0;
 
     always_comb begin
-      if (refund_nz[v]) begin
-        offer[v] = 1'b1;
+      repay[v] = 1'b0;
+      if (!router_rst_n_i) begin
+        pulse[v] = 1'b0;
+      end else if (refund_nz[v]) begin
+        pulse[v] = 1'b1;
+        repay[v] = 1'b1;
       end else if (up_i) begin
-        offer[v] = owe_positive[v] || (owe_zero[v] && arrival[v]);
+        pulse[v] = owe_positive[v] || (owe_zero[v] && arrival[v]);
       end else begin
-        offer[v] = edge_i && (held[v] != count_t'(DEPTH_VERT));
+        pulse[v] = edge_i && (held[v] != count_t'(DEPTH_VERT));
       end
     end
-
-    // Count a credit as passed only while the router domain is out of reset
-    // The router takes the ungated offer, because its counters are held in reset with the same
-    // reset and drop a credit offered then. The reset from bn_pwr therefore stops here and does
-    // not run on through the allocator.
-    assign pulse[v] = router_rst_n_i && offer[v];
-    assign repay[v] = router_rst_n_i && refund_nz[v];
 
     assign held_next[v] = held[v] + count_t'(pulse[v]) - count_t'(flit_here);
 
@@ -266,7 +262,7 @@ module bn_vlink_tx
     end
   end
 
-  assign from_router.credit = offer;
+  assign from_router.credit = pulse;
   assign from_router.ready  = tier_up_i;
   assign from_router.hold   = 1'b0;
 

@@ -68,9 +68,9 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement: worst slack -506.7 ps, from the `iso_o` flop of `bn_pwr` through the isolation clamps of about 1,300 bits to the link outputs, which get 250 ps after the clock (an unbuffered net before placement), and +848.1 ps between registers. Tier logic timed with tile timing models: +102.0 ps. Timed alone against the port budgets, `bn_route`, `bn_ni_init` and `bn_ni_tgt` meet them and the other units miss by 13.9 to 143.8 ps (344.7 ps on the RTL before the register moves). Present RTL (syn/README.rst) | `make synth` |
-| Tile size | about 60,000 cells (plan) | 251,771 cells, 36,773 flops, 195 clock gates, 63 register-file macros (present RTL) | `make synth` |
-| Mesh size | | 16,147,096 cells, 2,358,900 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models). Present RTL | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 57.2 ps at the link outputs, which get 400 ps after the clock: the cost bits pass a mask decoded from the neighbor's `alive` flop, and each isolation copy drives about 300 clamps on a net that is not buffered before placement (-52.9 ps). +873.7 ps between registers. Tier logic timed with tile timing models: +13.9 ps. Timed alone against the port budgets, `bn_route`, `bn_ni_init`, `bn_ni_tgt`, `bn_cost`, `bn_pwr` and `bn_inport_vert` meet them, and `bn_xbar_out` (-10.6 ps), `bn_inport_local` (-12.0 ps), `bn_inport` (-35.5 ps), `bn_alloc` (-75.1 ps) and `bn_vlink` (-191.5 ps) miss; the last two are the vertical credit return (syn/README.rst) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 251,102 cells, 36,819 flops, 196 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 16,104,280 cells, 2,361,844 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | only `bn_route` passes (+277.0 ps setup at WC, +50.3 ps hold at BC, routed, no DRC violation). The other units' rows describe the RTL before the registers were moved to the unit boundaries, and no unit has been laid out on the present RTL. On that older RTL `bn_pwr` and `bn_csr` were routed with no DRC violation and missed setup by 115.7 ps at `iso_o` and 390.0 ps from `pwr_state_i` to `prdata`, both paths now started by flops, and the others missed by 125 to 763 ps on the vertical credit return and on feedthrough paths before detailed routing ended. The network interfaces did not change: `bn_ni_tgt` met setup (+2.3 ps) and hold (+5.0 ps) after global routing and its detailed routing was killed by the out-of-memory killer, and `bn_ni_init` stopped at the start of detailed routing at -397.1 ps setup (`s_rvalid`) and -28.0 ps hold (doc/known_issues.rst, syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the present RTL | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 make saturation` (mesh/sat_uniform, sat_uniform_seed91); `make test`, mesh/sat_uniform_target |
@@ -79,8 +79,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 67 cycles on the 4x4x4 mesh (19 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
-| Router flop-cycles under enable, 5% load | 15% or less | 6.10% at 0.050 flits/cycle/node (19,078 of 19,094 router flops behind clock gates; 52.44% for the whole tile with both NIs). Measured before the credit return to a sleeping sender added its per-VC counts, and not re-run since | `make enable-count` |
-| Tile power, slow corner, 5% load | reported | 65.7 mW for one tile (53.7 mW of it in the register-file macros), from the synthesized netlist with 5,354 pins annotated from the VCD. Measured before the credit return to a sleeping sender, and not re-run since | `make power` |
+| Router flop-cycles under enable, 5% load | 15% or less | 6.10% at 0.050 flits/cycle/node (19,078 of 19,094 router flops behind clock gates; 52.44% for the whole tile with both NIs), measured on an earlier RTL, before the credit return to a sleeping sender and the register moves to the unit boundaries. Not re-run on the present RTL, because its mesh build did not finish in the time and memory left beside the layouts | `make enable-count` |
+| Tile power, slow corner, 5% load | reported | 65.7 mW for one tile (53.7 mW of it in the register-file macros), from the synthesized netlist of the same earlier RTL with 5,354 pins annotated from the VCD. Not re-run on the present RTL, because it takes the VCD of `make enable-count` | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle (36 to 51 with ramps of 3 to 20 cycles, 18 to an active tile); 668 cycles added to a read from node 0 to node 63 after a whole-mesh power-off | `make test`, tile_pwr/tile_off_fast and tile_off; `make test-full`, mesh/pwr_wake_off |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |

@@ -91,55 +91,62 @@ Missed targets
        builds (4x4x4 mesh, ``noc_elab``, ``noc_elab_full``), which the
        eight-tile ``tile_rate`` build now competes with.
    * - Tile size
-     - 251,771 cells, 36,773 flops, 195 clock gates and 63 register-file
-       macros after ``make synth`` on the present RTL, against
-       about 60,000 cells and 40 to 60 macros in the plan. The 256-bit
-       request queues in ``bn_ni_init``, the per-slot route fields in
-       ``bn_inport`` and the cost tables in ``bn_cost`` (about 4,400 flops)
-       are the largest flop groups.
+     - 251,102 cells, 36,819 flops, 196 clock gates and 63 register-file
+       macros after ``make synth`` on the present RTL, against about 60,000
+       cells and 40 to 60 macros in the plan. The 256-bit request queues in
+       ``bn_ni_init``, the per-slot route fields in ``bn_inport`` and the
+       cost tables in ``bn_cost`` (about 4,400 flops) are the largest flop
+       groups.
    * - Tile timing after placement
-     - ``make synth`` on the present RTL gives +848.1 ps between registers
-       on the flat tile, and -506.7 ps at the link outputs from the
-       isolation enable (entry Tile link outputs), but synthesis has no
-       wire delay. No placed timing of the whole tile exists. syn/README.rst
-       gives the paths.
+     - ``make synth`` on the present RTL gives +873.7 ps between registers
+       on the flat tile and -57.2 ps at the link outputs (entry Tile link
+       outputs), but synthesis has no wire delay. No placed timing of the
+       whole tile exists. syn/README.rst gives the paths.
    * - Unit port budgets
      - ``budgets.tsv`` shares each path's slack among the units it crosses
        in proportion to their delays, after 50 ps of uncertainty per unit
-       and 100 ps of wire allowance per crossing. On the present RTL, 71 of
-       the 1,039 port groups are below the unit's synthesized delay, and
-       timed alone against the table ``bn_route``, ``bn_ni_init`` and
-       ``bn_ni_tgt`` meet it while ``bn_xbar_out`` (-13.9 ps), ``bn_pwr``
-       (-19.0 ps), ``bn_cost`` (-29.0 ps), ``bn_alloc`` (-62.4 ps),
-       ``bn_inport_local`` (-71.6 ps), ``bn_inport`` (-74.4 ps),
-       ``bn_inport_vert`` (-91.0 ps) and ``bn_vlink`` (-143.8 ps) miss it
-       (``make synth``). The vertical credit return still crosses three
-       units in one cycle: the sender side of ``bn_vlink`` (from its own
-       flops), both allocator levels and the last gates of the receiver
-       side. The link wake of the input buffers is an OR of lookahead flags
-       after the flops, and the bond's backward alive bit is decoded from
-       the link controller's state. The figures of the RTL before the
-       register moves (up to 344.7 ps short) are in syn/README.rst.
+       and 100 ps of wire allowance per crossing, and an output that only
+       its own unit's flops drive keeps at least 200 ps, with the receiver
+       taking the rest. On the present RTL, 21 of the 1,723 port groups are
+       below the unit's synthesized delay. Timed alone against the table,
+       ``bn_route``, ``bn_ni_init``, ``bn_ni_tgt``, ``bn_cost``, ``bn_pwr``
+       and ``bn_inport_vert`` meet it, and ``bn_xbar_out`` (-10.6 ps),
+       ``bn_inport_local`` (-12.0 ps), ``bn_inport`` (-35.5 ps),
+       ``bn_alloc`` (-75.1 ps) and ``bn_vlink`` (-191.5 ps) miss it (``make
+       synth``). The vertical credit return is still one path through three
+       units and 163 ps too long for the period with the allowances. It
+       starts at the ``vlink_rst_n_o`` flop of ``bn_pwr``, passes
+       ``bn_vlink``'s credit toward the router, which that reset gates, and
+       both allocator levels, and ends in the credit count of the receiver
+       side of ``bn_vlink``. The gate must stay, because a router that is
+       powered off must see no credit arrive, so cutting the path needs a
+       reset copy one cycle earlier or a credit register that keeps the
+       eight-cycle loop. A register on the credit (tried) made the loop 9
+       cycles at exact clock alignment, and an ungated credit (tried)
+       reached routers that were powered off.
    * - Tile link outputs
-     - A tile output to another tile gets 250 ps after the clock, the
-       wire 100 ps and the receiving tile the rest of the period, and the
-       bond's forward half 900 ps (syn/README.rst, section Constraints).
-       On the present RTL the flat tile misses this by 506.7 ps before
-       placement, because one ``iso_o`` flop of ``bn_pwr`` drives the
-       isolation clamps of about 1,300 link output bits. A buffer tree or
-       one isolation flop per port is needed. The register block's
-       ``pwr_state_i`` is now registered before the read data.
+     - A tile output to another tile settles 400 ps after the clock, the
+       wire takes 100 ps and the receiving tile keeps 2,000 ps, and the
+       bond's forward half settles at 900 ps (syn/README.rst, section
+       Constraints). The isolation enable has one flop per link port, but on
+       the present RTL the flat tile still misses by 57.2 ps on the cost
+       bits, which pass a mask decoded from the neighbor's ``alive`` flop,
+       and by 52.9 ps from an isolation copy that drives about 300 clamps on
+       a net that is not buffered before placement. The link ``wake`` bits,
+       an OR of the input ports' wake flops, settle about 70 ps past the
+       port with the wire allowance.
    * - Tier timing
      - The tier logic, timed by ``make synth`` with the tiles as timing
-       models, meets 400 MHz with a worst slack of +102.0 ps on the present
-       RTL, at the tier status on the bond, which gets the 250 ps of a link
-       output. The tile models do not time the tile outputs (syn/README.rst). The strap ``tier_id`` may
-       change only while ``por_n`` is asserted, so ``bn_tile.sdc`` times it,
-       and the tile straps ``node_i``, ``up_absent_i`` and
-       ``down_absent_i``, as false paths, with the reason given there. The
-       tier's ``m_arid``, ``m_awid``, ``m_arlock`` and ``m_awlock`` outputs
-       (160 endpoints) are not checked, because the tile's timing model
-       gives them no arc.
+       models, meets 400 MHz with a worst slack of +13.9 ps on the present
+       RTL, at the read of a bond entry, which has 400 ps between the far
+       read pointer's input delay and the entry's settle time. The tile
+       models do not time the tile outputs (syn/README.rst). The strap
+       ``tier_id`` may change only while ``por_n`` is asserted, so
+       ``bn_tile.sdc`` times it, and the tile straps ``node_i``,
+       ``up_absent_i`` and ``down_absent_i``, as false paths, with the
+       reason given there. The tier's ``m_arid``, ``m_awid``, ``m_arlock``
+       and ``m_awlock`` outputs (160 endpoints) are not checked, because the
+       tile's timing model gives them no arc.
    * - ``make pnr``
      - ``make pnr`` lays the tile out unit by unit at full size, because
        the tile is far too large to lay out whole, and times each routed
@@ -172,33 +179,24 @@ Missed targets
        buffers need up to one per instance. syn/README.rst gives every
        figure.
    * - ``bn_alloc`` grant path under the tile budgets
-     - The arbiters now grant from a priority order set by the registered
-       mask and pick winners' fields with AND-OR selects, which took 65 ps
-       off the unit at synthesis (-98.1 ps to -33.2 ps under the earlier
-       budgets, and -197.9 ps to -74.7 ps after clock tree synthesis). The
-       change was proved equivalent to the earlier RTL by induction on every
-       register. Under the present budgets the grant path from
-       ``out_credit_i[23:20]`` (1,170 ps in) to ``in_grant_o[6:5]`` (851 ps
-       out) leaves 429 ps for about 860 ps of logic, because it is the
-       vertical credit return, and -434.1 ps remains at synthesis.
+     - The arbiters grant from a priority order set by the registered mask
+       and pick winners' fields with AND-OR selects. The allocator takes
+       the vertical credit on a port of its own (``out_credit_new_i``) and
+       completes the vertical inputs' credits itself (``in_credit_o``), so
+       no logic of ``bn_router`` lies on the vertical credit return. That
+       return is a path through the unit, and it misses its budget by
+       75.1 ps at synthesis (entry Unit port budgets).
    * - ``bn_inport`` under the tile budgets
      - The link flit goes from ``link_flit_i`` straight to the write pins
        of the seven register-file macros, which need 50 ps of hold, plus
-       the 50 ps uncertainty. With the flow allowed one hold buffer per
-       instance (``BN_REPAIR_BUFFER_PERCENT`` 100), hold closes after clock
-       tree synthesis and global routing in ``bn_inport`` (+20.1 ps after
-       2,731 buffers, +13.6 % area) and in ``bn_inport_vert`` (3,201
-       buffers). The delays cost setup on header bits that pass straight
-       through to ``rank_dst_o`` (about 80 ps), and setup misses at
-       -195.7 ps in ``bn_inport`` and -690.0 ps in ``bn_inport_vert`` under
-       the budgets, on ``restart_i`` to ``idle_o`` and ``link_flit_i`` to
-       ``rank_dst_o``, whose in and out budgets sum past the period. A
-       falling-edge capture of the macro write was built and passed the
-       router tests (3 cycles per hop) but is not in the RTL. Its layout
-       could not be timed, because ``bn_tile.sdc`` measures port delays
-       from the first register clock pin it finds, which was then a
-       falling-edge one, and the vertical inputs' flits arrive too late for
-       a falling edge.
+       the 50 ps uncertainty, so the flow is allowed one hold buffer per
+       instance (``BN_REPAIR_BUFFER_PERCENT`` 100). No path passes through
+       the input ports any longer: each port looks up its heads' ranks in
+       the cost unit's registered table, drives ``wake_o`` from a flop and
+       reports owed credits on ``owed_o``, which the router masks with the
+       restart flags. At synthesis ``bn_inport`` misses its budget by
+       35.5 ps (``grant_i`` to the credit due count) and
+       ``bn_inport_local`` by 12.0 ps.
    * - Gate-level run from X
      - ``make gate`` passes on the flat tile netlist that ``make synth``
        made from the present RTL. Every control output is known
@@ -509,9 +507,10 @@ Weaknesses found and not yet fixed
    * - Tile power
      - ``make power`` gave 65.7 mW for one tile at 5 % load, on a netlist
        from before the credit return to a sleeping sender. Neither it nor
-       ``make enable-count``, whose load run it takes, was run on the RTL of
-       commit 56c5be5 or 3848406, because the load run's mesh build did not
-       finish on the shared machine in the time given, twice. In that
+       ``make enable-count``, whose load run it takes, was run on the
+       present RTL, because the load run's mesh build did not finish on the
+       shared machine in the time and memory left beside the layouts. Its
+       compile takes about 35 minutes at one job. In that
        figure only the tile's ports and a few nets (5,354 of 851,139 pins)
        take their activity from the VCD, because the synthesized netlist is
        flat and its flops are unnamed. Every other pin uses activity that

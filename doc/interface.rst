@@ -423,9 +423,9 @@ receiver reads it, because the write pointer that announces it has passed
 two synchronizer flops. The path from ``bwd_i.rptr_gray`` through the
 sender's read multiplexer to ``fwd_o.entry`` is combinational, and together
 with the bond wires in both directions it must settle within one cycle of
-the reading tier's clock. The tile's SDC has no timing exception for it. Both
-ends keep the tile's port budget of 750 ps, which leaves 950 ps for the path
-inside the tile after the clock uncertainty.
+the reading tier's clock. The tile's SDC has no timing exception for it. The
+read pointer arrives 500 ps after the clock and the entry must settle 900 ps
+after it, which leaves the sending tile 400 ps for the select.
 
 .. list-table:: ``bond_bwd_t`` (22 bits)
    :header-rows: 1

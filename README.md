@@ -73,7 +73,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Mesh size | | 16,104,280 cells, 2,361,844 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | only `bn_route` passes (+277.0 ps setup at WC, +50.3 ps hold at BC, routed, no DRC violation). The other units' rows describe the RTL before the registers were moved to the unit boundaries, and no unit has been laid out on the present RTL. On that older RTL `bn_pwr` and `bn_csr` were routed with no DRC violation and missed setup by 115.7 ps at `iso_o` and 390.0 ps from `pwr_state_i` to `prdata`, both paths now started by flops, and the others missed by 125 to 763 ps on the vertical credit return and on feedthrough paths before detailed routing ended. The network interfaces did not change: `bn_ni_tgt` met setup (+2.3 ps) and hold (+5.0 ps) after global routing and its detailed routing was killed by the out-of-memory killer, and `bn_ni_init` stopped at the start of detailed routing at -397.1 ps setup (`s_rvalid`) and -28.0 ps hold (doc/known_issues.rst, syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the present RTL | `make gate` |
-| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 make saturation` (mesh/sat_uniform, sat_uniform_seed91); `make test`, mesh/sat_uniform_target |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process, on the present RTL, the same as before the registers moved to the unit boundaries (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"`; `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst) | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
 | Routing against selection, 4x4x4 | not a requirement | uniform: balanced routing 0.483/0.485 with cost selection and 0.546/0.541 with buffer-level selection, conventional routing 0.551/0.550 with buffer-level and 0.500/0.501 with cost selection, XYZ 0.638/0.640; transpose: adaptive modes 0.211 to 0.229, XYZ above 0.360; hotspot 0.302 to 0.376, with the order changing between seeds. Measured and ruled out as the cause of the uniform loss: the clamp, stale ranks (a rank lane per link left 0.501/0.483), the order of recomputation (0.477/0.487) and the arrival port (DR-16, 0.483/0.482); none of these changes is in the RTL | `SAT_SPLIT=1 make saturation`; the candidates in scratch copies with the same lists (doc/verification.rst) |
 | Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |

@@ -150,34 +150,25 @@ Missed targets
    * - ``make pnr``
      - ``make pnr`` lays the tile out unit by unit at full size, because
        the tile is far too large to lay out whole, and times each routed
-       unit against its budgets from ``syn/budgets.tsv``. After two
-       attempts, only ``bn_route`` passes (+277.0 ps setup at WC, routed,
-       no DRC violation). ``bn_pwr`` is routed with no DRC violation but
-       misses setup by 115.7 ps at ``iso_o``, on the credit return, and
-       ``bn_csr`` (one attempt) is routed with no DRC violation and positive
-       hold but misses setup by 390.0 ps from ``pwr_state_i`` to ``prdata``,
-       whose tile side keeps the fixed 750 ps. No other unit reached the
-       end of detailed routing on the shared machine:
-       ``bn_alloc``, ``bn_inport``, ``bn_vlink`` and ``bn_cost`` were
-       stopped in detailed routing, ``bn_xbar_out`` in the timing repair
-       after global routing, and ``bn_inport_vert`` and ``bn_inport_local``
-       in or before the pin access of detailed routing. ``bn_ni_tgt`` met
-       setup (+2.3 ps) and hold (+5.0 ps) after global routing on its third
-       attempt, and its detailed routing was killed by the out-of-memory
-       killer at 70 % of the first pass. ``bn_ni_init``, laid out once,
-       stopped at the start of detailed routing for lack of time, at
-       -397.1 ps setup (``s_rvalid``) and -28.0 ps hold after global
-       routing. The network interfaces did not change with the register
-       moves, but every other unit's layout row describes the older RTL,
-       and no unit has been laid out on the present RTL. Timed
-       with OpenSTA on their placed or globally routed databases, every one
-       of them misses setup under the budgets, by 125 ps (``bn_inport``) to
-       763 ps (``bn_xbar_out``), on the credit return or on feedthrough
-       paths (``in_flit_i`` to ``out_flit_o`` of the Up and Down outputs in
-       ``bn_xbar_out``). Hold closes once the flow may add buffers up to
-       half the cell count (``BN_REPAIR_BUFFER_PERCENT``), and the input
-       buffers need up to one per instance. syn/README.rst gives every
-       figure.
+       unit against its budgets from ``syn/budgets.tsv``. On the present
+       RTL four units pass: ``bn_route``, ``bn_pwr``, ``bn_csr`` and
+       ``bn_ni_tgt``. ``bn_inport`` (-13.3 ps), ``bn_alloc`` (-48.1 ps),
+       ``bn_inport_vert`` (-116.7 ps setup, -64.0 ps hold) and ``bn_vlink``
+       (-505.8 ps) are routed with no DRC violation and fail timing. The
+       input buffers miss on the grant to their storage clock gates and
+       ``bn_inport_vert`` on hold from the link flit to the macro write
+       pins, ``bn_alloc`` on the vertical credit return (entry Unit port
+       budgets), and ``bn_vlink`` on the tier's link reset, which reaches
+       the bond's backward half straight through the unit. ``bn_xbar_out``
+       (-71.8 ps after global routing) and ``bn_ni_init`` (-489.6 ps after
+       global routing, from ``rst_n`` through the reset mask to
+       ``s_rvalid``, and -61.1 ps hold) were stopped by the out-of-memory
+       killer in detailed routing, at 11.1 GB and 12.6 GB, while other
+       layouts and test runs shared the machine's 24 GB. ``bn_cost`` was
+       not laid out on the present RTL, because its detailed routing did not
+       fit in memory beside the other work. Every unit has had at least two
+       attempts over the RTL of this and earlier trees. syn/README.rst gives
+       every figure.
    * - ``bn_alloc`` grant path under the tile budgets
      - The arbiters grant from a priority order set by the registered mask
        and pick winners' fields with AND-OR selects. The allocator takes

@@ -72,24 +72,11 @@ Missed targets
        sections Routing against selection, 4x4x4 mesh and Cost table
        candidates, 4x4x4 mesh.
    * - CI run time on two cores
-     - ``.ci/run`` took 62 min 6 s on two cores, against the aim of 30
-       minutes. Nearly all of it is CPU time (7,132 s) in Verilator and the
-       compiler, in the test builds, the mutant builds and the test runs,
-       and the serial builds of the 4x4x4 mesh, ``noc_elab`` and
-       ``noc_elab_full`` are the long pole (Verification Plan, section CI
-       run time). CI no longer runs ``make coverage``, which has to be run
-       on its own. That figure is of the tree before the unit proofs (now
-       21 proofs in ``make formal``) and the tile rate testbench were
-       added. The present tree has not been timed to the end on two cores.
-       A run pinned to two cores finished formal in 15 min 44 s, elab in
-       16 min 32 s and lint in 18 min 58 s, and was stopped after 55
-       minutes with 273 test runs and 23 mutants passed, while ``noc_elab``
-       and ``tile_rate`` were still building and ``noc_elab_full`` and seven
-       mutants had not started. On the earlier tree ``noc_elab`` alone took
-       2,034 s on two cores, so this run would have ended well past the
-       aim of 75 minutes. The long pole is the serial chain of the locked
-       builds (4x4x4 mesh, ``noc_elab``, ``noc_elab_full``), which the
-       eight-tile ``tile_rate`` build now competes with.
+     - ``.ci/run`` took 36 min 23 s pinned to two cores, against the aim of
+       30 minutes (Verification Plan, section CI run time). Nearly all of it
+       is CPU time (4,355 s) in Verilator and the compiler and in the test
+       runs, and the mutants and the test step end last. CI does not run
+       ``make coverage``, which has to be run on its own.
    * - Tile size
      - 251,102 cells, 36,819 flops, 196 clock gates and 63 register-file
        macros after ``make synth`` on the present RTL, against about 60,000
@@ -197,26 +184,9 @@ Missed targets
        power-off, and is not a run of the mesh test list. No routed unit
        netlist was run.
    * - Run time of ``make formal``
-     - Within ``.ci/run`` on the 8-core development machine with nothing
-       else running, ``make formal`` took 2 minutes 35 seconds with three
-       proofs at a time (the two router proofs 110 and 117 seconds). With
-       two proofs at a time at a load average of about 40 it took 26 minutes
-       27 seconds, because the router proofs spend most of their time
-       building the model. Every proof limit is in wall time (see Time
-       limits in wall time). The list has since grown from seven proofs to
-       21, with the unit proofs by induction. Twelve of them (the link pair,
-       output stage and router proofs) took 5 minutes 1 second as one
-       ``make formal`` run with two proofs at a time at a load average of
-       13 to 19, outside ``.ci/run``. The other nine were timed one or two
-       at a time (Verification Plan, section Unit proofs).
-
-Weaknesses found and not yet fixed
-----------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+     - Within the two-core ``.ci/run`` of the present tree, ``make formal``
+       (23 proofs) took 10 min 25 s with one proof at a time. Every proof
+       limit is in wall time (see Time limits in wall time).
    * - Item
      - Reason and effect
    * - Depth of the formal proofs

@@ -199,6 +199,17 @@ had a ``MESH_LOCK`` of their own.
        building, and ``noc_elab_full`` and seven mutant rows had not
        started. Eight-core ``.ci/run`` on the same tree: 38 min 22 s,
        every step passing.
+   * - Present tree: the 2x2x4 and 4x4x4 tile libraries shared by the
+       ``noc_elab`` testbenches, -O0 for the short runs, 23 proofs
+     - 2
+     - 36 min 23 s
+     - Passed: 310 test runs (309 passed, 1 known failing), 30 mutant
+       rows, 23 proofs, lint and elab. Elab ended after 11 min 2 s, formal
+       after 10 min 25 s, lint after 13 min 13 s, the mutants after 36 min
+       9 s and the test step after 36 min 21 s. 4,355 s of CPU time (4,091 s
+       user), with 1.99 cores busy on average, and 4.6 GB in the largest
+       process. Layouts ran on four other cores and a saturation run on two
+       more, so the disk and the 24 GB were shared.
 
 The longest chain of a run is the lane of locked builds, which builds the
 4x4x4 mesh and ``noc_elab_full`` one after another. ``noc_elab_full`` lists

@@ -93,8 +93,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, a read's credit returned in the next cycle, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles, and a VC that owns its output VC granted the switch within 100 cycles, `alloc_switch_prove`), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle (`vlink_prove_phase0`, `vlink_prove_half`). Per link and VC, conservation and no loss follow from these where the unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded only: the router at any of the eight nodes to 14 steps (cycle 6), and at node 0 with responses only to 21 steps (cycle 10), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 17 steps (cycle 8) on the present RTL, before any flit crosses a tier. The response bound is missed: the router's 6-cycle bound fails in step 21 at node 0 (`router_rsp_only_node0`, listed as known failing), so the 33-cycle mesh figure is not a bound (doc/known_issues.rst). `make formal` holds 23 proofs | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME (298 test runs with 297 passed and 1 known failing, 30 mutants, 21 proofs, lint and elab, every step passing), 4.6 GB in the largest process, while a two-core `.ci/run` on cores 6 and 7, `make synth`, a gate-level run and a layout shared the machine. Formal ended after 6 min 19 s, elab after 9 min 40 s, lint after 10 min 54 s, the mutants after 23 min 9 s and the test step after 38 min 19 s. The tree differed from this one only in documents, the unit budget table and a layout wrapper | `.ci/run` under `/usr/bin/time -v`; `make ci` |
-| CI run time, 2 cores | aim of 30 minutes, and 120 minutes at most for a CI run | 62 min 6 s for `.ci/run` on a clean clone of commit dc23653 with an empty HOME, every step passing: 281 test runs (280 passed, 1 known failing), 30 mutants, seven proofs, lint and elab. 7,132 s of CPU time, 7.0 GB at most over all processes and 4.2 GB in one, no wait for the mesh lock. The test step ended last, after the serial builds of the 4x4x4 mesh, `noc_elab` and `noc_elab_full` (Verification Plan, section CI run time). With coverage in CI the run took 107 min 20 s. The present tree, with 21 proofs and the tile rate testbench, has not been timed to the end on two cores: formal ended after 15 min 44 s, elab after 16 min 32 s and lint after 18 min 58 s, and the run was stopped after 55 minutes with 273 test runs and 23 mutants passed, `noc_elab` and `tile_rate` still building and `noc_elab_full` not started, so it would have ended well past 75 minutes (doc/known_issues.rst) | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the loaded 8-core machine (`taskset -c 6,7`); `make ci` |
+| CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME, on the tree before the `noc_elab` testbenches shared the tile libraries (298 test runs, 30 mutants, 21 proofs, lint and elab, every step passing), while other work shared the machine. Not re-run on the present tree, which was timed on two cores instead | `.ci/run` under `/usr/bin/time -v`; `make ci` |
+| CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | 36 min 23 s for `.ci/run` on a clean clone of the present tree with an empty HOME, every step passing: 310 test runs (309 passed, 1 known failing), 30 mutants, 23 proofs, lint and elab. 4,355 s of CPU time, 4.6 GB in the largest process. Formal ended after 10 min 25 s, elab after 11 min 2 s, lint after 13 min 13 s, the mutants after 36 min 9 s and the test step after 36 min 21 s, while layouts loaded the other cores (Verification Plan, section CI run time) | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 

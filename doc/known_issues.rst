@@ -187,6 +187,14 @@ Missed targets
      - Within the two-core ``.ci/run`` of the present tree, ``make formal``
        (23 proofs) took 10 min 25 s with one proof at a time. Every proof
        limit is in wall time (see Time limits in wall time).
+
+Weaknesses found and not yet fixed
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Item
      - Reason and effect
    * - Depth of the formal proofs

@@ -277,7 +277,8 @@ counted in a row of its own.
      - Built once per run by ``mesh_small`` or ``noc_elab_z4``, whichever
        takes it first, at -O1. Timed alone.
 
-A two-core ``.ci/run`` has not been timed on the present tree.
+The two-core ``.ci/run`` of the present tree is the last row of the table
+of runs above.
 
 Each step was also timed alone on the same two cores, one after another, on
 the tree before coverage left CI and before ccache (commit 3ee5ddf). The

@@ -460,9 +460,9 @@ module bn_router
   end
 
   // Let a vertical credit be spent in the cycle it arrives
-  // The vertical link hands it over from a register, and spending it at once keeps the vertical
-  // credit loop to one cycle more than the synchronizers need. It reaches the allocator beside
-  // the output stage, which counts it like any other credit, and the allocator joins the two.
+  // The vertical link decides it from its own flops, and spending it at once keeps the vertical
+  // credit loop at eight cycles. It reaches the allocator beside the output stage, which counts
+  // it like any other credit, and the allocator joins the two.
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_new;
 
   always_comb begin

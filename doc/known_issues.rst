@@ -474,16 +474,11 @@ Weaknesses found and not yet fixed
        bind. The 16 lines of the 4x4x4 per-landing list pass with them.
        The 4x4x4 power runs of ``tests_full.txt`` were not run with them.
    * - Tile power
-     - ``make power`` gave 65.7 mW for one tile at 5 % load, on a netlist
-       from before the credit return to a sleeping sender. Neither it nor
-       ``make enable-count``, whose load run it takes, was run on the
-       present RTL, because the load run's mesh build did not finish on the
-       shared machine in the time and memory left beside the layouts. Its
-       compile takes about 35 minutes at one job. In that
-       figure only the tile's ports and a few nets (5,354 of 851,139 pins)
-       take their activity from the VCD, because the synthesized netlist is
-       flat and its flops are unnamed. Every other pin uses activity that
-       OpenSTA propagates, the clock tree is ideal, and 53.7 mW comes from
+     - ``make power`` gives 60.5 mW for one tile at 5 % load on the present
+       RTL. Only the tile's ports and a few nets (5,370 pins) take their
+       activity from the VCD, because the synthesized netlist is flat and
+       its flops are unnamed. Every other pin uses activity that
+       OpenSTA propagates, the clock tree is ideal, and 53.4 mW comes from
        the PDK's placeholder register-file libraries. The load run's VCD
        holds the whole testbench (4.7 GB for 4,000 cycles), because
        Verilator ignores the scope given to ``$dumpvars``.

@@ -151,7 +151,9 @@ Missed targets
        global routing, from ``rst_n`` through the reset mask to
        ``s_rvalid``, and -61.1 ps hold) were stopped by the out-of-memory
        killer in detailed routing, at 11.1 GB and 12.6 GB, while other
-       layouts and test runs shared the machine's 24 GB. ``bn_cost`` was
+       layouts and test runs shared the machine's 24 GB. ``bn_inport_local``
+       (-155.0 ps after global routing, ``grant_i`` to a storage clock
+       gate) was stopped in detailed routing for lack of time. ``bn_cost`` was
        not laid out on the present RTL, because its detailed routing did not
        fit in memory beside the other work. Every unit has had at least two
        attempts over the RTL of this and earlier trees. syn/README.rst gives

@@ -71,7 +71,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 57.2 ps at the link outputs, which get 400 ps after the clock: the cost bits pass a mask decoded from the neighbor's `alive` flop, and each isolation copy drives about 300 clamps on a net that is not buffered before placement (-52.9 ps). +873.7 ps between registers. Tier logic timed with tile timing models: +13.9 ps. Timed alone against the port budgets, `bn_route`, `bn_ni_init`, `bn_ni_tgt`, `bn_cost`, `bn_pwr` and `bn_inport_vert` meet them, and `bn_xbar_out` (-10.6 ps), `bn_inport_local` (-12.0 ps), `bn_inport` (-35.5 ps), `bn_alloc` (-75.1 ps) and `bn_vlink` (-191.5 ps) miss; the last two are the vertical credit return (syn/README.rst) | `make synth` |
 | Tile size | about 60,000 cells (plan) | 251,102 cells, 36,819 flops, 196 clock gates, 63 register-file macros | `make synth` |
 | Mesh size | | 16,104,280 cells, 2,361,844 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | four units pass on the present RTL: `bn_route` (+275.1 ps setup at WC), `bn_pwr` (+5.8 ps), `bn_csr` (+13.1 ps) and `bn_ni_tgt` (+3.0 ps, hold +8.8 ps at BC), each routed with no DRC violation. Routed with no DRC violation but failing setup: `bn_inport` (-13.3 ps), `bn_alloc` (-48.1 ps, vertical credit return), `bn_inport_vert` (-116.7 ps, and -64.0 ps hold) and `bn_vlink` (-505.8 ps, link reset to the bond). `bn_xbar_out` (-71.8 ps after global routing) and `bn_ni_init` (-489.6 ps after global routing, `rst_n` to `s_rvalid`) were stopped by the out-of-memory killer in detailed routing, and `bn_cost` was not laid out on the present RTL (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | four units pass on the present RTL: `bn_route` (+275.1 ps setup at WC), `bn_pwr` (+5.8 ps), `bn_csr` (+13.1 ps) and `bn_ni_tgt` (+3.0 ps, hold +8.8 ps at BC), each routed with no DRC violation. Routed with no DRC violation but failing setup: `bn_inport` (-13.3 ps), `bn_alloc` (-48.1 ps, vertical credit return), `bn_inport_vert` (-116.7 ps, and -64.0 ps hold) and `bn_vlink` (-505.8 ps, link reset to the bond). `bn_xbar_out` (-71.8 ps after global routing) and `bn_ni_init` (-489.6 ps after global routing, `rst_n` to `s_rvalid`) were stopped by the out-of-memory killer in detailed routing, `bn_inport_local` (-155.0 ps after global routing) was stopped in detailed routing for lack of time, and `bn_cost` was not laid out on the present RTL (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the present RTL | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process, on the present RTL, the same as before the registers moved to the unit boundaries (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"`; `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst) | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |

@@ -272,4 +272,13 @@ package bn_pkg;
     return next;
   endfunction
 
+  // Axis a runs through ports 2a + 1 (increasing coordinate) and 2a + 2
+  function automatic coord_t axis_coord(input node_t node, input int unsigned axis);
+    case (axis)
+      0:       return node.x;
+      1:       return node.y;
+      default: return node.z;
+    endcase
+  endfunction
+
 endpackage

@@ -35,15 +35,6 @@ module bn_cost
     return port_e'(link + 1);
   endfunction
 
-  // Axis a runs through ports 2a + 1 (increasing coordinate) and 2a + 2
-  function automatic coord_t axis_coord(input node_t node, input int unsigned axis);
-    case (axis)
-      0:       return node.x;
-      1:       return node.y;
-      default: return node.z;
-    endcase
-  endfunction
-
   function automatic int unsigned axis_size(input int unsigned axis);
     case (axis)
       0:       return MESH_X;

@@ -57,14 +57,6 @@ module bn_inport
     return (ptr == vc_base(vc) + addr_t'(DEPTH - 1)) ? vc_base(vc) : ptr + addr_t'(1);
   endfunction
 
-  function automatic coord_t axis_coord(input node_t node, input int unsigned axis);
-    case (axis)
-      0:       return node.x;
-      1:       return node.y;
-      default: return node.z;
-    endcase
-  endfunction
-
   // Per-VC pointers and occupancy
   addr_t      [NUM_VCS-1:0]                  wr_ptr_q;
   addr_t      [NUM_VCS-1:0]                  rd_ptr_q;

@@ -57,5 +57,12 @@ for wrapper in syn/flat/*_flat.sv; do
   fi
 done
 
+# Compare the register header with the register block
+echo "lint   register header"
+if ! scripts/regs_check.sh; then
+  echo "lint   FAILED register header"
+  status=1
+fi
+
 [ "$status" -eq 0 ] && echo "lint   clean"
 exit "$status"

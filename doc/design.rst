@@ -5,35 +5,22 @@ Bastnasite-NoC is a 4x4x4 mesh network for a stack of four identical
 hybrid-bonded dies. Each die is a tier of sixteen tiles, and each tile holds
 a seven-port wormhole router, an initiator NI (``bn_ni_init``) for the tile's
 AXI4 initiator, a target NI (``bn_ni_tgt``) for its SRAM slice, and two
-vertical link adapters (``bn_vlink``). This guide explains how the blocks
-work so that you can integrate, modify or debug them. The ports, formats,
-rules and numbers that verification depends on are given once, in the
-Bastnasite-NoC Interface Specification, and are not repeated here.
+vertical link adapters (``bn_vlink``). The ports, formats, rules and numbers
+that verification depends on are given once, in the Bastnasite-NoC Interface
+Specification, and this guide does not repeat them. Measured results are in
+the README (Measured results), and synthesis and layout in syn/README.rst.
 
 Structure
 ---------
 
-.. code-block:: text
-
-               bn_noc
-   +--------------------------------+
-   |  tier 3   bn_tier (z = 3)      |   bond_up_* of the top tier tied to 0
-   +--------------------------------+
-        |  bond: 16 x (fwd, bwd) each way, plus bond_tier_t
-   +--------------------------------+
-   |  tier 2   bn_tier (z = 2)      |
-   +--------------------------------+
-        |
-   +--------------------------------+
-   |  tier 1   bn_tier (z = 1)      |
-   +--------------------------------+
-        |
-   +--------------------------------+
-   |  tier 0   bn_tier (z = 0)      |   bond_down_* of the bottom tier tied to 0
-   +--------------------------------+
-
-   bn_tier: 4x4 bn_tile, register block (bn_csr), reset sequencer (bn_rst_seq),
-            recovery controller (bn_recover), edge tie-offs
+The network (``bn_noc``) stacks four tiers (``bn_tier``), tier 0 at the
+bottom, as the README block diagram shows. Each bond carries 16 vertical
+links each way (``bond_fwd_t``, ``bond_bwd_t``) and the tier status
+(``bond_tier_t``), and the ``bond_up_*`` ports of the top tier and the
+``bond_down_*`` ports of the bottom tier are tied to 0. A tier holds 4x4
+``bn_tile``, the register block (``bn_csr``), the reset sequencer
+(``bn_rst_seq``), the recovery controller (``bn_recover``) and the edge
+tie-offs.
 
 A tile looks like this:
 
@@ -63,28 +50,18 @@ The vertical links sit in ``bn_tile`` beside the router, not inside it. The
 router's Up and Down outputs are registered like the others, and ``bn_vlink``
 writes its crossing FIFO from that register.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Module
-     - Contents
-   * - ``bn_noc``
-     - Four ``bn_tier`` instances with the bond wired through. The top for
-       ``make synth`` and the whole-network tests.
-   * - ``bn_tier``
-     - One die: sixteen ``bn_tile``, the register block ``bn_csr``, the reset
-       sequencer, the recovery controller and the edge tie-offs. Flat ports
-       only.
-   * - ``bn_tile``
-     - ``bn_router``, ``bn_ni_init``, ``bn_ni_tgt`` and two ``bn_vlink``. The
-       block taken through ``make pnr``. Coordinates arrive on pins, so all
-       64 tiles are one module.
-   * - ``bn_router``
-     - Seven ``bn_inport``, ``bn_route``, ``bn_alloc`` and ``bn_xbar_out``.
-   * - ``bn_vlink``
-     - Crossing FIFO, gray pointers, credit return and link bring-up for one
-       vertical direction.
+=============  =============================================================================================
+Module         Contents
+=============  =============================================================================================
+``bn_noc``     Four ``bn_tier`` instances with the bond wired through. The top for ``make synth`` and the
+               whole-network tests.
+``bn_tier``    One die: sixteen ``bn_tile``, the register block ``bn_csr``, the reset sequencer, the
+               recovery controller and the edge tie-offs. Flat ports only.
+``bn_tile``    ``bn_router``, ``bn_ni_init``, ``bn_ni_tgt`` and two ``bn_vlink``. The block taken through
+               ``make pnr``. Coordinates arrive on pins, so all 64 tiles are one module.
+``bn_router``  Seven ``bn_inport``, ``bn_route``, ``bn_alloc`` and ``bn_xbar_out``.
+``bn_vlink``   Crossing FIFO, gray pointers, credit return and link bring-up for one vertical direction.
+=============  =============================================================================================
 
 Units talk through SystemVerilog interfaces with modports (``bn_link_if``
 between routers and NIs, ``bn_axi_if`` at the NIs). Every RAM, clock gate,
@@ -95,25 +72,17 @@ synthesis maps to a PDK cell or macro. Bound checker modules under
 Logic that several units share is written once and instanced where it is
 used:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Module
-     - Used for
-   * - ``bn_due_count``
-     - The per-VC count of credits owed to a sleeping sender, with a width
-       parameter, in ``bn_inport``, ``bn_vlink_rx``, ``bn_ni_init_eject``
-       and ``bn_ni_tgt_eject``
-   * - ``bn_sticky_hold``
-     - The ``hold`` answer to a neighbor's ``sleep``, in ``bn_tile`` (one
-       per horizontal port), ``bn_vlink``, ``bn_ni_init`` and ``bn_ni_tgt``
-   * - ``bn_ni_init_slot_pick``
-     - The lowest free slot and its tag, in ``bn_ni_init_rd`` and
-       ``bn_ni_init_wr``
-   * - ``bn_ram_macros``
-     - The choice and tiling of ASAP7 macros behind ``bn_ram_1p`` and
-       ``bn_ram_1r1w``, compiled only when ``BN_ASAP7`` is defined
+========================  ==================================================================================
+Module                    Used for
+========================  ==================================================================================
+``bn_due_count``          The per-VC count of credits owed to a sleeping sender, with a width parameter, in
+                          ``bn_inport``, ``bn_vlink_rx``, ``bn_ni_init_eject`` and ``bn_ni_tgt_eject``
+``bn_sticky_hold``        The ``hold`` answer to a neighbor's ``sleep``, in ``bn_tile`` (one per horizontal
+                          port), ``bn_vlink``, ``bn_ni_init`` and ``bn_ni_tgt``
+``bn_ni_init_slot_pick``  The lowest free slot and its tag, in ``bn_ni_init_rd`` and ``bn_ni_init_wr``
+``bn_ram_macros``         The choice and tiling of ASAP7 macros behind ``bn_ram_1p`` and ``bn_ram_1r1w``,
+                          compiled only when ``BN_ASAP7`` is defined
+========================  ==================================================================================
 
 Router
 ------
@@ -121,52 +90,32 @@ Router
 Pipeline
 ~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
+=====  =====================================================================================================
+Stage  Work
+=====  =====================================================================================================
+LT     Link traversal. The flit is written into its input VC. A head flit's output port is selected here
+       from the route fields it carries, and stored with it.
+S1     VC and switch allocation. A head flit bids for the switch speculatively while its VC allocation is in
+       progress. In the same cycle a route unit per input port computes the next router's admissible set and
+       pick for a head that arrived in the previous cycle.
+S2     VC storage read (address fixed at the end of S1), crossbar, header rewrite with the next router's
+       route fields, and the output register.
+=====  =====================================================================================================
 
-   * - Stage
-     - Work
-   * - LT
-     - Link traversal. The flit is written into its input VC. A head flit's
-       output port is selected here from the route fields it carries, and
-       stored with it.
-   * - S1
-     - VC and switch allocation. A head flit bids for the switch
-       speculatively while its VC allocation is in progress. In the same
-       cycle a route unit per input port computes the next router's
-       admissible set and pick for a head that arrived in the previous cycle.
-   * - S2
-     - VC storage read (address fixed at the end of S1), crossbar, header
-       rewrite with the next router's route fields, and the output register.
-
-A horizontal hop takes three cycles. Selection was moved into LT and the
-next-hop route into the cycle after LT so that S1 is allocation only and S2
-is read, crossbar and header mux, which fits 400 MHz at the ASAP7 slow
-corner.
+A horizontal hop takes three cycles. Selection sits in LT and the next-hop
+route in the cycle after LT, so that S1 is allocation only and S2 is read,
+crossbar and header mux.
 
 Input buffers
 ~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Input port
-     - Depth per VC
-     - VCs
-     - Storage
-   * - East, West, North, South
-     - 5
-     - 4
-     - 1R1W array, 20 entries, register-file macros
-   * - Up, Down
-     - 8
-     - 4
-     - 1R1W array, 32 entries, register-file macros
-   * - Local
-     - 5
-     - 2 + 2
-     - Two 1R1W arrays of 10 entries, flops
+========================  ============  =====  ============================================
+Input port                Depth per VC  VCs    Storage
+========================  ============  =====  ============================================
+East, West, North, South  5             4      1R1W array, 20 entries, register-file macros
+Up, Down                  8             4      1R1W array, 32 entries, register-file macros
+Local                     5             2 + 2  Two 1R1W arrays of 10 entries, flops
+========================  ============  =====  ============================================
 
 The Local port has two halves. ``bn_ni_init`` writes the request VCs over its
 own link and ``bn_ni_tgt`` writes the response VCs over another, each with its
@@ -177,20 +126,16 @@ to ``bn_ni_init``.
 Every array sits behind ``bn_ram_1r1w``. In the ASAP7 build an array of
 more than 4,096 bits maps to register-file macros, in whichever of the
 32x46, 64x64 and 128x64 shapes tiles it in the least area, and a smaller
-array stays in flops. The NI arrays follow the same rule. The first
-synthesis of the tile placed 43 macros, 35 of 32x46 and 8 of 128x64.
+array stays in flops. The NI arrays follow the same rule.
 
 A link flit is written into the macros straight from ``link_flit_i``, so
-its data, address and enable reach the write pins a register's
-clock-to-output time after the clock edge (43 ps at the fast corner). A
-macro asks for 50 ps of hold and the clock uncertainty adds 50 ps, so layout
-must add delay to every write pin. The flow's hold repair stops at 20 % of
-the instance count in buffers, which is short of what the 291-bit write of
-``bn_inport`` and ``bn_inport_vert`` needs. For these two units
-``syn/config.mk`` sets ``BN_REPAIR_BUFFER_PERCENT`` to 100 (50 for the
-other units), and ``syn/repair_limit.tcl`` passes it to every timing repair
-of clock tree synthesis and global routing. The delays also cost area and
-switching power, because every flit passes through them.
+its write pins see a register's clock-to-output time after the edge, short
+of the macro's hold time plus the clock uncertainty. Layout must add delay to
+every write pin, and for ``bn_inport`` and ``bn_inport_vert``
+``syn/config.mk`` raises the flow's hold-buffer limit
+(``BN_REPAIR_BUFFER_PERCENT``, passed on by ``syn/repair_limit.tcl``). The
+delays cost area and switching power, because every flit passes through
+them (syn/README.rst).
 
 The output port chosen at LT, and the next router's route fields computed
 in the cycle after LT, are stored per buffer slot beside the flit rather
@@ -236,67 +181,52 @@ state and the output credit counters, pass both allocator levels, and end in
 the output VC state, the credit counters, the S2 registers and the clock-gate
 enables decoded from the grants. Four choices keep it inside the period:
 
-* The routed-flit count for the cost unit and the tile's status output is
-  taken from the grants and registered in the router before it is used.
-* Every allocator arbiter orders its requesters from its registered pointer
-  alone, so a request passes one AND plane and not a search for the first
-  requester. A grant is one-hot or zero, so the winner's fields are picked
-  with AND-OR muxes and no index is decoded after the arbiters.
-* The output VC state and credits, which arrive last (the vertical outputs
-  latest), enter allocation through an AND-OR on the decoded route of each
-  input VC.
+* The routed-flit count for the cost unit and the tile's status is taken
+  from the grants and registered before it is used.
+* Every arbiter orders its requesters from its registered pointer alone, so a
+  request passes one AND plane, and a grant is one-hot or zero, so the
+  winner's fields are picked with AND-OR muxes and no index is decoded.
+* The output VC state and credits, which arrive last, enter allocation
+  through an AND-OR on the decoded route of each input VC.
 * The cost unit spreads its minimum, add and compare over four stages, and
   the rank table holds stored compares only.
 
-The tile is laid out unit by unit, so a path between units should start at
-a flop of the sending unit or end at flops of the receiving unit, with at
-most an isolation clamp or a strap mask between them. The input ports and
-the cost unit are arranged for this:
+The tile is laid out unit by unit, so a path between units starts at a flop
+of the sending unit or ends at flops of the receiving unit, with at most an
+isolation clamp or a strap mask between them:
 
 * ``bn_cost`` hands its whole rank table (64 entries of 6 bits) and a
-  registered copy of the sleep flags to every input port, straight from
-  flops. Each input port looks up its heads' destinations itself, so the
-  selection at LT runs from the link input to the slot registers inside
-  the port and no path passes through ``bn_cost``.
-* ``wake_o`` of an input port is a flop, loaded at LT with the decoded
-  output of each arriving head, so the link ``wake`` still rises in the
-  cycle after LT.
-* An input port reports its owed credits per VC (``owed_o``) beside
-  ``idle_o``, and ``bn_router`` masks them with the restart flags of
-  senders that are down. ``restart_i`` therefore reaches no output of the
-  port.
+  registered copy of the sleep flags to every input port from flops, and
+  each input port looks up its own heads, so no path passes through
+  ``bn_cost``.
+* ``wake_o`` of an input port is a flop loaded at LT, so the link ``wake``
+  still rises in the cycle after LT.
+* An input port reports its owed credits per VC (``owed_o``), and
+  ``bn_router`` masks them with the restart flags of senders that are down,
+  so ``restart_i`` reaches no output of the port.
+* Every output is registered, Up and Down too, and ``bn_vlink`` writes its
+  crossing FIFO from the output register.
+* A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) drives only its
+  registered owed flags, because ``bn_vlink`` does its own lending, and
+  ``bn_alloc`` adds the slot that its S1 grant frees (``FREE_RETURN``,
+  ``in_owed_i`` to ``in_credit_o``).
+* A vertical output spends a credit in the cycle it reaches the router. The
+  sender side of ``bn_vlink`` decides it from its own flops (the synchronized
+  gray count, the delivered count and the sign of the owe count) and gates it
+  with the router domain reset from ``bn_pwr`` (``vlink_rst_n_o``), because a
+  router that is powered off must see no credit arrive. The allocator takes
+  it on a port of its own (``out_credit_new_i``) and ORs it with the credit
+  flag of ``bn_xbar_out``.
 
-The vertical ports are arranged for it as well:
-
-* Every output is registered, the Up and Down outputs too. A flit read from
-  an input array crosses only the crossbar before a flop, and ``bn_vlink``
-  writes its crossing FIFO from the output register.
-* A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) returns the credit
-  of every freed slot at once, because ``bn_vlink`` does its own lending. It
-  drives only its registered owed flags, and ``bn_alloc`` adds the slot
-  that its S1 grant frees (``FREE_RETURN``, ``in_owed_i`` to
-  ``in_credit_o``). The receiver side of
-  ``bn_vlink`` settles its lending rules from its own flops, so the grant
-  passes only its last gates before its gray credit count.
-* A vertical output spends a credit in the cycle it reaches the router.
-  The sender side of ``bn_vlink`` decides the credit from flops only (its
-  synchronized gray count, its delivered count and the sign of its owe
-  count). The allocator takes it on a port of its own
-  (``out_credit_new_i``) and ORs it with the credit flag of
-  ``bn_xbar_out``, which adds it to its count without a bypass.
-
-The vertical credit return starts at flops of the sender side of
-``bn_vlink``, passes the strap mask, both allocator levels and the
-allocator's completion of the vertical input's credit, then the isolation
-clamp, and ends in the last gates of the receiver side before its gray
-credit count. No logic outside the units lies on it but the mask and the
-clamp, so each crossing starts at a flop of the sender or ends at flops of
-the receiver. The allocator's share of the period is therefore a through
-path from ``out_credit_new_i`` to ``in_credit_o``, which the port budgets
-give to ``bn_alloc`` alone. The tier straps
-(``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit and
-ready. They change only while the tile is in reset, so the constraints time
-them as false paths. The constraints are in ``syn/README.rst``.
+The vertical credit return therefore runs from the ``vlink_rst_n_o`` flop of
+``bn_pwr`` and the sender flops of ``bn_vlink``, through the strap mask, both
+allocator levels and the allocator's completion of the vertical input's
+credit, then the isolation clamp, to the last gates of the receiver side of
+``bn_vlink`` before its gray credit count. The port budgets give the
+allocator's share to ``bn_alloc`` as a path from ``out_credit_new_i`` to
+``in_credit_o``. The tier straps (``up_absent_i``, ``down_absent_i``) mask
+the vertical outputs' credit and ready. They change only while the tile is
+in reset, so the constraints time them as false paths (syn/README.rst).
 
 Vertical links
 --------------
@@ -320,43 +250,31 @@ its own count.
 The far receiver reads an entry at least 1 + *p* cycles after its pointer
 changed, so the entry has been stable for at least one full cycle before
 the far end captures it. The bond entry path must therefore be a path of at
-least one cycle between the two tier clocks. The constraints keep the
-forward half of the bond well inside that: it settles 900 ps after the
-sending clock and 1,000 ps with the wire allowance, against a 2,500 ps
-period (``syn/bn_tile.sdc`` and ``syn/budgets.py``).
+least one cycle between the two tier clocks, which the constraints keep
+(syn/README.rst, section Constraints).
 
 Both tiers run at one frequency, so the FIFO occupancy is bounded and any
-phase and slow drift are tolerated. In the vertical link testbench a hop
-measured 2 cycles in the fixed-phase runs and at most 3 under drift or with
-skewed bond bits, against a design target of 5. Every flop of
-a die runs on that die's clock, and the only crossings in the design are
-these FIFOs, the ``bond_tier_t`` status and the reset synchronizers.
+phase and slow drift are tolerated. The hop inside the link is designed for
+5 cycles or fewer. Every flop of a die runs on that die's clock, and the only
+crossings in the design are these FIFOs, the ``bond_tier_t`` status and the
+reset synchronizers.
 
 A flit's credit comes back around this loop:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20
-
-   * - Step
-     - Cycles
-   * - Sender S1 and S2, then the write pointer advance
-     - 2
-   * - Write pointer through the receiver's synchronizer
-     - 1 + *p*
-   * - Receiver LT and S1, where the freed slot is lent
-     - 2
-   * - Credit count through the sender's synchronizer
-     - 2 − *p*
+=================================================  =======
+Step                                               Cycles
+=================================================  =======
+Sender S1 and S2, then the write pointer advance   2
+Write pointer through the receiver's synchronizer  1 + *p*
+Receiver LT and S1, where the freed slot is lent   2
+Credit count through the sender's synchronizer     2 − *p*
+=================================================  =======
 
 Here *p* is the part of a cycle by which the receiving clock lags the
 sending one (0 < *p* < 1). The loop is 7 cycles at every such phase. At
 exact alignment the receiver's synchronizer misses the edge on which the
 write pointer changes, the pointer takes 2 cycles to cross and the loop
-takes 8. The eight flits per VC cover the loop at every phase. In the
-vertical link testbench one VC streams at full rate at every fixed phase and
-the loop measures 8 cycles (``vlink/loop_0`` to ``loop_lag``), because a
-full-rate stream keeps the spare credit as a flit waiting in the receiver.
+takes 8. The eight flits per VC cover the loop at every phase.
 
 ``bn_vlink`` hides link sessions from the router. Toward the router it is a
 receiver and sender that are up whenever the tier is out of link reset, so
@@ -380,26 +298,21 @@ reconciles them instead:
 
 Each ``bn_vlink`` gets two resets: ``rst_link_n``, which drops ``alive`` and
 stops FIFO writes at once, and the core ``rst_n`` eight cycles later. A
-link-down seen from the far end follows the same order inside the link,
-where a small counter delays the clearing of the session's pointers and
-counters and then the return of ``alive``. Clearing the pointers only after
-the far end has seen ``alive`` low keeps a pointer change and a link-down
-from crossing in different synchronizers and pushing a stale flit into the
-running tier.
+link-down seen from the far end follows the same order, with a small counter
+that delays the clearing of the pointers and then the return of ``alive``.
+Clearing the pointers only after the far end has seen ``alive`` low keeps a
+pointer change and a link-down from crossing in different synchronizers and
+pushing a stale flit into the running tier.
 
 An all-zero bond is taken as the stack end only after a wait far longer
-than any reset, because a far tier in reset reads the same. The link then
-acts as an empty receiver toward the router, so the router's Up or Down
-credits stay home. The tile's idle status does not use this flag, because
-it also rises for a far tier held in reset for a long time. A vertical link
-counts as idle only once it is up, unless ``tier_id`` places the tile at
-the top or bottom of the stack on that side, or the session is down while
-the far router reads ``sleep`` = 1. The link clears its pointers for about
-12 cycles after the far router powers off, and a neighbor that counted this
-as work would abort its own drain and restart its idle count. For the same
-reason the router counts the credits of its Up and Down outputs toward idle
-only while the bond session is up. After a tier reset those credits return
-only with the next session, which waits for the far router to wake.
+than any reset, because a far tier in reset reads the same, and the link
+then acts as an empty receiver toward the router. A vertical link counts as
+idle only once it is up, unless ``tier_id`` places the tile at the end of the
+stack on that side, or the session is down while the far router reads
+``sleep`` = 1. The link clears its pointers for about 12 cycles after the far
+router powers off, and a neighbor that counted this as work would abort its
+own drain, so the router also counts its Up and Down credits toward idle only
+while the bond session is up.
 
 Network interfaces
 ------------------
@@ -438,9 +351,8 @@ The pipeline has exactly one stall and one bypass:
   empties), and it is not linked behind the freed slot.
 
 A slot freed at release can be allocated again from the next cycle. The
-cycle-level Murphi model of this pipeline shows that the list never loses or
-repeats a slot and releases every ID in order (see the Protocol Models
-document).
+cycle model of this pipeline checks that the list never loses or repeats a
+slot and releases every ID in order (Protocol Models).
 
 Responses from the network are matched to their slot by tag and epoch. A
 response is accepted only when its slot holds an injected transaction of the
@@ -455,16 +367,14 @@ reads no storage and carries RDATA 0.
 On the rising edge of ``recover_i`` the NI advances its epoch and marks every
 injected, unfinished slot as aborted. The register that finds the edge
 resets to 1, the value that ``bn_recover`` takes in its own reset, so the
-end of a reset is never taken for an edge. This holds whether the two resets
-are released together, as ``bn_rst_seq`` does, or a few cycles apart. A
-running tier that is reset by ``rst_n`` still sees one edge, in the eight
-cycles of the link reset's lead, and that edge aborts and advances the epoch
-as any other. A request that the port accepts in the first cycle after
-reset therefore keeps its slot and completes normally after recovery. The beats that a read has already
-received stay in storage and may still be returned, and its remaining beats
-wait as SLVERR until recovery ends. Requests that wait behind the injection
-hold do not keep the NI from reporting idle, because they enter the network
-only after the hold, with the epoch and mode of that time.
+end of a reset is never taken for an edge, however far apart the two resets
+are released. A tier reset by ``rst_n`` sees its edge in the link reset's
+lead. A request accepted in the first cycle after reset therefore keeps its
+slot and completes after recovery. The beats that a read has already
+received may still be returned, and its remaining beats wait as SLVERR until
+recovery ends. Requests held behind the injection hold do not keep the NI
+from reporting idle, because they enter the network only after the hold,
+with the epoch and mode of that time.
 
 Target NI
 ~~~~~~~~~
@@ -530,34 +440,21 @@ Work is driven by four 64-bit masks: dirty (due for recomputation), send
 a cycle from its masks with a round-robin pick (``bn_cost_pick``), a
 log-deep priority encoder over flops, so no table is ever searched.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Stage
-     - Work
-   * - RX
-     - Register the entry from each link. In the next cycle write the copy
-       and mark the destination dirty when the link lies toward it.
-   * - S0
-     - Pick a dirty entry and clear its bit. A mark in the same cycle wins,
-       so a change that lands during recomputation is redone.
-   * - S1
-     - Read the three minimal-axis copies at the entry and the legal set
-       for a packet entering from Local (``bn_route``).
-   * - S2
-     - Least legal copy, the three pairwise axis compares, write the rank
-       table.
-   * - S3
-     - Add the count and 1, saturate at 254 (0 for the router itself),
-       write V.
-   * - S4
-     - Compare with the value last sent and set the send or held bit.
-   * - T0
-     - Pick from send, resend, and held once recomputation is quiet. Clear
-       the picked bits.
-   * - T1
-     - Read V into the ``cost_o`` register and record it as last sent.
+=====  =====================================================================================================
+Stage  Work
+=====  =====================================================================================================
+RX     Register the entry from each link. In the next cycle write the copy and mark the destination dirty
+       when the link lies toward it.
+S0     Pick a dirty entry and clear its bit. A mark in the same cycle wins, so a change that lands during
+       recomputation is redone.
+S1     Read the three minimal-axis copies at the entry and the legal set for a packet entering from Local
+       (``bn_route``).
+S2     Least legal copy, the three pairwise axis compares, write the rank table.
+S3     Add the count and 1, saturate at 254 (0 for the router itself), write V.
+S4     Compare with the value last sent and set the send or held bit.
+T0     Pick from send, resend, and held once recomputation is quiet. Clear the picked bits.
+T1     Read V into the ``cost_o`` register and record it as last sent.
+=====  =====================================================================================================
 
 The 6-way minimum is split over S1 and S2 (one copy per axis, then a 3-way
 minimum), and the saturating add has S3 to itself, so no stage chains the
@@ -583,89 +480,58 @@ already reaches. At a bring-up the far reader can start up to about three
 cycles after the local writer, which leaves the occupancy below the eight
 entries.
 
-The link pair proofs bound the occupancy as the sender sees it (write
-pointer less the synchronized read pointer) at 5 entries at a fixed phase
-and 6 with a bond arriving half a cycle late or a drifting phase (Verification
-Plan, section FIFO occupancy). The FIFO still has eight entries.
-The proofs are bounded, they start from a reset of both tiers, and they do
-not cover a session brought up again after a far reset or a sleep, so they
-do not support a smaller FIFO.
+The FIFO keeps eight entries, although the link pair proofs find no more
+than 6 occupied as the sender sees it (Verification Plan, section FIFO
+occupancy), because those proofs start from a reset of both tiers and do not
+cover a session brought up again after a far reset or a sleep.
 
 Ports
 ~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 66
-
-   * - Port
-     - Direction
-     - Use
-   * - ``MESH_X``, ``MESH_Y``, ``MESH_Z``
-     - parameter
-     - Mesh size, used for the edge and the hop-count reset values
-   * - ``clk``, ``rst_n``
-     - input
-     - Router clock and synchronous reset
-   * - ``node_i`` (``node_t``)
-     - input
-     - Own coordinates, stable while out of reset
-   * - ``mode_i`` (``route_mode_e``)
-     - input
-     - Routing mode, which sets the legal next hops of V
-   * - ``decay_shift_i`` [3:0]
-     - input
-     - ``COST_DECAY_SHIFT``
-   * - ``clamp_i`` [7:0]
-     - input
-     - ``COST_CLAMP``
-   * - ``hyst_i`` [7:0]
-     - input
-     - ``COST_HYST``
-   * - ``routed_i`` [``ROUTED_W``-1:0]
-     - input
-     - Flits routed by the crossbar in the previous cycle (``routed_o`` of
-       ``bn_router``, which is registered)
-   * - ``link_up_i`` (``port_mask_t``)
-     - input
-     - Bit ``p`` is 1 while the link toward neighbor ``p`` is up in both
-       directions. A rising edge is a bring-up. Bit 0 is unused.
-   * - ``asleep_i`` (``port_mask_t``)
-     - input
-     - Bit ``p`` is 1 while neighbor ``p`` is asleep and not being woken.
-       The router drives it from the neighbor's ``sleep`` and link state,
-       cleared while it drives ``wake`` toward that neighbor. Bit 0 is
-       unused.
-   * - ``cost_i`` (``cost_msg_t`` [``NUM_PORTS``-1:0])
-     - input
-     - Entry arriving from neighbor ``p`` in this cycle. Bit 0 is unused.
-   * - ``cost_o`` (``cost_msg_t``)
-     - output
-     - Entry sent to all six neighbors in this cycle, from a register
-   * - ``rank_o`` (``rank_t`` [``NUM_NODES``-1:0])
-     - output
-     - Rank table, entry ``d`` for destination ``d``, from flops
-   * - ``asleep_o`` (``port_mask_t``)
-     - output
-     - ``asleep_i`` of the previous cycle, from flops. Bit 0 is 0.
-   * - ``idle_o``
-     - output
-     - Nothing dirty, nothing held back, nothing to resend, the pipeline
-       empty and the routed-flit count at zero
+===============================================  =========  ==============================================
+Port                                             Direction  Use
+===============================================  =========  ==============================================
+``MESH_X``, ``MESH_Y``, ``MESH_Z``               parameter  Mesh size, used for the edge and the hop-count
+                                                            reset values
+``clk``, ``rst_n``                               input      Router clock and synchronous reset
+``node_i`` (``node_t``)                          input      Own coordinates, stable while out of reset
+``mode_i`` (``route_mode_e``)                    input      Routing mode, which sets the legal next hops
+                                                            of V
+``decay_shift_i`` [3:0]                          input      ``COST_DECAY_SHIFT``
+``clamp_i`` [7:0]                                input      ``COST_CLAMP``
+``hyst_i`` [7:0]                                 input      ``COST_HYST``
+``routed_i`` [``ROUTED_W``-1:0]                  input      Flits routed by the crossbar in the previous
+                                                            cycle (``routed_o`` of ``bn_router``, which is
+                                                            registered)
+``link_up_i`` (``port_mask_t``)                  input      Bit ``p`` is 1 while the link toward neighbor
+                                                            ``p`` is up in both directions. A rising edge
+                                                            is a bring-up. Bit 0 is unused.
+``asleep_i`` (``port_mask_t``)                   input      Bit ``p`` is 1 while neighbor ``p`` is asleep
+                                                            and not being woken. The router drives it from
+                                                            the neighbor's ``sleep`` and link state,
+                                                            cleared while it drives ``wake`` toward that
+                                                            neighbor. Bit 0 is unused.
+``cost_i`` (``cost_msg_t`` [``NUM_PORTS``-1:0])  input      Entry arriving from neighbor ``p`` in this
+                                                            cycle. Bit 0 is unused.
+``cost_o`` (``cost_msg_t``)                      output     Entry sent to all six neighbors in this cycle,
+                                                            from a register
+``rank_o`` (``rank_t`` [``NUM_NODES``-1:0])      output     Rank table, entry ``d`` for destination ``d``,
+                                                            from flops
+``asleep_o`` (``port_mask_t``)                   output     ``asleep_i`` of the previous cycle, from
+                                                            flops. Bit 0 is 0.
+``idle_o``                                       output     Nothing dirty, nothing held back, nothing to
+                                                            resend, the pipeline empty and the routed-flit
+                                                            count at zero
+===============================================  =========  ==============================================
 
 Timing
 ~~~~~~
 
-An entry on ``cost_i`` is registered and written into the copy in the next
-cycle, which also marks its destination dirty. An entry is recomputed over
-four stages after it is taken from the dirty mask: read the six copies and
-the legal set, take the minimum and the rank compares, add the count and
-saturate, then judge it against the value last sent. The send stage takes
-one entry a cycle from the send, resend and flush masks and reads V in the
-next cycle into the ``cost_o`` register. ``routed_i`` is added to the count
-at the end of its cycle. A rising edge of ``link_up_i`` sets the resend mask
-in the next cycle. A rank written by S2 appears on ``rank_o`` in the next
-cycle, and ``asleep_o`` follows ``asleep_i`` one cycle later.
+An entry on ``cost_i`` is registered, written into the copy in the next
+cycle and marks its destination dirty. A rank written by S2 appears on
+``rank_o`` in the next cycle, and ``asleep_o`` follows ``asleep_i`` one cycle
+later. ``routed_i`` is added to the count at the end of its cycle, and a
+rising edge of ``link_up_i`` sets the resend mask in the next cycle.
 
 Power
 -----
@@ -693,40 +559,28 @@ Inside the router every group of flops that moves together has its own
 clocked. Every enable includes the router reset, so the synchronous reset
 still reaches the gated flops.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Group
-     - Clocked while
-   * - Input VC (pointers, count, owed credits, front flit), per VC
-     - A flit is written or read, a credit is owed to a sender that may
-       take it, or a sender that went down must be owed its depth again
-   * - Input slot table (head, tail, output, next-hop route)
-     - A flit is written or its next-hop route is stored
-   * - Lookahead registers and wake flags
-     - A head arrives or its route is being computed
-   * - Input storage array, per half
-     - A flit is written or read, and one cycle after a read
-   * - S2 registers of an input
-     - The input has a grant or a flit in S2
-   * - Output VC state and credit counters, per output
-     - The output allocates a VC, sends a flit, receives a credit, or its
-       receiver is down with credits still counted
-   * - Crossbar select, per output
-     - The output has a grant or a flit in S2
-   * - Output register, per output
-     - A flit enters or leaves it
-   * - VC ownership in the allocator, per input
-     - The input wins a VC or moves a flit
-   * - Round-robin pointer, per arbiter
-     - The arbiter grants
-   * - Cost tables (V, last sent, rank, neighbor copies), per eight entries
-     - One of the eight entries is written
-   * - Sleep flags of the cost unit
-     - A flag changes
-   * - Vertical link data path
-     - The router clock runs or the link has work
+=====================  =====================================================================================
+Group                  Clocked while
+=====================  =====================================================================================
+Input VC, per VC       A flit is written or read, a credit is owed to a sender that may take it, or a sender
+                       that went down must be owed its depth again (pointers, count, owed credits, front
+                       flit)
+Input slot table       A flit is written or its next-hop route is stored (head, tail, output, next-hop
+                       route)
+Lookahead and wake     A head arrives or its route is being computed
+Input array, per half  A flit is written or read, and one cycle after a read
+Input S2 registers     The input has a grant or a flit in S2
+Output VC state        The output allocates a VC, sends a flit, receives a credit, or its receiver is down
+                       with credits still counted (per output, with the credit counters)
+Crossbar select        The output has a grant or a flit in S2 (per output)
+Output register        A flit enters or leaves it (per output)
+VC ownership           The input wins a VC or moves a flit (per input, in the allocator)
+Round-robin pointer    The arbiter grants (per arbiter)
+Cost tables            One of eight entries is written (V, last sent, rank, neighbor copies, per eight
+                       entries)
+Cost sleep flags       A flag changes
+Vertical link data     The router clock runs or the link has work
+=====================  =====================================================================================
 
 Power sequence
 ~~~~~~~~~~~~~~
@@ -735,57 +589,32 @@ Power sequence
 for each step. ``sleep_o`` is a flop of its own, outside the step, because
 it outlives an abort.
 
-Every output of ``bn_pwr`` is a flop. The outputs that follow the step are
-loaded from the next step, so they change at the same clock edge as the
-step does and the sequence takes no extra cycle. The one term that is not
-registered is the arrival enable of a gated step. ``bn_tile`` forms the
-router clock enable as ``router_en_o`` or ``arrive_en_o`` with an arrival
-or a flag change, because an arriving flit must turn the clock on in its
-own cycle.
+Every output of ``bn_pwr`` is a flop loaded from the next step, so it
+changes at the same edge as the step. ``bn_tile`` forms the router clock
+enable as ``router_en_o``, or ``arrive_en_o`` with an arrival or a flag
+change, because an arriving flit must turn the clock on in its own cycle.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 70
-
-   * - Step
-     - Reported
-     - Router domain and exit
-   * - ACTIVE
-     - Active
-     - Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle, or to
-       DRAIN at the ``OFF_THRESHOLD``-th when that comes first and the
-       drain may start
-   * - GATED
-     - Clock-gated
-     - Clock stopped, enabled in any cycle with an arrival or a flag change.
-       Back to ACTIVE on any wake, arrival or loss of idle. To DRAIN at the
-       ``OFF_THRESHOLD``-th idle cycle once ``sleep_o`` is low and every
-       hold reads 0
-   * - DRAIN
-     - Clock-gated
-     - ``sleep_o`` raised on entry. Back to ACTIVE (abort) as from GATED.
-       To ISOLATE in a cycle with every hold at 1, the tile idle, no wake
-       and no arrival (the commit)
-   * - ISOLATE
-     - Off
-     - Clamps on and clock stopped for one cycle. Back to ACTIVE on a wake
-   * - OFF_REQ, OFF
-     - Off
-     - ``pctl_off_req`` high and ``links_on_o`` low. The router domain is
-       held in reset as the simulation model of lost power. A wake seen in
-       OFF_REQ is kept
-   * - POWER_UP
-     - Waking
-     - ``pctl_off_req`` low until ``pctl_off_ack`` falls
-   * - RESET
-     - Waking
-     - Router domain reset for 8 cycles with the clock running and the
-       clamps on. Every reset is a cold one: inputs owe their whole depth
-       and output credit counters start at zero
-   * - WAKE
-     - Waking
-     - Clamps off and ``links_on_o`` high. To ACTIVE once ``sleep_o`` is
-       low and every link toward a neighbor that reads ``sleep`` = 0 is up
+============  ===========  ===============================================================================
+Step          Reported     Router domain and exit
+============  ===========  ===============================================================================
+ACTIVE        Active       Clocked. To GATED at the ``GATE_THRESHOLD``-th idle cycle, or to DRAIN at the
+                           ``OFF_THRESHOLD``-th when that comes first and the drain may start
+GATED         Clock-gated  Clock stopped, enabled in any cycle with an arrival or a flag change. Back to
+                           ACTIVE on any wake, arrival or loss of idle. To DRAIN at the
+                           ``OFF_THRESHOLD``-th idle cycle once ``sleep_o`` is low and every hold reads 0
+DRAIN         Clock-gated  ``sleep_o`` raised on entry. Back to ACTIVE (abort) as from GATED. To ISOLATE
+                           in a cycle with every hold at 1, the tile idle, no wake and no arrival (the
+                           commit)
+ISOLATE       Off          Clamps on and clock stopped for one cycle. Back to ACTIVE on a wake
+OFF_REQ, OFF  Off          ``pctl_off_req`` high and ``links_on_o`` low. The router domain is held in
+                           reset as the simulation model of lost power. A wake seen in OFF_REQ is kept
+POWER_UP      Waking       ``pctl_off_req`` low until ``pctl_off_ack`` falls
+RESET         Waking       Router domain reset for 8 cycles with the clock running and the clamps on.
+                           Every reset is a cold one: inputs owe their whole depth and output credit
+                           counters start at zero
+WAKE          Waking       Clamps off and ``links_on_o`` high. To ACTIVE once ``sleep_o`` is low and every
+                           link toward a neighbor that reads ``sleep`` = 0 is up
+============  ===========  ===============================================================================
 
 ``sleep_o`` resets to 1, rises on entry to DRAIN and falls in ACTIVE,
 GATED or WAKE in a cycle in which every hold reads 1. Every tile reset
@@ -815,24 +644,20 @@ it reads 1.
 A router input advertises credits only while its sender is alive and not
 asleep, and reloads its owed count to the full depth while the sender is
 not alive. While the sender is alive and asleep it still returns the credit
-of each flit the sender put into it. A per-VC ``due`` count (flits taken
-whose credit has not gone back, cleared with the owed count) allows this,
+of each flit the sender put into it, counted per VC in a ``bn_due_count``,
 so a router that aborts a drain and keeps ``sleep`` high can finish its
-packets. The vertical link receiver and both NIs keep the same count for
-their credits, each in a ``bn_due_count``. Every ``hold`` stays 1 from the
-cycle it rises until the neighbor's ``sleep`` falls, because these credits
-may still pass after it. An output clears its credit counter while its
-receiver is not
-ready. The vertical ports are the exception, because the vertical link
-keeps its own account across bond sessions: a router power-off ends the
-session as a link reset of that end would, one cycle after ``links_on_o``
-falls (the link registers its copy of the flag, ``vlink_on_o``, before its
-state machine), the link's count of the router's credits, with a credit
-still in its register toward the router, moves to a refund count during
-the router reset, and the refund is paid back one credit a cycle once the
-router is out of reset.
-The tile clocks a stopped router for one cycle after any flag change it
-must see, without touching the idle count.
+packets. The vertical link receiver and both NIs keep the same count. Every
+``hold`` stays 1 until the neighbor's ``sleep`` falls, because these credits
+may still pass after it rises.
+
+An output clears its credit counter while its receiver is not ready, except
+on Up and Down, where the vertical link keeps its own account across bond
+sessions. A router power-off ends the bond session one cycle after
+``links_on_o`` falls (the link registers its copy, ``vlink_on_o``). During
+the router reset the link moves its count of the router's credits to a
+refund count, and pays it back one credit a cycle once the router is out of
+reset. The tile clocks a stopped router for one cycle after any flag change
+it must see, without touching the idle count.
 
 Wake path
 ~~~~~~~~~
@@ -850,106 +675,46 @@ that the far clock samples it at any phase.
 Power controller ports
 ~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: ``bn_pwr``
-   :header-rows: 1
-   :widths: 22 8 8 62
+.. table:: ``bn_pwr``
 
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - 1
-     - Tier clock (ungated) and the tile's core reset
-   * - ``gate_threshold_i``
-     - in
-     - 16
-     - ``GATE_THRESHOLD``; 0 disables clock gating
-   * - ``off_threshold_i``
-     - in
-     - 24
-     - ``OFF_THRESHOLD``; 0 disables power-off
-   * - ``idle_i``
-     - in
-     - 1
-     - The tile is idle (router, both NIs, both vertical links)
-   * - ``arrive_i``
-     - in
-     - 1
-     - A flit, a cost entry or a credit reaches the router in this cycle
-   * - ``wake_i``
-     - in
-     - 1
-     - Lookahead wake from a neighbor link or either NI
-   * - ``router_up_i``
-     - in
-     - 1
-     - The router domain is out of reset and every link toward an awake
-       neighbor is up
-   * - ``hold_all_i``
-     - in
-     - 1
-     - Every neighbor and both NIs answer ``hold`` = 1
-   * - ``hold_none_i``
-     - in
-     - 1
-     - No neighbor and neither NI answers ``hold`` = 1
-   * - ``router_en_o``
-     - out
-     - 1
-     - The router clock runs for the whole step (ACTIVE, RESET and WAKE)
-   * - ``arrive_en_o``
-     - out
-     - 1
-     - The step is GATED or DRAIN, so an arrival or a change of a neighbor
-       flag the router reads enables the clock in its own cycle, without
-       restarting the idle count
-   * - ``router_rst_n_o``
-     - out
-     - 1
-     - Router domain reset for power-up (active low, ANDed with ``rst_n``)
-   * - ``vlink_rst_n_o``
-     - out
-     - ``VLINK_COPIES``
-     - Copies of ``router_rst_n_o``, one for each vertical link, so the
-       router's reset net drives no link logic
-   * - ``iso_o``
-     - out
-     - 1
-     - Isolation of the router domain edges that have no copy of their own
-       (the NI and vertical link credits toward the router and the status)
-   * - ``iso_copy_o``
-     - out
-     - ``ISO_COPIES``
-     - Copies of ``iso_o``. The tile gives one to the clamps of each
-       horizontal link output port (forward and backward half apart), one to
-       each of the Up and Down outputs and one to both NI outputs, so every
-       link output leaves a flop of its own and its clamp
-   * - ``sleep_o``
-     - out
-     - 1
-     - ``sleep`` on every link of the router
-   * - ``links_on_o``
-     - out
-     - 1
-     - ``alive`` and ``ready`` on every link of the router
-   * - ``vlink_on_o``
-     - out
-     - ``VLINK_COPIES``
-     - Copies of ``links_on_o``, one for each vertical link session
-   * - ``state_o``
-     - out
-     - 2
-     - ``pwr_state_e`` for ``PWR_STATE``
-   * - ``pctl_off_req_o``
-     - out
-     - 1
-     - Four-phase request to the tile power controller
-   * - ``pctl_off_ack_i``
-     - in
-     - 1
-     - Power controller acknowledge
+   ====================  ====  ================  ============================================================
+   Port                  Dir   Width             Meaning
+   ====================  ====  ================  ============================================================
+   ``clk``, ``rst_n``    in    1                 Tier clock (ungated) and the tile's core reset
+   ``gate_threshold_i``  in    16                ``GATE_THRESHOLD``; 0 disables clock gating
+   ``off_threshold_i``   in    24                ``OFF_THRESHOLD``; 0 disables power-off
+   ``idle_i``            in    1                 The tile is idle (router, both NIs, both vertical links)
+   ``arrive_i``          in    1                 A flit, a cost entry or a credit reaches the router in this
+                                                 cycle
+   ``wake_i``            in    1                 Lookahead wake from a neighbor link or either NI
+   ``router_up_i``       in    1                 The router domain is out of reset and every link toward an
+                                                 awake neighbor is up
+   ``hold_all_i``        in    1                 Every neighbor and both NIs answer ``hold`` = 1
+   ``hold_none_i``       in    1                 No neighbor and neither NI answers ``hold`` = 1
+   ``router_en_o``       out   1                 The router clock runs for the whole step (ACTIVE, RESET and
+                                                 WAKE)
+   ``arrive_en_o``       out   1                 The step is GATED or DRAIN, so an arrival or a change of a
+                                                 neighbor flag the router reads enables the clock in its own
+                                                 cycle, without restarting the idle count
+   ``router_rst_n_o``    out   1                 Router domain reset for power-up (active low, ANDed with
+                                                 ``rst_n``)
+   ``vlink_rst_n_o``     out   ``VLINK_COPIES``  Copies of ``router_rst_n_o``, one for each vertical link, so
+                                                 the router's reset net drives no link logic
+   ``iso_o``             out   1                 Isolation of the router domain edges that have no copy of
+                                                 their own (the NI and vertical link credits toward the
+                                                 router and the status)
+   ``iso_copy_o``        out   ``ISO_COPIES``    Copies of ``iso_o``. The tile gives one to the clamps of
+                                                 each horizontal link output port (forward and backward half
+                                                 apart), one to each of the Up and Down outputs and one to
+                                                 both NI outputs, so every link output leaves a flop of its
+                                                 own and its clamp
+   ``sleep_o``           out   1                 ``sleep`` on every link of the router
+   ``links_on_o``        out   1                 ``alive`` and ``ready`` on every link of the router
+   ``vlink_on_o``        out   ``VLINK_COPIES``  Copies of ``links_on_o``, one for each vertical link session
+   ``state_o``           out   2                 ``pwr_state_e`` for ``PWR_STATE``
+   ``pctl_off_req_o``    out   1                 Four-phase request to the tile power controller
+   ``pctl_off_ack_i``    in    1                 Power controller acknowledge
+   ====================  ====  ================  ============================================================
 
 Register block
 --------------
@@ -962,95 +727,60 @@ in the current mode at once. Every transfer completes in its access phase.
 The register map and the access rules are in the Interface Specification,
 section Registers.
 
-The far end of every pin wired to a tile keeps the tile's own port budget,
-so nothing from the tiles reaches ``prdata`` in the cycle it arrives. The
-status inputs behind ``STATUS`` and ``PWR_STATE`` are registered, and the
-event and routed-flit counts go through the counter's increment register.
-``cfg_o`` leaves from flops, except that ``inject_hold`` is the OR of
-``HOLD.INJECT`` and the mode agreement. ``bn_recover`` registers that
-agreement from the next neighbor modes and the next mode that ``bn_csr``
-reports on ``mode_next_o``, so it changes at the same edge as the modes it
-compares. The read path from ``paddr`` to ``prdata`` stays combinational,
-because a transfer has no wait state.
+Nothing from the tiles reaches ``prdata`` in the cycle it arrives: the
+status behind ``STATUS`` and ``PWR_STATE`` is registered, and the counts go
+through each counter's increment register. ``cfg_o`` leaves from flops,
+except that ``inject_hold`` is the OR of ``HOLD.INJECT`` and the mode
+agreement, which ``bn_recover`` registers from the next modes so that it
+changes at the same edge as the modes it compares. The read path from
+``paddr`` to ``prdata`` is combinational, because a transfer has no wait
+state. ``include/bn_noc_regs.h`` gives the map to software, and ``make
+lint`` checks it against ``bn_csr`` (``scripts/regs_check.sh``).
 
-.. list-table:: ``bn_csr`` ports
-   :header-rows: 1
-   :widths: 24 8 22 46
+.. table:: ``bn_csr`` ports
 
-   * - Port
-     - Dir
-     - Type
-     - Description
-   * - ``clk``
-     - in
-     - 1
-     - Tier clock
-   * - ``por_n``
-     - in
-     - 1
-     - Synchronized power-on reset, resets the sticky registers
-   * - ``rst_n``
-     - in
-     - 1
-     - Tier link reset (it covers the core reset). Resets ``HOLD``, the
-       counters and the status, and closes the APB port.
-   * - ``tier_id``
-     - in
-     - ``coord_t``
-     - Tier strap, read back in ``GEOMETRY``
-   * - ``apb``
-     - 
-     - ``bn_apb_if.subordinate``
-     - Register port, wired to the tier's flat APB pins
-   * - ``cfg_o``
-     - out
-     - ``cfg_t``
-     - Configuration for every tile. ``inject_hold`` is ``HOLD.INJECT``
-       or a mode disagreement.
-   * - ``mode_known_o``
-     - out
-     - 1
-     - ``MODE`` holds a mode that was written, adopted or chosen after
-       ``por_n``
-   * - ``mode_known_next_o``, ``mode_next_o``
-     - out
-     - 1, ``route_mode_e``
-     - The values ``mode_known_o`` and ``MODE.ROUTE`` take at the next
-       edge
-   * - ``mode_adopt_i``, ``mode_adopt_value_i``
-     - in
-     - 1, ``route_mode_e``
-     - A neighbor side reports one agreed mode. Taken only while the mode
-       is not known.
-   * - ``mode_default_i``
-     - in
-     - 1
-     - No side reports a mode at this tier's quiet exit, so the reset value
-       becomes known
-   * - ``mode_match_i``
-     - in
-     - 1
-     - The whole stack knows this tier's mode (a flop of ``bn_recover``)
-   * - ``held_i``, ``idle_i``
-     - in
-     - 1 each
-     - AND of the tiles' ``held_o`` and ``idle_o``
-   * - ``all_held_idle_i``, ``recover_i``
-     - in
-     - 1 each
-     - From ``bn_recover``
-   * - ``routed_i``
-     - in
-     - ``[T-1:0][ROUTED_W-1:0]``
-     - Flits routed per router and cycle
-   * - ``pwr_state_i``
-     - in
-     - ``pwr_state_e [T-1:0]``
-     - Power state per router
-   * - ``decerr_i``, ``poison_i``, ``stale_i``
-     - in
-     - ``[T-1:0]`` each
-     - One-cycle event pulses from each initiator NI
+   ========================================  ====  =========================  ================================
+   Port                                      Dir   Type                       Description
+   ========================================  ====  =========================  ================================
+   ``clk``                                   in    1                          Tier clock
+   ``por_n``                                 in    1                          Synchronized power-on reset,
+                                                                              resets the sticky registers
+   ``rst_n``                                 in    1                          Tier link reset (it covers the
+                                                                              core reset). Resets ``HOLD``,
+                                                                              the counters and the status, and
+                                                                              closes the APB port.
+   ``tier_id``                               in    ``coord_t``                Tier strap, read back in
+                                                                              ``GEOMETRY``
+   ``apb``                                         ``bn_apb_if.subordinate``  Register port, wired to the
+                                                                              tier's flat APB pins
+   ``cfg_o``                                 out   ``cfg_t``                  Configuration for every tile.
+                                                                              ``inject_hold`` is
+                                                                              ``HOLD.INJECT`` or a mode
+                                                                              disagreement.
+   ``mode_known_o``                          out   1                          ``MODE`` holds a mode that was
+                                                                              written, adopted or chosen after
+                                                                              ``por_n``
+   ``mode_known_next_o``, ``mode_next_o``    out   1, ``route_mode_e``        The values ``mode_known_o`` and
+                                                                              ``MODE.ROUTE`` take at the next
+                                                                              edge
+   ``mode_adopt_i``, ``mode_adopt_value_i``  in    1, ``route_mode_e``        A neighbor side reports one
+                                                                              agreed mode. Taken only while
+                                                                              the mode is not known.
+   ``mode_default_i``                        in    1                          No side reports a mode at this
+                                                                              tier's quiet exit, so the reset
+                                                                              value becomes known
+   ``mode_match_i``                          in    1                          The whole stack knows this
+                                                                              tier's mode (a flop of
+                                                                              ``bn_recover``)
+   ``held_i``, ``idle_i``                    in    1 each                     AND of the tiles' ``held_o`` and
+                                                                              ``idle_o``
+   ``all_held_idle_i``, ``recover_i``        in    1 each                     From ``bn_recover``
+   ``routed_i``                              in    ``[T-1:0][ROUTED_W-1:0]``  Flits routed per router and
+                                                                              cycle
+   ``pwr_state_i``                           in    ``pwr_state_e [T-1:0]``    Power state per router
+   ``decerr_i``, ``poison_i``, ``stale_i``   in    ``[T-1:0]`` each           One-cycle event pulses from each
+                                                                              initiator NI
+   ========================================  ====  =========================  ================================
 
 Each counter is a ``bn_csr_counter``: the increment is registered and then
 added, so an event reaches its counter two cycles after the pulse. The three

@@ -1051,6 +1051,7 @@ module tb_mesh
     sb.summary();
     check_slot_peaks(plusarg_uint("require_fill", 0) != 0);
     flow_report();
+    rp_report();
     finished = 1'b1;
     if (sb.errors != 0)
       fail($sformatf("%0d scoreboard errors, first: %s", sb.errors, sb.first_error));
@@ -1071,6 +1072,7 @@ module tb_mesh
 `include "tb_mesh_flow.svh"
 `include "tb_mesh_scn_reset.svh"
 `include "tb_mesh_scn_corner.svh"
+`include "tb_mesh_rst_ports.svh"
 
   // Hold assertions until power-on reset
   // From random initial state the reset synchronizers start random too, so every assertion stays

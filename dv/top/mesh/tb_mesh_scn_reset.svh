@@ -318,9 +318,12 @@
       else label = {label, " while idle, ", offsets_text()};
 
       // Reset, in mid-traffic if asked
+      // The assertion moves by reset_at_step cycles a point, plus a seeded draw of up to
+      // reset_at_jitter cycles
       if (busy) begin
         start_traffic(quota, '1);
-        wait_cycles(plusarg_uint("reset_at", 40));
+        wait_cycles(plusarg_uint("reset_at", 40) + point * plusarg_uint("reset_at_step", 0) +
+                    test_rng.range(0, plusarg_uint("reset_at_jitter", 0)));
       end
       #(test_rng.range(1, PERIOD - 1));
       $display("%0t cycle %0d: skew point %0d: reset asserted on tiers %b with %0d transactions open",

@@ -77,10 +77,10 @@ module bn_inport
   port_mask_t [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_adm_q;
   port_e      [ HALVES-1:0][ARRAY_DEPTH-1:0] slot_pick_q;
 
-  // Accept nothing from the links while in reset
+  // A flit that arrives in reset is dropped by the reset of the pointers and counts
   logic       [ HALVES-1:0]                  link_write;
 
-  assign link_write = rst_n ? link_valid_i : '0;
+  assign link_write = link_valid_i;
 
   // Link writes per VC
   logic [NUM_VCS-1:0] vc_write;
@@ -93,6 +93,23 @@ module bn_inport
         vc_write[v] = vc_write[v] | (link_write[h] && (link_vc_i[h] == VC_W'(v)));
       end
       vc_read[v] = grant_i && (grant_vc_i == VC_W'(v));
+    end
+  end
+
+  // Clock enables from the port's own flops
+  // A flit can arrive only on a slot that is neither held nor owed, and a grant goes only to a
+  // VC that holds a flit, so these flags cover every write and read of the cycle.
+  logic [NUM_VCS-1:0] vc_lent;
+  logic [ HALVES-1:0] half_lent;
+  logic [ HALVES-1:0] half_held;
+
+  always_comb begin
+    half_lent = '0;
+    half_held = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_lent[v] = ({1'b0, count_q[v]} + {1'b0, owed_q[v]}) < (CREDIT_W + 1)'(DEPTH);
+      half_lent[half_of(VC_W'(v))] = half_lent[half_of(VC_W'(v))] | vc_lent[v];
+      half_held[half_of(VC_W'(v))] = half_held[half_of(VC_W'(v))] | (count_q[v] != '0);
     end
   end
 
@@ -227,24 +244,31 @@ module bn_inport
   port_e [HALVES-1:0] la_out_q;
   port_mask_t wake_q;
 
-  // LT: slot fields, clocked only when a flit or its route fields are written
-  logic slot_clk;
+  // LT: packet fields of the slot, clocked while a slot of the half is lent
+  for (genvar h = 0; h < HALVES; h++) begin : g_slot
+    logic                    slot_clk;
+    logic [ARRAY_DEPTH-1:0]  head_r;
+    logic [ARRAY_DEPTH-1:0]  tail_r;
+    port_e [ARRAY_DEPTH-1:0] out_r;
 
-  bn_clk_gate u_slot_cg (
-      .clk    (clk),
-      .en     ((link_write != '0) || (la_valid_q != '0)),
-      .test_en(1'b0),
-      .gclk   (slot_clk)
-  );
+    assign slot_head_q[h] = head_r;
+    assign slot_tail_q[h] = tail_r;
+    assign slot_out_q[h]  = out_r;
 
-  always_ff @(posedge slot_clk) begin
-    for (int h = 0; h < HALVES; h++) begin
+    bn_clk_gate u_slot_cg (
+        .clk    (clk),
+        .en     (half_lent[h]),
+        .test_en(1'b0),
+        .gclk   (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
       if (link_write[h]) begin
-        slot_head_q[h][lt_addr[h]] <= link_flit_i[h].head;
-        slot_tail_q[h][lt_addr[h]] <= link_flit_i[h].tail;
+        head_r[lt_addr[h]] <= link_flit_i[h].head;
+        tail_r[lt_addr[h]] <= link_flit_i[h].tail;
       end
       if (lt_head[h]) begin
-        slot_out_q[h][lt_addr[h]] <= lt_choice[h];
+        out_r[lt_addr[h]] <= lt_choice[h];
       end
     end
   end
@@ -255,7 +279,7 @@ module bn_inport
 
   bn_clk_gate u_la_cg (
       .clk    (clk),
-      .en     (!rst_n || (lt_head != '0) || (la_valid_q != '0)),
+      .en     (!rst_n || (half_lent != '0) || (la_valid_q != '0)),
       .test_en(1'b0),
       .gclk   (la_clk)
   );
@@ -290,6 +314,16 @@ module bn_inport
     end
   end
 
+  // S1: route fields of the slot, clocked while a route is stored
+  logic route_clk;
+
+  bn_clk_gate u_route_cg (
+      .clk    (clk),
+      .en     (la_valid_q != '0),
+      .test_en(1'b0),
+      .gclk   (route_clk)
+  );
+
   for (genvar h = 0; h < HALVES; h++) begin : g_la
     port_mask_t next_adm;
     port_e      next_pick;
@@ -303,7 +337,7 @@ module bn_inport
         .pick   (next_pick)
     );
 
-    always_ff @(posedge slot_clk) begin
+    always_ff @(posedge route_clk) begin
       if (la_valid_q[h]) begin
         slot_adm_q[h][la_addr_q[h]]  <= next_adm;
         slot_pick_q[h][la_addr_q[h]] <= next_pick;
@@ -336,20 +370,30 @@ module bn_inport
     assign front_tail_q[v] = front_tail_r;
     assign front_out_q[v] = front_out_r;
 
-    // Clock the VC only while it moves a flit, returns a credit or restarts its count
-    logic restart_due;
-    logic may_send;
+    // Clock the VC while a slot is lent, a flit is held, a credit is owed or on its way
+    // A sender that was seen down has all its credits owed, so its VC stops until it is seen up
+    // again. The first credit after that leaves one cycle later than the sender's flags allow.
     logic due_owed;
+    logic sender_up_q;
 
-    assign restart_due = CREDIT_REG && restart_i[v]
-        && ((owed_q[v] != CREDIT_W'(DEPTH)) || due_owed);
+    if (CREDIT_REG) begin : g_sender
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          sender_up_q <= 1'b1;
+        end else begin
+          sender_up_q <= advertise_i[v] || repay_i[v];
+        end
+      end
+    end else begin : g_link_sender
+      assign sender_up_q = 1'b1;
+    end
 
     bn_clk_gate u_cg (
-        .clk(clk),
-        .en     (!rst_n || vc_write[v] || vc_read[v] || (may_send && (owed_q[v] != '0)) || credit_q[v]
-            || restart_due),
+        .clk    (clk),
+        .en     (!rst_n || vc_lent[v] || (count_q[v] != '0) || (sender_up_q && (owed_q[v] != '0))
+            || credit_q[v] || due_owed),
         .test_en(1'b0),
-        .gclk(vc_clk)
+        .gclk   (vc_clk)
     );
 
     always_ff @(posedge vc_clk) begin
@@ -387,6 +431,8 @@ module bn_inport
       // A sender that asks to sleep still gets the credits of flits it sent here (due), so a
       // drain that was aborted can finish its packets. Slots it was never lent wait until it is
       // awake, because it may commit with the output toward this input not counted as up.
+      logic may_send;
+
       assign may_send = advertise_i[v] || (repay_i[v] && due_owed);
       assign send     = may_send && (owed_total != '0);
 
@@ -420,7 +466,6 @@ module bn_inport
       // set in reset, because every slot is owed then, and the router masks it until reset ends.
       logic owed_nz_r;
 
-      assign may_send = 1'b1;
       assign send     = owed_nz_r || vc_read[v];
       assign due_owed = 1'b0;
 
@@ -435,7 +480,7 @@ module bn_inport
       end
 
       assign credit_r       = 1'b0;
-      assign credit_link[v] = rst_n && send;
+      assign credit_link[v] = send;
       assign credit_o[v]    = owed_nz_r;
 
       // Sender state is the link's business here
@@ -487,7 +532,7 @@ module bn_inport
     logic ram_clk;
     logic rd_en_q;
 
-    assign rd_en[h] = rst_n && grant_i && (half_of(grant_vc_i) == 1'(h));
+    assign rd_en[h] = grant_i && (half_of(grant_vc_i) == 1'(h));
 
     // Keep the array clocked for one cycle after a read, so a macro's read-valid flag can clear
     always_ff @(posedge clk) begin
@@ -498,9 +543,13 @@ module bn_inport
       end
     end
 
+    // Clock the array while the half holds a flit, after a read, and on an arriving flit
+    // The arrival is the one enable from outside the port. Opening the array whenever a slot is
+    // lent would also clock the macro wrapper's read copy and the Local port's flop arrays in
+    // almost every cycle at low load.
     bn_clk_gate u_cg (
         .clk    (clk),
-        .en     (link_write[h] || rd_en[h] || rd_en_q),
+        .en     (link_write[h] || half_held[h] || rd_en_q),
         .test_en(1'b0),
         .gclk   (ram_clk)
     );
@@ -529,7 +578,7 @@ module bn_inport
 
   bn_clk_gate u_s2_cg (
       .clk    (clk),
-      .en     (!rst_n || grant_i || s2_valid_q),
+      .en     (!rst_n || (half_held != '0) || s2_valid_q),
       .test_en(1'b0),
       .gclk   (s2_clk)
   );

@@ -42,21 +42,10 @@ module bn_xbar_out
     end
   end
 
+  // Keep the VC state on the router clock
+  // An idle output can be allocated, and a receiver that comes up can return its first credit, in
+  // any cycle, and no flop of this unit tells those cycles apart. The state is 20 flops an output.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_state
-    logic state_clk;
-
-    // Clock an output's VC state only while it is allocated, sent on, credited or cleared
-    logic clear_due;
-
-    assign clear_due = !ready_i[o] && (count_q[o] != '0);
-
-    bn_clk_gate u_cg (
-        .clk(clk),
-        .en(!rst_n || (alloc_i[o] != '0) || (sent[o] != '0) || (credit_i[o] != '0) || clear_due),
-        .test_en(1'b0),
-        .gclk(state_clk)
-    );
-
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       logic                busy;
       logic [CREDIT_W-1:0] count;
@@ -65,7 +54,7 @@ module bn_xbar_out
       assign count_q[o][v] = count;
 
       // Free again once the tail has left, so the next head may follow it
-      always_ff @(posedge state_clk) begin
+      always_ff @(posedge clk) begin
         if (!rst_n) begin
           busy <= 1'b0;
         end else if (alloc_i[o][v] || closed[o][v]) begin
@@ -74,7 +63,7 @@ module bn_xbar_out
       end
 
       // A receiver that goes down takes back every credit
-      always_ff @(posedge state_clk) begin
+      always_ff @(posedge clk) begin
         if (!rst_n || !ready_i[o]) begin
           count <= '0;
         end else if (credit_i[o][v] != sent[o][v]) begin
@@ -119,10 +108,14 @@ module bn_xbar_out
     assign out_vc_q[o]    = out_vc;
     assign out_flit_q[o]  = out_flit;
 
-    // Clock the crossbar select on a grant and the output register on a flit
+    // Clock the crossbar select while the output holds a credit, and the output register on a flit
+    // A grant needs a credit of the output, except that a vertical output may spend one in the
+    // cycle it arrives, so a vertical select stays clocked.
+    localparam bit VERTICAL = (o == PORT_UP) || (o == PORT_DOWN);
+
     bn_clk_gate u_s2_cg (
         .clk    (clk),
-        .en     (!rst_n || grant_i[o] || s2_valid),
+        .en     (!rst_n || VERTICAL || (count_q[o] != '0) || s2_valid),
         .test_en(1'b0),
         .gclk   (s2_clk)
     );

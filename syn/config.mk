@@ -56,8 +56,10 @@ export PRE_CTS_TCL = $(BN_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BN_ROOT)/syn/repair_limit.tcl
 
 # Allow one hold buffer per instance in the input buffers, with the 20 ps margin
-# Their 291 link data bits reach the register-file write pins a clock-to-output after the clock
-# edge, and hold closed at these settings after clock tree synthesis and global routing.
+# A horizontal input writes its 291 link data bits into the register-file macros straight from
+# the port, 43 ps after the clock edge. A vertical input's link flit also settles as late as
+# 2,338 ps, which leaves the repair no setup slack to add hold delay at a macro pin, so that input
+# lands the flit in flops and writes the macros from them, and the repair delays both.
 ifneq ($(filter bn_inport bn_inport_vert,$(BN_TOP)),)
 export HOLD_SLACK_MARGIN = 20
 export BN_REPAIR_BUFFER_PERCENT = 100

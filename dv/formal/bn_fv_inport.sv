@@ -340,7 +340,14 @@ module bn_fv_inport
       logic   head;
       logic   tail;
 
-      assign stored = u_inport.g_ram[h].u_ram.g_flops.mem[s];
+      // A vertical input holds its newest flit in the landing flops for one cycle
+      if (CREDIT_REG) begin : g_array
+        assign stored = u_inport.g_ram[h].u_ram.g_flops.mem[s];
+      end else begin : g_landed
+        assign stored = (u_inport.g_ram[h].g_land.land_valid_q
+            && (u_inport.g_ram[h].g_land.land_addr_q == addr_t'(s)))
+            ? u_inport.g_ram[h].g_land.land_flit_q : u_inport.g_ram[h].u_ram.g_flops.mem[s];
+      end
       assign head = u_inport.slot_head_q[h][s];
       assign tail = u_inport.slot_tail_q[h][s];
       assign count = count_t'(u_inport.count_q[V]);

@@ -522,15 +522,27 @@ module bn_inport
   end
 
   // Storage arrays
+  // A vertical input lands each link flit in flops and writes it into the array in the next
+  // cycle. Its link flit settles late in the cycle, which leaves no room for the hold delay that
+  // the macro write pins need, while flop inputs need little. A read of the landed slot in that
+  // cycle takes a copy of the landing flops instead of the array.
+  localparam bit LAND = !CREDIT_REG;
+
   logic  [HALVES-1:0] rd_en;
   addr_t              rd_addr;
   flit_t [HALVES-1:0] rd_data;
+  logic  [HALVES-1:0] land_hit;
+  flit_t [HALVES-1:0] land_copy;
 
   assign rd_addr = rd_ptr_q[grant_vc_i];
 
   for (genvar h = 0; h < HALVES; h++) begin : g_ram
-    logic ram_clk;
-    logic rd_en_q;
+    logic  ram_clk;
+    logic  rd_en_q;
+    logic  array_wr_en;
+    addr_t array_wr_addr;
+    flit_t array_wr_data;
+    logic  array_arrive;
 
     assign rd_en[h] = grant_i && (half_of(grant_vc_i) == 1'(h));
 
@@ -543,13 +555,69 @@ module bn_inport
       end
     end
 
-    // Clock the array while the half holds a flit, after a read, and on an arriving flit
-    // The arrival is the one enable from outside the port. Opening the array whenever a slot is
-    // lent would also clock the macro wrapper's read copy and the Local port's flop arrays in
-    // almost every cycle at low load.
+    if (LAND) begin : g_land
+      logic  land_clk;
+      logic  copy_clk;
+      logic  land_valid_q;
+      addr_t land_addr_q;
+      flit_t land_flit_q;
+      flit_t copy_flit_q;
+
+      // Land the arriving flit
+      bn_clk_gate u_land_cg (
+          .clk    (clk),
+          .en     (!rst_n || link_write[h] || land_valid_q),
+          .test_en(1'b0),
+          .gclk   (land_clk)
+      );
+
+      always_ff @(posedge land_clk) begin
+        if (!rst_n) begin
+          land_valid_q <= 1'b0;
+        end else begin
+          land_valid_q <= link_write[h];
+        end
+      end
+
+      always_ff @(posedge land_clk) begin
+        land_addr_q <= lt_addr[h];
+        land_flit_q <= link_flit_i[h];
+      end
+
+      // Copy the landed flit for a read in the cycle it is written
+      bn_clk_gate u_copy_cg (
+          .clk    (clk),
+          .en     (land_valid_q),
+          .test_en(1'b0),
+          .gclk   (copy_clk)
+      );
+
+      always_ff @(posedge copy_clk) begin
+        copy_flit_q <= land_flit_q;
+      end
+
+      assign land_hit[h]   = land_valid_q && (rd_addr == land_addr_q);
+      assign land_copy[h]  = copy_flit_q;
+      assign array_wr_en   = land_valid_q;
+      assign array_wr_addr = land_addr_q;
+      assign array_wr_data = land_flit_q;
+      assign array_arrive  = land_valid_q;
+    end else begin : g_direct
+      assign land_hit[h]   = 1'b0;
+      assign land_copy[h]  = '0;
+      assign array_wr_en   = link_write[h];
+      assign array_wr_addr = lt_addr[h];
+      assign array_wr_data = link_flit_i[h];
+      assign array_arrive  = link_write[h];
+    end
+
+    // Clock the array while the half holds a flit, after a read, and on a write
+    // A direct write comes from the link in its own cycle, the one enable from outside the port.
+    // Opening the array whenever a slot is lent would also clock the macro wrapper's read copy
+    // and the Local port's flop arrays in almost every cycle at low load.
     bn_clk_gate u_cg (
         .clk    (clk),
-        .en     (link_write[h] || half_held[h] || rd_en_q),
+        .en     (array_arrive || half_held[h] || rd_en_q),
         .test_en(1'b0),
         .gclk   (ram_clk)
     );
@@ -560,10 +628,10 @@ module bn_inport
     ) u_ram (
         .clk    (ram_clk),
         .rst_n  (rst_n),
-        .wr_en  (link_write[h]),
-        .wr_addr(lt_addr[h]),
-        .wr_data(link_flit_i[h]),
-        .rd_en  (rd_en[h]),
+        .wr_en  (array_wr_en),
+        .wr_addr(array_wr_addr),
+        .wr_data(array_wr_data),
+        .rd_en  (rd_en[h] && !land_hit[h]),
         .rd_addr(rd_addr),
         .rd_data(rd_data[h])
     );
@@ -602,8 +670,21 @@ module bn_inport
   // S2: rewrite the route fields of a head
   hdr_t s2_hdr;
 
+  // Take a flit read in the cycle it was landed from the copy
+  logic s2_land_q;
+
+  if (LAND) begin : g_s2_land
+    always_ff @(posedge s2_clk) begin
+      if (grant_i) begin
+        s2_land_q <= land_hit[half_of(grant_vc_i)];
+      end
+    end
+  end else begin : g_s2_array
+    assign s2_land_q = 1'b0;
+  end
+
   always_comb begin
-    flit_o = rd_data[s2_half_q];
+    flit_o = s2_land_q ? land_copy[s2_half_q] : rd_data[s2_half_q];
     s2_hdr = hdr_t'(flit_o.payload);
     if (s2_head_q) begin
       s2_hdr.adm     = slot_adm_q[s2_half_q][s2_addr_q];

@@ -180,17 +180,28 @@ more than 4,096 bits maps to register-file macros, in whichever of the
 array stays in flops. The NI arrays follow the same rule. The first
 synthesis of the tile placed 43 macros, 35 of 32x46 and 8 of 128x64.
 
-A link flit is written into the macros straight from ``link_flit_i``, so
-its data, address and enable reach the write pins a register's
-clock-to-output time after the clock edge (43 ps at the fast corner). A
-macro asks for 50 ps of hold and the clock uncertainty adds 50 ps, so layout
-must add delay to every write pin. The flow's hold repair stops at 20 % of
-the instance count in buffers, which is short of what the 291-bit write of
-``bn_inport`` and ``bn_inport_vert`` needs. For these two units
+A horizontal input writes a link flit into its macros straight from
+``link_flit_i``, so its data, address and enable reach the write pins a
+register's clock-to-output time after the clock edge (43 ps at the fast
+corner). A macro asks for 50 ps of hold and the clock uncertainty adds
+50 ps, so layout must add delay to every write pin. The flow's hold repair
+stops at 20 % of the instance count in buffers, which is short of what the
+291-bit write needs. For ``bn_inport`` and ``bn_inport_vert``
 ``syn/config.mk`` sets ``BN_REPAIR_BUFFER_PERCENT`` to 100 (50 for the
 other units), and ``syn/repair_limit.tcl`` passes it to every timing repair
 of clock tree synthesis and global routing. The delays also cost area and
 switching power, because every flit passes through them.
+
+A vertical input's link flit is the bond entry that ``bn_vlink`` reads, and
+it settles as late as 2,338 ps into the cycle. The hold repair adds no delay
+where it would break setup, and a buffer is about twice as slow at the slow
+corner as at the fast one, so the window at a macro pin cannot hold the
+delay. The vertical input (``CREDIT_REG`` 0) therefore lands every flit in
+flops at LT and writes the array from them in the next cycle. Flop inputs
+need little hold, and the macro pins then have the whole cycle for their
+hold delay. A flit that wins S1 in the cycle after it arrived, which happens
+when it arrived in an empty VC, is taken from a copy of the landing flops,
+so the hop and the credit loop keep their length.
 
 The output port chosen at LT, and the next router's route fields computed
 in the cycle after LT, are stored per buffer slot beside the flit rather
@@ -233,8 +244,8 @@ Timing
 
 S1 is the critical stage of the router. Its paths start at the input VC
 state and the output credit counters, pass both allocator levels, and end in
-the output VC state, the credit counters, the S2 registers and the clock-gate
-enables decoded from the grants. Four choices keep it inside the period:
+the output VC state, the credit counters, the S2 registers and the
+read enables of the input arrays. Four choices keep it inside the period:
 
 * The routed-flit count for the cost unit and the tile's status output is
   taken from the grants and registered in the router before it is used.
@@ -690,8 +701,14 @@ Clock enables
 
 Inside the router every group of flops that moves together has its own
 ``bn_clk_gate``, so at low load only the groups that carry a flit are
-clocked. Every enable includes the router reset, so the synchronous reset
-still reaches the gated flops.
+clocked. An enable in the input ports and the output stage is decoded from
+flops of its own unit, because a clock gate sits at the head of its branch
+and a grant or a credit that settles late in the cycle cannot reach it in
+time. The grants and credits are data and write or read enables of the
+flops and arrays behind the gate. The one exception is the write of a link
+flit into a horizontal or Local input array, which opens that array's gate in
+the flit's own cycle. An enable includes the router reset only where a flop
+behind the gate has a synchronous reset.
 
 .. list-table::
    :header-rows: 1
@@ -700,21 +717,30 @@ still reaches the gated flops.
    * - Group
      - Clocked while
    * - Input VC (pointers, count, owed credits, front flit), per VC
-     - A flit is written or read, a credit is owed to a sender that may
-       take it, or a sender that went down must be owed its depth again
-   * - Input slot table (head, tail, output, next-hop route)
-     - A flit is written or its next-hop route is stored
+     - A slot is neither held nor owed (so a flit can arrive), a flit is
+       held, a credit is owed to a sender seen up in the last cycle, a
+       credit is on its way, or credits are due to a sleeping sender
+   * - Input slot fields (head, tail, output), per half
+     - A slot of the half is neither held nor owed
+   * - Input slot route fields (next-hop route)
+     - A next-hop route is stored
    * - Lookahead registers and wake flags
-     - A head arrives or its route is being computed
+     - A slot is neither held nor owed, or a route is being computed
+   * - Landing flops of a vertical input
+     - A flit arrives, or one landed in the last cycle
+   * - Copy of the landing flops
+     - A flit landed in the last cycle
    * - Input storage array, per half
-     - A flit is written or read, and one cycle after a read
+     - The half holds a flit, one cycle after a read, and on a write (an
+       arriving flit, or a landed one on a vertical input)
    * - S2 registers of an input
-     - The input has a grant or a flit in S2
-   * - Output VC state and credit counters, per output
-     - The output allocates a VC, sends a flit, receives a credit, or its
-       receiver is down with credits still counted
+     - The input holds a flit or has one in S2
+   * - Output VC state and credit counters
+     - Not gated, because an allocation or a receiver's first credit can
+       come in any cycle (140 flops)
    * - Crossbar select, per output
-     - The output has a grant or a flit in S2
+     - The output holds a credit or has a flit in S2, and always on Up and
+       Down, which can spend a credit in the cycle it arrives
    * - Output register, per output
      - A flit enters or leaves it
    * - VC ownership in the allocator, per input

@@ -247,8 +247,8 @@ module bn_inport
   // LT: packet fields of the slot, clocked while a slot of the half is lent
   for (genvar h = 0; h < HALVES; h++) begin : g_slot
     logic                    slot_clk;
-    logic [ARRAY_DEPTH-1:0]  head_r;
-    logic [ARRAY_DEPTH-1:0]  tail_r;
+    logic  [ARRAY_DEPTH-1:0] head_r;
+    logic  [ARRAY_DEPTH-1:0] tail_r;
     port_e [ARRAY_DEPTH-1:0] out_r;
 
     assign slot_head_q[h] = head_r;
@@ -389,11 +389,11 @@ module bn_inport
     end
 
     bn_clk_gate u_cg (
-        .clk    (clk),
+        .clk(clk),
         .en     (!rst_n || vc_lent[v] || (count_q[v] != '0) || (sender_up_q && (owed_q[v] != '0))
             || credit_q[v] || due_owed),
         .test_en(1'b0),
-        .gclk   (vc_clk)
+        .gclk(vc_clk)
     );
 
     always_ff @(posedge vc_clk) begin

@@ -14,6 +14,12 @@ WIRE = 100.0
 TILE_DELAY = 750.0
 SPREAD = 25.0
 
+# Longest sum of the budgets across a crossing between units
+# Each unit's own check subtracts the clock uncertainty, so the sender's settle time holds it, and
+# the receiver's check takes it again at the capturing flop. A path pays it once, so the two
+# budgets overlap by it.
+CROSSING = PERIOD + UNCERTAINTY
+
 # Earliest settle time of an output that only the unit's own registers drive
 # It holds the 50 ps uncertainty, a slow-corner clock-to-output of about 100 ps and 50 ps to drive
 # the pin. Where a path is too long for the period, sharing its slack would leave such an output
@@ -470,14 +476,14 @@ def main():
         sender, receiver = group_of[pin_key[exit_pin]], group_of[pin_key[entry]]
         if logic is not None or sender not in held or exit_pin not in group_value or entry not in group_value:
             continue
-        excess = (PERIOD - delays[sender]) + WIRE + (PERIOD - delays[receiver]) - PERIOD
+        excess = (PERIOD - delays[sender]) + WIRE + (PERIOD - delays[receiver]) - CROSSING
         if excess > 0:
             yielded[receiver] = max(yielded[receiver], math.ceil(excess))
     for number, value in yielded.items():
         delays[number] += value
 
     # Fit every crossing through logic: where the sender's settle time, the logic, two wire
-    # allowances and the receiver's time sum past the period, both units give up the excess in
+    # allowances and the receiver's time sum past CROSSING, both units give up the excess in
     # proportion to their time, as the slack is shared along a path
     # Sharing along the path shrinks the logic and the allowances with the units on a path that is
     # too long for the period, and these cannot shrink. An output held at REGISTER_SETTLE gives up
@@ -488,7 +494,7 @@ def main():
         if logic is None or exit_pin not in group_value or entry not in group_value:
             continue
         settle, receive = PERIOD - delays[sender], PERIOD - delays[receiver]
-        excess = settle + 2 * WIRE + logic + receive - PERIOD
+        excess = settle + 2 * WIRE + logic + receive - CROSSING
         if excess > 0 and settle > 0 and receive > 0:
             fitted.append((exit_pin, entry, excess))
             share = 0.0 if sender in held else settle / (settle + receive)
@@ -500,7 +506,7 @@ def main():
 
     # Check every crossing: the sender's out budget (its settle time after the clock), the wire
     # allowance, any logic with its second allowance and the receiver's in budget (the period less
-    # its input delay) must fit in the period
+    # its input delay) must fit in CROSSING
     # A pin with no timed path in the tile (driven by a constant, or left unread) is not a crossing.
     checked, untimed, over_period = defaultdict(int), 0, []
     for exit_pin, entry, logic in crossings:
@@ -512,7 +518,7 @@ def main():
         checked[kind] += 1
         settle, receive = PERIOD - delays[sender], PERIOD - delays[receiver]
         total = settle + WIRE + (0.0 if logic is None else logic + WIRE) + receive
-        if total > PERIOD or settle < 0 or receive < 0:
+        if total > CROSSING or settle < 0 or receive < 0:
             over_period.append(f"{exit_pin} to {entry} {kind}, {total:.1f} ps")
 
     # Check every unit output that reaches an output port of the top: its settle time, and through

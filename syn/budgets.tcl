@@ -192,10 +192,12 @@ foreach unit $units {
   dict set instance_names $path $module
 }
 
-# Charge every net arc that leaves a unit with that unit's clock uncertainty, and add the wire
-# allowance where the arc joins a unit to another unit or to the logic around the units
+# Charge the wire allowance on every net arc that joins a unit to another unit or to the logic
+# around the units
 # A port of the top keeps the top's own budget, so no wire is charged next to one. A unit held
-# inside another is laid out with it, so entering it costs nothing.
+# inside another is laid out with it, so entering or leaving it costs nothing. The clock
+# uncertainty is not charged here. The SDC takes it once at the end of every path, and each unit
+# output below is given it back (see the settle time of an output).
 # The charges go in as net delays for the setup timing only, so every arrival and required time
 # below already holds the allowances of the whole path.
 set charges [dict create]
@@ -221,7 +223,7 @@ if {$kind eq "max"} {
                  && [lindex $driver_owners $common] eq [lindex $load_owners $common]} {
             incr common
           }
-          set charge [expr {$uncertainty * ([llength $driver_owners] - $common)}]
+          set charge 0.0
           set wired 0
           if {$common == 0 && ([llength $driver_owners] || [llength $load_owners])
               && ![get_property $driver is_port] && ![get_property $load is_port]} {
@@ -314,6 +316,11 @@ proc share {arrival slack} {
 # the limiting load with the charges, whether a port drives it, its driver, the limiting load, the
 # time that the budget takes from it (input delay of an input, settle time of an output) and, for
 # an early output, whether only the unit's registers launch it
+# The sending unit's own check subtracts the clock uncertainty from its output budget, while the
+# path pays it only once, at its capturing flop. An output facing another unit therefore settles
+# the uncertainty later than its place on the path, and its arrival and required time are moved
+# by the same amount. A tile model's output takes the tile's uncertainty off the same way. An
+# output wired to a port of the top takes the port's settle time, which already holds it.
 # For an output, the arrival and required time are those at the load less the wire allowance.
 set register_cells [dict create]
 foreach cell [all_registers -cells] {
@@ -393,20 +400,20 @@ foreach unit $units {
         if {$port_driven} {
           set value [port_budget [lindex $drivers 0]]
         } elseif {[pin_label [lindex $drivers 0]] eq "tile"} {
-          set value [expr {$period - $top_budget + $wire}]
+          set value [expr {$period - $top_budget - $uncertainty + $wire}]
         }
         set better [expr {$required eq "" || $load_arrival + $slack < $required}]
       } else {
-        set value [expr {[share $load_arrival $slack] - $wire * $wired}]
+        set value [expr {[share $load_arrival $slack] - $wire * $wired + $uncertainty}]
         if {[get_property $load is_port]} {
           set value [expr {$period - [port_budget $load]}]
         } elseif {$label eq "tile"} {
-          set value [expr {$top_budget - $wire}]
+          set value [expr {$top_budget - $wire + $uncertainty}]
         }
         set better [expr {$time eq "" || $value < $time}]
       }
       if {$better} {
-        set back [expr {$direction eq "output" ? $wire * $wired : 0.0}]
+        set back [expr {$direction eq "output" ? $wire * $wired - $uncertainty : 0.0}]
         set arrival [expr {$load_arrival - $back}]
         set required [expr {$load_arrival + $slack - $back}]
         set time $value

@@ -45,5 +45,21 @@ check tile "read_slang -f rtl/bn_tile.f --top bn_tile; hierarchy -check -top bn_
 check tile_hier "read_slang -f rtl/bn_tile.f --top bn_tile --keep-hierarchy; \
 hierarchy -check -top bn_tile; $steps"
 
+# Check the port rules of the units on the tile and the tier with their hierarchy kept
+# A unit with no RAM or clock gate leaves those wrapper patterns unmatched, so that warning is
+# logged as a message.
+echo "elab   port rules"
+rules_dir=$log_dir/rules
+mkdir -p "$rules_dir"
+ELAB_RULES_DIR=$rules_dir yosys -q -w "did not match any module" -l "$log_dir/rules.log" \
+  -c scripts/elab_rules.tcl 2>&1 | tee "$rules_dir/report.txt" \
+  | sed -e '/^ELAB_RULES_DONE/d' -e 's/^/elab   /'
+rc=$?
+if [ "$rc" -ne 0 ] || ! grep -q "^ELAB_RULES_DONE 0 0$" "$rules_dir/report.txt"; then
+  grep -E "ERROR" "$log_dir/rules.log" | head -20
+  echo "elab   FAILED port rules (exit $rc, report $rules_dir/report.txt, log $log_dir/rules.log)"
+  status=1
+fi
+
 [ "$status" -eq 0 ] && echo "elab   clean"
 exit "$status"

@@ -501,6 +501,39 @@ is released, so a reset of one tier is seen by every other tier before the
 reset tier comes out. Every flop is reset synchronously except the synchronizer's own
 stages.
 
+An AXI port must accept nothing from the first cycle of the core reset, but
+a flop on a synchronous reset still shows its old value in that cycle. The
+NIs therefore close their AXI ports with flops that the sequencer's next
+value of the core reset clears (``rst_next_n``, the D input of its ``rst_n``
+flop), so these flops fall at the same edge as ``rst_n``. Every valid output
+is such a flop, and every ready is gated by one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Flops cleared by ``rst_next_n``
+   * - ``bn_ni_init``
+     - The R and B valid registers, a port-open flop in each of the read
+       and write sides, which gates ``arready``, ``awready`` and ``wready``,
+       and the register that finds the recovery edge
+   * - ``bn_ni_tgt``
+     - The AW, W and AR valid registers and ``run``, which gates
+       ``bready``, ``rready`` and the link ``ready``
+
+This keeps every flop on a synchronous reset and keeps the NI's own reset
+net, which reaches the unit late and fans out to every flop, off the paths
+to its AXI outputs. An asynchronous clear would put that late net back on
+the outputs through the clear pins, and a reset flop of the NI's own would
+fall a cycle late unless it were loaded from the same next value.
+
+The port-open flops follow ``rst_next_n`` alone, so the initiator port can
+accept a request in the first cycle after reset. The valid registers and
+``run`` are cleared by ``rst_n`` as well and stay low in that cycle. The
+register that finds the recovery edge reads 1 from the first reset cycle, so
+no abort is taken in reset and ``abort`` needs no reset term.
+
 ``bn_recover`` puts the tier into recovery after its own reset and whenever
 it sees another tier's reset over the bond. It holds injection at every
 initiator NI until the whole network has been quiet for sixteen cycles, then

@@ -26,7 +26,10 @@ These runs are the ``cost`` runs ``cost_random_init`` and
 ``cost_random_init_edge``, the ``vlink`` runs ``random_init`` and
 ``reset_random_init``, the ``ni_tgt`` runs ``ni_tgt_reset`` and
 ``ni_tgt_reset_early``, and the ``ni_pair`` runs ``ni_pair_reset`` and
-``ni_pair_reset_early``. At the top level they are the ``mesh_small`` runs
+``ni_pair_reset_early``. The ``ni_pair`` testbench turns its assertions on
+only after the first rising edge, because the NIs' AXI valid and ready
+registers hold their random value until that edge clears them. At the top
+level they are the ``mesh_small`` runs
 ``rinit_random_errors`` (random traffic with slice errors),
 ``rinit_phase`` (tiers at fixed and drifting phase offsets) and
 ``rinit_poweron_first`` (an access in the first cycle after power-on), and

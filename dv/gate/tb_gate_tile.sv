@@ -17,6 +17,7 @@ module tb_gate_tile;
   logic por_n;
   logic rst_link_n;
   logic rst_n;
+  logic rst_next_n;
   logic port_open;
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -147,6 +148,7 @@ module tb_gate_tile;
       .por_n(por_n),
       .rst_link_n(rst_link_n),
       .rst_n(rst_n),
+      .rst_next_n(rst_next_n),
       .node_i(6'd0),
       .cfg_i(cfg),
       .recover_i(1'b0),
@@ -504,10 +506,15 @@ module tb_gate_tile;
     por_n = 1'b0;
     rst_link_n = 1'b0;
     rst_n = 1'b1;
+    rst_next_n = 1'b1;
     port_open = 1'b0;
-    repeat (RST_LEAD) @(posedge clk);
+    repeat (RST_LEAD - 1) @(posedge clk);
+    rst_next_n <= 1'b0;
+    @(posedge clk);
     rst_n <= 1'b0;
-    repeat (2 * RST_LEAD) @(posedge clk);
+    repeat (2 * RST_LEAD - 1) @(posedge clk);
+    rst_next_n <= 1'b1;
+    @(posedge clk);
     por_n <= 1'b1;
     rst_link_n <= 1'b1;
     rst_n <= 1'b1;

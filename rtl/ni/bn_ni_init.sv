@@ -10,6 +10,7 @@ module bn_ni_init
 ) (
     input logic  clk,
     input logic  rst_n,
+    input logic  rst_next_n,
     input logic  por_n,
     input node_t node_i,
     input cfg_t  cfg_i,
@@ -35,15 +36,17 @@ module bn_ni_init
 
   // Leave reset as if recovery had already been entered. The recovery controller also resets
   // into recovery, so a reset alone must not read as a new entry and abort or move the epoch.
+  // The flop is set from the core reset's next value as well, so no edge is found in any reset
+  // cycle, the first one included.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rst_next_n) begin
       recover_q <= 1'b1;
     end else begin
       recover_q <= recover_i;
     end
   end
 
-  assign abort = rst_n && recover_i && !recover_q;
+  assign abort = recover_i && !recover_q;
 
   // The epoch survives a functional reset, so late responses of the old epoch stay stale
   always_ff @(posedge clk) begin
@@ -95,6 +98,7 @@ module bn_ni_init
   ) u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
+      .rst_next_n    (rst_next_n),
       .node_i        (node_i),
       .mode_i        (cfg_i.route_mode),
       .recovering_i  (recover_q),
@@ -160,6 +164,7 @@ module bn_ni_init
   ) u_wr (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_next_n     (rst_next_n),
       .node_i         (node_i),
       .mode_i         (cfg_i.route_mode),
       .recovering_i   (recover_q),

@@ -10,6 +10,7 @@ module bn_ni_init_rd
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic        rst_next_n,
     input node_t       node_i,
     input route_mode_e mode_i,
     input logic        recovering_i,
@@ -123,7 +124,19 @@ module bn_ni_init_rd
       .slot_o    (alloc_slot)
   );
 
-  assign arready  = rst_n && free_any;
+  // Close AR from the first reset cycle with a flop of its own, so the reset net stays off
+  // arready
+  logic open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_next_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  assign arready  = open_q && free_any;
   assign ar_fire  = arvalid && arready;
   assign ar_error = ar_resp != RESP_OKAY;
 
@@ -422,8 +435,10 @@ module bn_ni_init_rd
   logic rlast_q;
   logic rzero_q;
 
+  // Clear the register with the core reset's next value too, so rvalid is low from the first
+  // reset cycle
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rst_next_n) begin
       rvalid_q <= 1'b0;
       rid_q    <= '0;
       rresp_q  <= RESP_OKAY;
@@ -442,8 +457,7 @@ module bn_ni_init_rd
     end
   end
 
-  // Drop valid in the first reset cycle too, before the synchronous reset has cleared the flop
-  assign rvalid = rvalid_q && rst_n;
+  assign rvalid = rvalid_q;
   assign rid    = rid_q;
   assign rresp  = rresp_q;
   assign rlast  = rlast_q;

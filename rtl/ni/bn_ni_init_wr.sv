@@ -10,6 +10,7 @@ module bn_ni_init_wr
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic        rst_next_n,
     input node_t       node_i,
     input route_mode_e mode_i,
     input logic        recovering_i,
@@ -125,10 +126,22 @@ module bn_ni_init_wr
       .slot_o    (alloc_slot)
   );
 
+  // Close AW and W from the first reset cycle with a flop of their own, so the reset net stays
+  // off awready and wready
+  logic open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_next_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // A burst answered by the NI frees its slot before it leaves the queue, so the queue can fill
   logic queue_full;
 
-  assign awready = rst_n && free_any && !queue_full;
+  assign awready = open_q && free_any && !queue_full;
   assign aw_fire = awvalid && awready;
 
   // Burst queue in AW order, read by the W stage and then by injection
@@ -210,7 +223,7 @@ module bn_ni_init_wr
   assign stage_entry = queue_stage_q[TAG_W-1:0];
   assign stage_error = queue_resp_q[stage_entry] != RESP_OKAY;
 
-  assign wready = rst_n && (queue_stage_q != queue_wr_q) && (stage_error || !half_full_q[w_fill_q]);
+  assign wready = open_q && (queue_stage_q != queue_wr_q) && (stage_error || !half_full_q[w_fill_q]);
   assign w_fire = wvalid && wready;
   assign w_end = w_fire && (w_beat_q == queue_len_q[stage_entry]);
 
@@ -440,8 +453,10 @@ module bn_ni_init_wr
   logic [AXI_ID_W-1:0] bid_q;
   logic [1:0] bresp_q;
 
+  // Clear the register with the core reset's next value too, so bvalid is low from the first
+  // reset cycle
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rst_next_n) begin
       bvalid_q <= 1'b0;
       bid_q    <= '0;
       bresp_q  <= RESP_OKAY;
@@ -456,8 +471,7 @@ module bn_ni_init_wr
     end
   end
 
-  // Drop valid in the first reset cycle too, before the synchronous reset has cleared the flop
-  assign bvalid = bvalid_q && rst_n;
+  assign bvalid = bvalid_q;
   assign bid    = bid_q;
   assign bresp  = bresp_q;
 

@@ -6,6 +6,7 @@ module bn_ni_tgt
 (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             rst_next_n,
     input  node_t            node_i,
     input  cfg_t             cfg_i,
            bn_axi_if.manager axi,
@@ -17,11 +18,13 @@ module bn_ni_tgt
   localparam int unsigned RCTX_COUNT_W = $clog2(RD_CTX_DEPTH + 1);
   localparam int unsigned WCTX_COUNT_W = $clog2(WR_CTX_DEPTH + 1);
 
-  // Hold the ports closed for the first cycle after reset
+  // Hold the ports closed from the first reset cycle to the first cycle after reset
+  // The core reset's next value clears the flop at the same edge as the core reset, so the reset
+  // net stays off bready, rready and the link ready.
   logic run;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rst_next_n) begin
       run <= 1'b0;
     end else begin
       run <= 1'b1;
@@ -63,46 +66,47 @@ module bn_ni_tgt
   logic req_idle;
 
   bn_ni_tgt_req u_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .node_i   (node_i),
-      .cfg_i    (cfg_i),
-      .wr_flit  (wr_flit),
-      .wr_valid (wr_valid),
-      .wr_pop   (wr_pop),
-      .rd_req   (rd_req),
-      .rd_valid (rd_valid),
-      .rd_pop   (rd_pop),
-      .wctx_push(wctx_push),
-      .wctx_data(wctx_data),
-      .wctx_full(wctx_full),
-      .rctx_push(rctx_push),
-      .rctx_data(rctx_data),
-      .rctx_full(rctx_full),
-      .awvalid  (axi.awvalid),
-      .awready  (axi.awready),
-      .awaddr   (axi.awaddr),
-      .awlen    (axi.awlen),
-      .awsize   (axi.awsize),
-      .awburst  (axi.awburst),
-      .awcache  (axi.awcache),
-      .awprot   (axi.awprot),
-      .awqos    (axi.awqos),
-      .wvalid   (axi.wvalid),
-      .wready   (axi.wready),
-      .wdata    (axi.wdata),
-      .wstrb    (axi.wstrb),
-      .wlast    (axi.wlast),
-      .arvalid  (axi.arvalid),
-      .arready  (axi.arready),
-      .araddr   (axi.araddr),
-      .arlen    (axi.arlen),
-      .arsize   (axi.arsize),
-      .arburst  (axi.arburst),
-      .arcache  (axi.arcache),
-      .arprot   (axi.arprot),
-      .arqos    (axi.arqos),
-      .idle_o   (req_idle)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_next_n(rst_next_n),
+      .node_i    (node_i),
+      .cfg_i     (cfg_i),
+      .wr_flit   (wr_flit),
+      .wr_valid  (wr_valid),
+      .wr_pop    (wr_pop),
+      .rd_req    (rd_req),
+      .rd_valid  (rd_valid),
+      .rd_pop    (rd_pop),
+      .wctx_push (wctx_push),
+      .wctx_data (wctx_data),
+      .wctx_full (wctx_full),
+      .rctx_push (rctx_push),
+      .rctx_data (rctx_data),
+      .rctx_full (rctx_full),
+      .awvalid   (axi.awvalid),
+      .awready   (axi.awready),
+      .awaddr    (axi.awaddr),
+      .awlen     (axi.awlen),
+      .awsize    (axi.awsize),
+      .awburst   (axi.awburst),
+      .awcache   (axi.awcache),
+      .awprot    (axi.awprot),
+      .awqos     (axi.awqos),
+      .wvalid    (axi.wvalid),
+      .wready    (axi.wready),
+      .wdata     (axi.wdata),
+      .wstrb     (axi.wstrb),
+      .wlast     (axi.wlast),
+      .arvalid   (axi.arvalid),
+      .arready   (axi.arready),
+      .araddr    (axi.araddr),
+      .arlen     (axi.arlen),
+      .arsize    (axi.arsize),
+      .arburst   (axi.arburst),
+      .arcache   (axi.arcache),
+      .arprot    (axi.arprot),
+      .arqos     (axi.arqos),
+      .idle_o    (req_idle)
   );
 
   // Outstanding requests, oldest first

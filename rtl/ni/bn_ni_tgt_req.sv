@@ -6,6 +6,7 @@ module bn_ni_tgt_req
 (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     rst_next_n,
     input  node_t                    node_i,
     input  cfg_t                     cfg_i,
     input  flit_t                    wr_flit,
@@ -102,12 +103,16 @@ module bn_ni_tgt_req
   end
 
   // Output registers take a new entry when empty or being accepted
+  // Their valids are also cleared by the core reset's next value, so they are low from the first
+  // reset cycle.
+  logic valid_clear;
   logic aw_free;
   logic w_free;
   logic ar_free;
 
+  assign valid_clear = !rst_n || !rst_next_n;
   assign aw_free = !awvalid || awready;
-  assign w_free  = !wvalid || wready;
+  assign w_free = !wvalid || wready;
   assign ar_free = !arvalid || arready;
 
   // Write depacketizer
@@ -189,7 +194,7 @@ module bn_ni_tgt_req
 
   // Write address channel
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (valid_clear) begin
       awvalid <= 1'b0;
     end else if (aw_free) begin
       awvalid <= aw_load;
@@ -210,7 +215,7 @@ module bn_ni_tgt_req
 
   // Write data channel; a cut burst is finished with empty beats
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (valid_clear) begin
       wvalid <= 1'b0;
     end else if (w_free) begin
       wvalid <= w_load || w_fill;
@@ -248,7 +253,7 @@ module bn_ni_tgt_req
   assign rctx_push = ar_load;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (valid_clear) begin
       arvalid <= 1'b0;
     end else if (ar_free) begin
       arvalid <= ar_load;

@@ -8,6 +8,7 @@ module bn_rst_seq #(
     input  logic rst_in_n,
     output logic por_n,
     output logic rst_link_n,
+    output logic rst_next_n,
     output logic rst_n
 );
 
@@ -77,10 +78,14 @@ module bn_rst_seq #(
   end
 
   // Drive every reset from a flop
+  // The core reset's next value also leaves the unit, so the few NI flops that close the AXI
+  // ports can be cleared at the same edge as the core reset without its net on their outputs.
+  assign rst_next_n = por_sync_n && state_q != SEQ_HOLD;
+
   always_ff @(posedge clk) begin
     por_n      <= por_sync_n;
     rst_link_n <= por_sync_n && state_q == SEQ_RUN && rst_sync_n;
-    rst_n      <= por_sync_n && state_q != SEQ_HOLD;
+    rst_n      <= rst_next_n;
   end
 
 endmodule

@@ -130,6 +130,7 @@ module bn_tier
   logic                              tier_por_n;
   logic                              rst_link_n;
   logic                              core_rst_n;
+  logic                              core_rst_next_n;
   logic                              port_open;
   logic                              recover;
   logic                              quiet;
@@ -175,6 +176,7 @@ module bn_tier
       .rst_in_n  (rst_n),
       .por_n     (tier_por_n),
       .rst_link_n(rst_link_n),
+      .rst_next_n(core_rst_next_n),
       .rst_n     (core_rst_n)
   );
 
@@ -309,6 +311,7 @@ module bn_tier
         .por_n(tier_por_n),
         .rst_link_n(rst_link_n),
         .rst_n(core_rst_n),
+        .rst_next_n(core_rst_next_n),
         .node_i('{z: tier_id, y: COORD_W'(Y), x: COORD_W'(X)}),
         .cfg_i(cfg),
         .recover_i(recover),

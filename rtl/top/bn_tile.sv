@@ -13,6 +13,7 @@ module bn_tile
     input logic  por_n,
     input logic  rst_link_n,
     input logic  rst_n,
+    input logic  rst_next_n,
     input node_t node_i,
     input cfg_t  cfg_i,
     input logic  recover_i,
@@ -713,6 +714,7 @@ module bn_tile
   ) u_ni_init (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .por_n      (por_n),
       .node_i     (node_i),
       .cfg_i      (cfg_i),
@@ -731,6 +733,7 @@ module bn_tile
   bn_ni_tgt u_ni_tgt (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .node_i     (node_i),
       .cfg_i      (cfg_i),
       .axi        (m_axi),

@@ -10,6 +10,7 @@ module bn_ni_init_flat
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_next_n,
     input logic por_n,
     input node_t node_i,
     input cfg_t cfg_i,
@@ -153,6 +154,7 @@ module bn_ni_init_flat
   ) u_ni_init (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_next_n(rst_next_n),
       .por_n(por_n),
       .node_i(node_i),
       .cfg_i(cfg_i),

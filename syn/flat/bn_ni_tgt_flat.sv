@@ -5,6 +5,7 @@ module bn_ni_tgt_flat
 (
     input logic clk,
     input logic rst_n,
+    input logic rst_next_n,
     input node_t node_i,
     input cfg_t cfg_i,
     output logic m_awvalid,
@@ -137,6 +138,7 @@ module bn_ni_tgt_flat
   bn_ni_tgt u_ni_tgt (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_next_n(rst_next_n),
       .node_i(node_i),
       .cfg_i(cfg_i),
       .axi(axi),

@@ -92,8 +92,11 @@ module tb_ni_init;
   endclass
 
   // Clock and reset
+  // The testbench drives the core reset's next value, as the tier's reset sequencer does, and
+  // rst_n follows it by one cycle.
   logic  clk;
-  logic  rst_n;
+  logic  rst_next_n = 1'b0;
+  logic  rst_n = 1'b0;
   logic  por_n;
   logic  recover_i;
   node_t node;
@@ -113,6 +116,7 @@ module tb_ni_init;
   ) u_ni_init (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .por_n      (por_n),
       .node_i     (node),
       .cfg_i      (cfg),
@@ -1326,6 +1330,7 @@ module tb_ni_init;
   ) u_ni_init_small (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .por_n      (por_n),
       .node_i     ('0),
       .cfg_i      (cfg),
@@ -1584,9 +1589,9 @@ module tb_ni_init;
       CTRL_PAUSE_RESET: begin
         // Let event pulses settle, then cut the traffic
         ctrl_count++;
+        if (ctrl_count == 2) rst_next_n <= 1'b0;
         if (ctrl_count == 3) begin
           $display("cycle %0d: %s asserted in traffic", cycle, reset_is_por ? "por_n" : "rst_n");
-          rst_n <= 1'b0;
           if (reset_is_por) begin
             // Power-on reset of a quiet network, so no old answer is left to arrive
             por_n <= 1'b0;
@@ -1601,9 +1606,9 @@ module tb_ni_init;
       end
       CTRL_RESET: begin
         ctrl_count++;
+        if (ctrl_count == 9) rst_next_n <= 1'b1;
         if (ctrl_count == 10) begin
           // Present requests in the first cycle after reset
-          rst_n <= 1'b1;
           por_n <= 1'b1;
           push_first_requests();
           drive_first_cycle();
@@ -1631,6 +1636,11 @@ module tb_ni_init;
     if (to_router.alive || from_router.ready) fail("link alive or ready high in reset");
   endtask
 
+  // Follow the next value of the core reset
+  always @(posedge clk) begin
+    rst_n <= rst_next_n;
+  end
+
   // One testbench cycle
   always @(posedge clk) begin
     cycle++;
@@ -1642,14 +1652,13 @@ module tb_ni_init;
 
     if (cycle < 10) begin
       // Power-on reset
-      por_n     <= 1'b0;
-      rst_n     <= 1'b0;
-      recover_i <= 1'b0;
+      por_n      <= 1'b0;
+      rst_next_n <= cycle == 9;
+      recover_i  <= 1'b0;
       drive_idle();
     end else if (cycle == 10) begin
       // Release it with requests waiting in the first cycle
       por_n <= 1'b1;
-      rst_n <= 1'b1;
       push_first_requests();
       drive_first_cycle();
       axi.bready        <= 1'b1;

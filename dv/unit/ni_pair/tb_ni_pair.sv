@@ -207,8 +207,11 @@ module tb_ni_pair;
     endfunction
   endclass
 
+  // The testbench drives the core reset's next value, as the tier's reset sequencer does, and
+  // rst_n follows it by one cycle.
   logic clk;
-  logic rst_n;
+  logic rst_next_n = 1'b0;
+  logic rst_n = 1'b0;
   logic por_n;
   cfg_t cfg;
   logic init_idle;
@@ -248,6 +251,7 @@ module tb_ni_pair;
   bn_ni_init u_init (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .por_n      (por_n),
       .node_i     (INIT_NODE),
       .cfg_i      (cfg),
@@ -293,6 +297,7 @@ module tb_ni_pair;
   bn_ni_tgt u_tgt (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .node_i     (TGT_NODE),
       .cfg_i      (cfg),
       .axi        (tgt_axi),
@@ -494,6 +499,11 @@ module tb_ni_pair;
     end
   endfunction
 
+  // Follow the next value of the core reset
+  always @(posedge clk) begin
+    rst_n <= rst_next_n;
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -533,11 +543,17 @@ module tb_ni_pair;
              INIT_NODE, TGT_NODE, cfg.route_mode, quota);
 
     // Power-on reset
+    // The NIs' handshake registers are cleared by the first edge with the reset's next value low,
+    // so the checks wait for that edge when the run starts from random state.
+    $assertoff;
     por_n = 1'b0;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
+    rst_next_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+    repeat (4) @(posedge clk);
     por_n <= 1'b1;
-    rst_n <= 1'b1;
+    rst_next_n <= 1'b1;
     @(posedge clk);
     source_enable <= 1'b1;
 
@@ -546,11 +562,11 @@ module tb_ni_pair;
       wait (cycle >= 64'(reset_at));
       $display("[%0d] reset with %0d writes and %0d reads checked", cycle, sb.writes_checked,
                sb.reads_checked);
-      rst_n <= 1'b0;
+      rst_next_n <= 1'b0;
       repeat (10) @(posedge clk);
       sb.flush();
       source_quota <= source_issued + quota;
-      rst_n <= 1'b1;
+      rst_next_n <= 1'b1;
     end
 
     // Run until the source has finished and everything drained

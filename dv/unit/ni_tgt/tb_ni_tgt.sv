@@ -42,8 +42,11 @@ module tb_ni_tgt;
     longint unsigned head_cycle;
   } rx_pkt_t;
 
+  // The testbench drives the core reset's next value, as the tier's reset sequencer does, and
+  // rst_n follows it by one cycle.
   logic  clk;
-  logic  rst_n;
+  logic  rst_next_n = 1'b0;
+  logic  rst_n = 1'b0;
   node_t node;
   cfg_t  cfg;
   logic  idle;
@@ -55,6 +58,7 @@ module tb_ni_tgt;
   bn_ni_tgt u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
+      .rst_next_n (rst_next_n),
       .node_i     (node),
       .cfg_i      (cfg),
       .axi        (axi),
@@ -369,6 +373,11 @@ module tb_ni_tgt;
     forever #5 clk = !clk;
   end
 
+  // Follow the next value of the core reset
+  always @(posedge clk) begin
+    rst_n <= rst_next_n;
+  end
+
   // Router model and monitors, all sampled at the clock edge
   always @(posedge clk) begin
     cycle++;
@@ -645,22 +654,22 @@ module tb_ni_tgt;
              seed, num_requests);
 
     // Reset
-    rst_n = 1'b0;
+    rst_next_n = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_next_n <= 1'b1;
 
     // Optional reset in mid-traffic, then a fresh phase
     if (reset_at != 0) begin
       wait (cycle >= 64'(reset_at));
       $display("[%0d] reset with %0d requests queued, %0d responses checked", cycle, generated,
                responses);
-      rst_n <= 1'b0;
+      rst_next_n <= 1'b0;
       repeat (8) @(posedge clk);
       flush();
       phase = 1;
       generated = 0;
       responses = 0;
-      rst_n <= 1'b1;
+      rst_next_n <= 1'b1;
     end
 
     // Run to completion

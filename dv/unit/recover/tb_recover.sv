@@ -109,6 +109,7 @@ module tb_recover;
         .rst_in_n  (rst_n[z]),
         .por_n     (seq_por_n),
         .rst_link_n(seq_link_n),
+        .rst_next_n(),
         .rst_n     (seq_core_n)
     );
 

@@ -15,6 +15,7 @@ module tb_tile_pair #(
   logic clk = 1'b0;
   logic por_n;
   logic rst_link_n;
+  logic rst_next_n;
   logic rst_n;
   logic recover_i;
   logic port_open_i;
@@ -22,11 +23,13 @@ module tb_tile_pair #(
   // Reset drives: straight from the testbench, or through the tier's sequencer
   logic direct_por_n;
   logic direct_link_n;
-  logic direct_core_n;
+  logic direct_core_next_n = 1'b0;
+  logic direct_core_n = 1'b0;
   logic pin_por_n = 1'b0;
   logic pin_rst_n = 1'b0;
   logic seq_por_n;
   logic seq_link_n;
+  logic seq_core_next_n;
   logic seq_core_n;
   bit use_seq = 1'b0;
   bit use_recover = 1'b0;
@@ -70,11 +73,16 @@ module tb_tile_pair #(
       .rst_in_n  (pin_rst_n),
       .por_n     (seq_por_n),
       .rst_link_n(seq_link_n),
+      .rst_next_n(seq_core_next_n),
       .rst_n     (seq_core_n)
   );
 
+  // The direct core reset follows its next value, as the sequencer's does
+  always @(posedge clk) direct_core_n <= direct_core_next_n;
+
   assign por_n      = use_seq ? seq_por_n : direct_por_n;
   assign rst_link_n = use_seq ? seq_link_n : direct_link_n;
+  assign rst_next_n = use_seq ? seq_core_next_n : direct_core_next_n;
   assign rst_n      = use_seq ? seq_core_n : direct_core_n;
 
   // Recovery controller of the tier, used by the reset tests only
@@ -124,6 +132,7 @@ module tb_tile_pair #(
         .por_n(por_n),
         .rst_link_n(rst_link_n),
         .rst_n(rst_n),
+        .rst_next_n(rst_next_n),
         .node_i(node_i[i]),
         .cfg_i(cfg_i[i]),
         .recover_i(recover_i),
@@ -260,14 +269,15 @@ module tb_tile_pair #(
   task automatic reset_pair();
     direct_por_n = 1'b0;
     direct_link_n = 1'b0;
-    direct_core_n = 1'b0;
+    direct_core_next_n = 1'b0;
     pin_por_n = 1'b0;
     pin_rst_n = 1'b0;
-    wait_cycles(10);
+    wait_cycles(9);
+    @(negedge clk);
+    direct_core_next_n = 1'b1;
     @(negedge clk);
     direct_por_n = 1'b1;
     direct_link_n = 1'b1;
-    direct_core_n = 1'b1;
     pin_por_n = 1'b1;
     pin_rst_n = 1'b1;
   endtask
@@ -515,18 +525,20 @@ module tb_tile_pair #(
     epoch0 = power_on ? '0 : epoch_of(0);
     epoch1 = power_on ? '0 : epoch_of(1);
     @(negedge clk);
+    direct_core_next_n = 1'b0;
+    @(negedge clk);
     direct_link_n = 1'b0;
-    direct_core_n = 1'b0;
     if (power_on) direct_por_n = 1'b0;
-    wait_cycles(12);
+    wait_cycles(11);
+    @(negedge clk);
+    if (core_at == 0) direct_core_next_n = 1'b1;
+    wait_cycles(1);
     fork
       for (int c = 0; c <= open_at; c++) begin
         @(negedge clk);
         if (c == link_at) direct_link_n = 1'b1;
-        if (c == core_at) begin
-          direct_core_n = 1'b1;
-          direct_por_n  = 1'b1;
-        end
+        if (c + 1 == core_at) direct_core_next_n = 1'b1;
+        if (c == core_at) direct_por_n = 1'b1;
       end
       begin
         repeat (open_at) @(negedge clk);

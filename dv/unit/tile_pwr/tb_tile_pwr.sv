@@ -8,7 +8,8 @@ module tb_tile_pwr;
   logic clk = 1'b0;
   logic por_n;
   logic rst_link_n;
-  logic rst_n;
+  logic rst_next_n = 1'b0;
+  logic rst_n = 1'b0;
   logic port_open_i;
   cfg_t cfg_i;
   link_fwd_t east_fwd_i = '0;
@@ -45,6 +46,7 @@ module tb_tile_pwr;
       .por_n(por_n),
       .rst_link_n(rst_link_n),
       .rst_n(rst_n),
+      .rst_next_n(rst_next_n),
       .node_i('0),
       .cfg_i(cfg_i),
       .recover_i(1'b0),
@@ -152,6 +154,9 @@ module tb_tile_pwr;
   always @(posedge u_bench.u_tile.router_clk) rclk_edges++;
   always @(posedge clk) cycles++;
 
+  // Follow the next value of the core reset, which the testbench drives as the sequencer does
+  always @(posedge clk) rst_n <= rst_next_n;
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
@@ -185,12 +190,13 @@ module tb_tile_pwr;
   task automatic reset_tile();
     por_n = 0;
     rst_link_n = 0;
-    rst_n = 0;
-    wait_cycles(10);
+    rst_next_n = 0;
+    wait_cycles(9);
+    @(negedge clk);
+    rst_next_n = 1;
     @(negedge clk);
     por_n = 1;
     rst_link_n = 1;
-    rst_n = 1;
     $display("reset released, state %0d", pwr_state_o);
   endtask
 
@@ -251,12 +257,13 @@ module tb_tile_pwr;
     // Reset the tile while idle and read again
     @(negedge clk);
     rst_link_n = 0;
-    wait_cycles(8);
+    wait_cycles(7);
     @(negedge clk);
-    rst_n = 0;
+    rst_next_n = 0;
     wait_cycles(4);
     @(negedge clk);
-    rst_n = 1;
+    rst_next_n = 1;
+    @(negedge clk);
     rst_link_n = 1;
     wait_cycles(40);
     do_read(32'h8000_0200, lat);
@@ -384,12 +391,13 @@ module tb_tile_pwr;
                int'(u_bench.u_tile.u_pwr.seq_q), pctl_off_req_o, pctl_off_ack_i);
       @(negedge clk);
       rst_link_n = 0;
-      wait_cycles(8);
+      wait_cycles(7);
       @(negedge clk);
-      rst_n = 0;
+      rst_next_n = 0;
       wait_cycles(3);
       @(negedge clk);
-      rst_n = 1;
+      rst_next_n = 1;
+      @(negedge clk);
       rst_link_n = 1;
       if (pctl_off_req_o !== 1'b0) begin
         errors++;

@@ -64,6 +64,11 @@ module bn_rate_tile
   int unsigned pctl_ons;
   int unsigned pctl_aborts;
 
+  // Hold the tile's core reset one cycle behind the bench reset, which serves as its next value
+  logic core_rst_n = 1'b0;
+
+  always @(posedge clk) core_rst_n <= rst_n;
+
   bn_tile #(
       .MESH_X(MESH_X),
       .MESH_Y(MESH_Y),
@@ -72,11 +77,12 @@ module bn_rate_tile
       .clk(clk),
       .por_n(por_n),
       .rst_link_n(rst_link_n),
-      .rst_n(rst_n),
+      .rst_n(core_rst_n),
+      .rst_next_n(rst_n),
       .node_i(node_i),
       .cfg_i(cfg_i),
       .recover_i(1'b0),
-      .port_open_i(rst_n && rst_link_n),
+      .port_open_i(core_rst_n && rst_link_n),
       .up_absent_i(up_absent_i),
       .down_absent_i(down_absent_i),
       .s_awvalid(init.awvalid),

@@ -259,8 +259,12 @@ the cost unit are arranged for this:
   selection at LT runs from the link input to the slot registers inside
   the port and no path passes through ``bn_cost``.
 * ``wake_o`` of an input port is a flop, loaded at LT with the decoded
-  output of each arriving head, so the link ``wake`` still rises in the
-  cycle after LT.
+  output of each arriving head. ``bn_router`` ORs these flags for each
+  output and registers the result toward each horizontal neighbor, so the
+  OR is not on the link and the link ``wake`` rises two cycles after LT.
+* ``bn_router`` masks the cost entry toward each horizontal neighbor with
+  that output's closed flag, which it decodes from the neighbor flags, and
+  registers it, so the entry reaches the link from a flop and its clamp.
 * An input port reports its owed credits per VC (``owed_o``) beside
   ``idle_o``, and ``bn_router`` masks them with the restart flags of
   senders that are down. ``restart_i`` therefore reaches no output of the
@@ -600,6 +604,11 @@ because T1 reads V a cycle later and already finds the value S3 wrote. When
 T1 records an entry in the cycle S4 judges it, S4 compares against the value
 T1 is recording.
 
+The router registers the entry once more toward each horizontal neighbor,
+after the mask of closed outputs, so it appears on a horizontal link one
+cycle after it leaves ``cost_o``. The vertical link takes it from
+``cost_o`` and registers it itself.
+
 A change of the count or of the mode marks every entry dirty, so under
 steady load every entry is recomputed every 64 cycles and sent only when it
 moves by the hysteresis. The rank table holds the three axis compares of
@@ -870,8 +879,10 @@ must see, without touching the idle count.
 Wake path
 ~~~~~~~~~
 
-A head flit written at LT raises ``wake`` toward its chosen output in the
-next cycle, which reaches the next router two cycles before the flit. A
+A head flit written at LT raises ``wake`` toward a horizontal neighbor two
+cycles later, from the router's register after the OR of its input ports,
+which reaches the next router one cycle before the flit. Toward a vertical
+link the flag rises in the cycle after LT and the link registers it. A
 head that waits for a closed output keeps ``wake`` high. The initiator NI
 wakes the router while a request waits at its AXI port or in its queues
 (unless injection is held), and the target NI while a slice response is

@@ -1294,8 +1294,8 @@ Timing
 ~~~~~~
 
 In an otherwise idle router, an entry that arrives in cycle t changes the
-rank from cycle t + 5 and, when it changes V, leaves on the sideband in
-cycle t + 9. A router that has nothing due, held or to resend, whose
+rank from cycle t + 5 and, when it changes V, is offered to the vertical
+links in cycle t + 9 and is on the horizontal links in cycle t + 10. A router that has nothing due, held or to resend, whose
 pipelines are empty and whose count is zero is idle, and a router counts as
 idle only when its cost unit is.
 
@@ -1402,11 +1402,12 @@ idle. Wakes come from these sources:
    * - Source
      - Raised
    * - Neighbor router
-     - ``wake`` on the link toward its chosen output, for one cycle, in the
-       cycle after a head flit is written (LT)
+     - ``wake`` on the link toward its chosen output, for one cycle, two
+       cycles after a head flit is written (LT)
    * - Router across the bond
-     - The same pulse, held for 3 cycles on ``bond_fwd_t.wake`` and passed
-       through a two-flop synchronizer, so it arrives as a pulse of 3 cycles
+     - A pulse raised in the cycle after LT, held for 3 cycles on
+       ``bond_fwd_t.wake`` and passed through a two-flop synchronizer, so it
+       arrives as a pulse of 3 cycles
    * - ``bn_ni_init``
      - While ``s_arvalid`` or ``s_awvalid`` is high, or an accepted request
        waits to be injected and injection is not held

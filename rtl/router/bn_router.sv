@@ -39,6 +39,8 @@ module bn_router
 
   localparam logic [NUM_VCS-1:0] REQ_VCS = 4'b0011;
   localparam logic [NUM_VCS-1:0] RSP_VCS = 4'b1100;
+  localparam int unsigned HORIZ_FIRST = int'(PORT_EAST);
+  localparam int unsigned HORIZ_LAST = int'(PORT_SOUTH);
 
   // Link signals by port
   port_mask_t                              rx_valid;
@@ -55,6 +57,7 @@ module bn_router
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0] tx_credit;
   port_mask_t                              tx_ready;
   port_mask_t                              tx_wake;
+  logic       [HORIZ_LAST:HORIZ_FIRST]     wake_horiz_q;
 
   // Inputs
   assign rx_valid[PORT_LOCAL] = from_ni_init.valid;
@@ -206,6 +209,7 @@ module bn_router
   // Cost sideband toward the neighbors; the NIs get none
   cost_msg_t cost_out;
   cost_msg_t [NUM_PORTS-1:0] cost_to;
+  cost_msg_t [HORIZ_LAST:HORIZ_FIRST] cost_horiz_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -213,12 +217,25 @@ module bn_router
     end
   end
 
+  // Register the masked entry toward each horizontal neighbor
+  // The link toward the next tile then leaves a flop and its clamp, and the mask decoded from the
+  // neighbor flags stays inside the tile. The vertical link registers its own entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cost_horiz_q <= '0;
+    end else begin
+      for (int p = HORIZ_FIRST; p <= HORIZ_LAST; p++) begin
+        cost_horiz_q[p] <= cost_to[p];
+      end
+    end
+  end
+
   assign to_ni_tgt.cost        = '0;
   assign to_ni_init.cost       = '0;
-  assign out_east.cost         = cost_to[PORT_EAST];
-  assign out_west.cost         = cost_to[PORT_WEST];
-  assign out_north.cost        = cost_to[PORT_NORTH];
-  assign out_south.cost        = cost_to[PORT_SOUTH];
+  assign out_east.cost         = cost_horiz_q[PORT_EAST];
+  assign out_west.cost         = cost_horiz_q[PORT_WEST];
+  assign out_north.cost        = cost_horiz_q[PORT_NORTH];
+  assign out_south.cost        = cost_horiz_q[PORT_SOUTH];
   assign out_up.cost           = cost_to[PORT_UP];
   assign out_down.cost         = cost_to[PORT_DOWN];
 
@@ -235,10 +252,10 @@ module bn_router
 
   assign to_ni_tgt.wake        = tx_wake[PORT_LOCAL];
   assign to_ni_init.wake       = tx_wake[PORT_LOCAL];
-  assign out_east.wake         = tx_wake[PORT_EAST];
-  assign out_west.wake         = tx_wake[PORT_WEST];
-  assign out_north.wake        = tx_wake[PORT_NORTH];
-  assign out_south.wake        = tx_wake[PORT_SOUTH];
+  assign out_east.wake         = wake_horiz_q[PORT_EAST];
+  assign out_west.wake         = wake_horiz_q[PORT_WEST];
+  assign out_north.wake        = wake_horiz_q[PORT_NORTH];
+  assign out_south.wake        = wake_horiz_q[PORT_SOUTH];
   assign out_up.wake           = tx_wake[PORT_UP];
   assign out_down.wake         = tx_wake[PORT_DOWN];
 
@@ -502,6 +519,19 @@ module bn_router
     end
   end
 
+  // Register the wake toward each horizontal neighbor after the OR
+  // This keeps the OR of the input ports' flags off the link toward the next tile, at one cycle
+  // of lookahead. The vertical link stretches and registers its own wake.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_horiz_q <= '0;
+    end else begin
+      for (int p = HORIZ_FIRST; p <= HORIZ_LAST; p++) begin
+        wake_horiz_q[p] <= tx_wake[p];
+      end
+    end
+  end
+
   // Start no new packet on a closed output
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] out_open;
 
@@ -625,9 +655,20 @@ module bn_router
     end
   end
 
+  // Count a registered cost entry or wake toward a horizontal neighbor as work
+  // The clock must not stop while one of them is held on the link.
+  logic horiz_quiet;
+
+  always_comb begin
+    horiz_quiet = (wake_horiz_q == '0);
+    for (int p = HORIZ_FIRST; p <= HORIZ_LAST; p++) begin
+      horiz_quiet = horiz_quiet && !cost_horiz_q[p].valid;
+    end
+  end
+
   // Router idle
   logic unused_s2_valid;
   assign unused_s2_valid = ^s2_valid;
-  assign idle_o = (&port_quiet) && xbar_idle && cost_idle;
+  assign idle_o = (&port_quiet) && xbar_idle && cost_idle && horiz_quiet;
 
 endmodule

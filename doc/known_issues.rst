@@ -115,13 +115,17 @@ Missed targets
      - A tile output to another tile settles 400 ps after the clock, the
        wire takes 100 ps and the receiving tile keeps 2,000 ps, and the
        bond's forward half settles at 900 ps (syn/README.rst, section
-       Constraints). The isolation enable has one flop per link port, but on
-       the present RTL the flat tile still misses by 57.2 ps on the cost
-       bits, which pass a mask decoded from the neighbor's ``alive`` flop,
-       and by 52.9 ps from an isolation copy that drives about 300 clamps on
-       a net that is not buffered before placement. The link ``wake`` bits,
-       an OR of the input ports' wake flops, settle about 70 ps past the
-       port with the wire allowance.
+       Constraints). The isolation enable has one flop per link port. The
+       last ``make synth`` missed on the flat tile by 57.2 ps on the cost
+       bits, which then passed a mask decoded from the neighbor's ``alive``
+       flop, and by 52.9 ps from an isolation copy that drives about 300
+       clamps on a net that is not buffered before placement. The link
+       ``wake`` bits, then an OR of the input ports' wake flops, settled
+       about 70 ps past the port with the wire allowance. The router now
+       registers the cost entry and the wake toward each horizontal
+       neighbor after the mask and the OR, so both leave a flop and their
+       clamp. ``make synth`` has not been run since, and the isolation
+       copy's fanout is unchanged.
    * - Tier timing
      - The tier logic, timed by ``make synth`` with the tiles as timing
        models, meets 400 MHz with a worst slack of +13.9 ps on the present
@@ -149,7 +153,9 @@ Missed targets
        the bond's backward half straight through the unit. ``bn_xbar_out``
        (-71.8 ps after global routing) and ``bn_ni_init`` (-489.6 ps after
        global routing, from ``rst_n`` through the reset mask to
-       ``s_rvalid``, and -61.1 ps hold) were stopped by the out-of-memory
+       ``s_rvalid``, and -61.1 ps hold, on RTL that has since taken the
+       reset masks off its AXI outputs and has not been laid out again)
+       were stopped by the out-of-memory
        killer in detailed routing, at 11.1 GB and 12.6 GB, while other
        layouts and test runs shared the machine's 24 GB. ``bn_inport_local``
        (-155.0 ps after global routing, ``grant_i`` to a storage clock

@@ -210,14 +210,21 @@ of the sending unit or ends at flops of the receiving unit, with at most an
 isolation clamp or a strap mask between them:
 
 * ``bn_cost`` hands its whole rank table (64 entries of 6 bits) and a
-  registered copy of the sleep flags to every input port from flops, and
-  each input port looks up its own heads, so no path passes through
-  ``bn_cost``.
-* ``wake_o`` of an input port is a flop loaded at LT, so the link ``wake``
-  still rises in the cycle after LT.
-* An input port reports its owed credits per VC (``owed_o``), and
-  ``bn_router`` masks them with the restart flags of senders that are down,
-  so ``restart_i`` reaches no output of the port.
+  registered copy of the sleep flags to every input port, straight from
+  flops. Each input port looks up its heads' destinations itself, so the
+  selection at LT runs from the link input to the slot registers inside
+  the port and no path passes through ``bn_cost``.
+* ``wake_o`` of an input port is a flop, loaded at LT with the decoded
+  output of each arriving head. ``bn_router`` ORs these flags for each
+  output and registers the result toward each horizontal neighbor, so the
+  OR is not on the link and the link ``wake`` rises two cycles after LT.
+* ``bn_router`` masks the cost entry toward each horizontal neighbor with
+  that output's closed flag, which it decodes from the neighbor flags, and
+  registers it, so the entry reaches the link from a flop and its clamp.
+* An input port reports its owed credits per VC (``owed_o``) beside
+  ``idle_o``, and ``bn_router`` masks them with the restart flags of
+  senders that are down. ``restart_i`` therefore reaches no output of the
+  port.
 * Every output is registered, Up and Down too, and ``bn_vlink`` writes its
   crossing FIFO from the output register.
 * A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) drives only its
@@ -425,6 +432,39 @@ is released, so a reset of one tier is seen by every other tier before the
 reset tier comes out. Every flop is reset synchronously except the synchronizer's own
 stages.
 
+An AXI port must accept nothing from the first cycle of the core reset, but
+a flop on a synchronous reset still shows its old value in that cycle. The
+NIs therefore close their AXI ports with flops that the sequencer's next
+value of the core reset clears (``rst_next_n``, the D input of its ``rst_n``
+flop), so these flops fall at the same edge as ``rst_n``. Every valid output
+is such a flop, and every ready is gated by one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Flops cleared by ``rst_next_n``
+   * - ``bn_ni_init``
+     - The R and B valid registers, a port-open flop in each of the read
+       and write sides, which gates ``arready``, ``awready`` and ``wready``,
+       and the register that finds the recovery edge
+   * - ``bn_ni_tgt``
+     - The AW, W and AR valid registers and ``run``, which gates
+       ``bready``, ``rready`` and the link ``ready``
+
+This keeps every flop on a synchronous reset and keeps the NI's own reset
+net, which reaches the unit late and fans out to every flop, off the paths
+to its AXI outputs. An asynchronous clear would put that late net back on
+the outputs through the clear pins, and a reset flop of the NI's own would
+fall a cycle late unless it were loaded from the same next value.
+
+The port-open flops follow ``rst_next_n`` alone, so the initiator port can
+accept a request in the first cycle after reset. The valid registers and
+``run`` are cleared by ``rst_n`` as well and stay low in that cycle. The
+register that finds the recovery edge reads 1 from the first reset cycle, so
+no abort is taken in reset and ``abort`` needs no reset term.
+
 ``bn_recover`` puts the tier into recovery after its own reset and whenever
 it sees another tier's reset over the bond. It holds injection at every
 initiator NI until the whole network has been quiet for sixteen cycles, then
@@ -477,6 +517,11 @@ stalls. When T0 picks an entry in the cycle S4 judges it, the pick wins,
 because T1 reads V a cycle later and already finds the value S3 wrote. When
 T1 records an entry in the cycle S4 judges it, S4 compares against the value
 T1 is recording.
+
+The router registers the entry once more toward each horizontal neighbor,
+after the mask of closed outputs, so it appears on a horizontal link one
+cycle after it leaves ``cost_o``. The vertical link takes it from
+``cost_o`` and registers it itself.
 
 A change of the count or of the mode marks every entry dirty, so under
 steady load every entry is recomputed every 64 cycles and sent only when it
@@ -703,8 +748,10 @@ it must see, without touching the idle count.
 Wake path
 ~~~~~~~~~
 
-A head flit written at LT raises ``wake`` toward its chosen output in the
-next cycle, which reaches the next router two cycles before the flit. A
+A head flit written at LT raises ``wake`` toward a horizontal neighbor two
+cycles later, from the router's register after the OR of its input ports,
+which reaches the next router one cycle before the flit. Toward a vertical
+link the flag rises in the cycle after LT and the link registers it. A
 head that waits for a closed output keeps ``wake`` high. The initiator NI
 wakes the router while a request waits at its AXI port or in its queues
 (unless injection is held), and the target NI while a slice response is

@@ -99,7 +99,10 @@ present RTL.
 
 A run whose plusargs end in ``+verilator+rand+reset+2 +verilator+seed+<n>``
 starts from random initial state, so a reset value that is missing or wrong
-shows up as a wrong result. Every other run starts with every flop at zero.
+shows up as a wrong result. Every other run starts with every flop at zero. The
+``ni_pair`` testbench turns its assertions on only after the first rising
+edge, because the NIs' AXI valid and ready registers hold their random value
+until that edge clears them.
 In the mesh runs the reset synchronizers and the sequencer also start
 random, so these runs pass ``+assert_after_por=1``, which turns every
 assertion off at time 0 and back on after 11 rising edges of every tier

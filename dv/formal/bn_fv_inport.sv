@@ -5,7 +5,10 @@ module bn_fv_inport
 #(
     parameter int unsigned DEPTH      = DEPTH_HORIZ,
     parameter bit          SPLIT      = 1'b0,
-    parameter bit          CREDIT_REG = 1'b1
+    parameter bit          CREDIT_REG = 1'b1,
+    // Add the rules the neighbors assume: the vertical credit return after reset, the S2 read
+    parameter bit          CHECK_RETURN = 1'b0,
+    parameter bit          CHECK_READ = 1'b0
 );
 
   localparam int unsigned HALVES = SPLIT ? 2 : 1;
@@ -239,6 +242,16 @@ module bn_fv_inport
   logic   exit_valid_q;
   logic   exit_mark_q;
   logic   exit_head_q;
+  logic   exit_tail_q;
+  flit_t  mark_flit;
+  flit_t  mark_flit_q;
+
+  always_comb begin
+    mark_flit = link_flit[0];
+    for (int h = 0; h < HALVES; h++) begin
+      if (mark_send[h]) mark_flit = link_flit[h];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,6 +265,7 @@ module bn_fv_inport
       ahead_at_mark_q <= stored_q[chosen_vc] - count_t'(read[chosen_vc]);
       mark_head_q <= !write_open_q[chosen_vc];
       mark_tail_q <= write_tail[chosen_vc];
+      mark_flit_q <= mark_flit;
     end else if (tracked_q && read[chosen_vc]) begin
       if (ahead_q == '0) tracked_q <= 1'b0;
       else ahead_q <= ahead_q - 1'b1;
@@ -266,6 +280,7 @@ module bn_fv_inport
     end
     exit_mark_q <= tracked_q && read[chosen_vc] && (ahead_q == '0);
     exit_head_q <= u_inport.req_head_o[grant_vc];
+    exit_tail_q <= u_inport.req_tail_o[grant_vc];
   end
 
   // Slot of a VC at a distance from its read pointer
@@ -321,6 +336,7 @@ module bn_fv_inport
   // Per-slot invariants
   logic [HALVES-1:0][ARRAY_DEPTH-1:0] mark_only_tracked;
   logic [HALVES-1:0][ARRAY_DEPTH-1:0] tracked_in_slot;
+  logic [HALVES-1:0][ARRAY_DEPTH-1:0] tracked_whole;
   logic [HALVES-1:0][ARRAY_DEPTH-1:0] flags_match;
   logic [HALVES-1:0][ARRAY_DEPTH-1:0] packets_whole;
   logic [HALVES-1:0][ARRAY_DEPTH-1:0] front_matches;
@@ -353,6 +369,7 @@ module bn_fv_inport
       assign mark_only_tracked[h][s] = !occupied || !stored.payload[MARK_BIT] || is_tracked;
       assign tracked_in_slot[h][s] = !is_tracked || (occupied && stored.payload[MARK_BIT]
           && (stored.head == mark_head_q) && (stored.tail == mark_tail_q));
+      assign tracked_whole[h][s] = !is_tracked || (stored == mark_flit_q);
       assign flags_match[h][s] = !occupied || ((stored.head == head) && (stored.tail == tail));
       assign packets_whole[h][s] = !occupied
           || ((offset != '0) || (head == !read_open_q[V]))
@@ -369,6 +386,57 @@ module bn_fv_inport
   always_ff @(posedge clk) begin
     if (!rst_n) read_due_q <= '0;
     else read_due_q <= u_inport.vc_read & advertise & ~restart;
+  end
+
+  // Follow each VC from reset while no flit has arrived on it
+  count_t since_reset_q;
+  logic [NUM_VCS-1:0] unused_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+      unused_q <= '1;
+    end else begin
+      if (since_reset_q != count_t'(DEPTH)) since_reset_q <= since_reset_q + 1'b1;
+      unused_q <= unused_q & ~write;
+    end
+  end
+
+  // Vertical credit return
+  // The link lends on across the bond whatever the input returns, so every owed slot must leave
+  // at once, and the whole depth in the first DEPTH cycles after reset.
+  logic [NUM_VCS-1:0] returns_owed;
+  logic [NUM_VCS-1:0] returns_depth;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_return
+    count_t owed;
+
+    assign owed = count_t'(u_inport.owed_q[v]);
+    assign returns_owed[v] = credit_seen[v] == ((owed != '0) || read[v]);
+    assign returns_depth[v] = !unused_q[v] || ((32'(owed) + 32'(since_reset_q) == DEPTH)
+        && (sender_q[v] == since_reset_q) && (credit_seen[v] == (since_reset_q < count_t'(DEPTH))));
+  end
+
+  // S2 read: the flit that leaves is the one granted, route fields of a head rewritten
+  flit_t exit_expected;
+  hdr_t  exit_hdr;
+
+  always_comb begin
+    exit_expected = mark_flit_q;
+    exit_hdr = hdr_t'(mark_flit_q.payload);
+    exit_hdr.adm = hdr_t'(flit.payload).adm;
+    exit_hdr.pick = hdr_t'(flit.payload).pick;
+    if (mark_flit_q.head) exit_expected.payload = exit_hdr;
+  end
+
+  // Reads and writes of one half never meet on a slot, and the array clock runs after each read
+  logic [HALVES-1:0] slot_apart;
+  logic [HALVES-1:0] clock_after_read;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_array
+    assign slot_apart[h] = !(u_inport.link_write[h] && u_inport.rd_en[h]
+        && (u_inport.lt_addr[h] == u_inport.rd_addr));
+    assign clock_after_read[h] = !u_inport.g_ram[h].rd_en_q || u_inport.g_ram[h].u_cg.en;
   end
 
   // Properties
@@ -399,6 +467,19 @@ module bn_fv_inport
           || ((flit.head == mark_head_q) && (flit.tail == mark_tail_q)));
       inport_read_order :
       assert (!grant || (u_inport.req_head_o[grant_vc] == !read_open_q[grant_vc]));
+
+      if (CHECK_RETURN && !CREDIT_REG) begin
+        inport_return_owed : assert (&returns_owed);
+        inport_return_depth : assert (&returns_depth);
+      end
+
+      if (CHECK_READ) begin
+        inport_tracked_whole : assert (&tracked_whole);
+        inport_exit_tail : assert (!flit_valid || (flit.tail == exit_tail_q));
+        inport_exit_flit : assert (!flit_valid || !exit_mark_q || (flit == exit_expected));
+        inport_slot_apart : assert (&slot_apart);
+        inport_clock_after_read : assert (&clock_after_read);
+      end
 
       inport_cover_exit_behind : cover (flit_valid && exit_mark_q && (ahead_at_mark_q >= 2));
       inport_cover_full : cover (u_inport.count_q[chosen_vc] == CREDIT_W'(DEPTH));

@@ -17,6 +17,7 @@ rtl/chk/bn_cost_chk.sv
 rtl/chk/bn_pwr_chk.sv
 rtl/chk/bn_hold_chk.sv
 rtl/chk/bn_flow_chk.sv
+rtl/chk/bn_rsp_wait_chk.sv
 rtl/chk/bn_tier_link_pair_chk.sv
 rtl/chk/bn_tier_link_chk.sv
 rtl/chk/bn_class_chk.sv

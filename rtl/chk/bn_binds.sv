@@ -64,6 +64,75 @@ bind bn_tile bn_tile_chk u_bn_tile_chk (
     .idle_o     (idle_o)
 );
 
+bind bn_tile bn_rsp_wait_chk u_bn_rsp_wait_chk (
+    .clk       (clk),
+    .rst_n     (router_rst_n),
+    .tile_rst_n(rst_n),
+    .link_rst_n(rst_link_n),
+    .node      (node_i),
+    .in_valid({
+      r_in_down.valid,
+      r_in_up.valid,
+      in_link[3].valid,
+      in_link[2].valid,
+      in_link[1].valid,
+      in_link[0].valid,
+      r_from_tgt.valid
+    }),
+    .in_vc({
+      r_in_down.vc,
+      r_in_up.vc,
+      in_link[3].vc,
+      in_link[2].vc,
+      in_link[1].vc,
+      in_link[0].vc,
+      r_from_tgt.vc
+    }),
+    .in_flit({
+      r_in_down.flit,
+      r_in_up.flit,
+      in_link[3].flit,
+      in_link[2].flit,
+      in_link[1].flit,
+      in_link[0].flit,
+      r_from_tgt.flit
+    }),
+    .out_valid({
+      r_out_down.valid,
+      r_out_up.valid,
+      out_link[3].valid,
+      out_link[2].valid,
+      out_link[1].valid,
+      out_link[0].valid,
+      r_to_init.valid
+    }),
+    .out_vc({
+      r_out_down.vc,
+      r_out_up.vc,
+      out_link[3].vc,
+      out_link[2].vc,
+      out_link[1].vc,
+      out_link[0].vc,
+      r_to_init.vc
+    }),
+    .out_flit({
+      r_out_down.flit,
+      r_out_up.flit,
+      out_link[3].flit,
+      out_link[2].flit,
+      out_link[1].flit,
+      out_link[0].flit,
+      r_to_init.flit
+    }),
+    .pwr_state (pwr_state_o),
+    .sleep     (sleep),
+    .present   (present),
+    .link_up   (link_up),
+    .far_sleep (far_sleep),
+    .far_hold  (far_hold),
+    .ni_alive  (tgt_to_router.alive && router_to_init.ready)
+);
+
 bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
     .clk           (clk),
     .rst_n         (rst_n),

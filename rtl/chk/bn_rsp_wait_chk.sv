@@ -1,0 +1,177 @@
+// Response wait checks
+
+module bn_rsp_wait_chk
+  import bn_pkg::*;
+#(
+    // Terms of the per-router bound: pipeline, longest response packet and credit loops
+    parameter int unsigned PIPE       = 3,
+    parameter int unsigned MAX_FLITS  = 9,
+    parameter int unsigned LOOP_HORIZ = 5,
+    parameter int unsigned LOOP_VERT  = 8
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 tile_rst_n,
+    input logic                                 link_rst_n,
+    input node_t                                node,
+    // Router ports by port number; input 0 is the target NI, output 0 the initiator
+    input logic       [NUM_PORTS-1:0]           in_valid,
+    input logic       [NUM_PORTS-1:0][VC_W-1:0] in_vc,
+    input flit_t      [NUM_PORTS-1:0]           in_flit,
+    input logic       [NUM_PORTS-1:0]           out_valid,
+    input logic       [NUM_PORTS-1:0][VC_W-1:0] out_vc,
+    input flit_t      [NUM_PORTS-1:0]           out_flit,
+    // What the proofs hold fixed: power, link sessions and the NIs
+    input pwr_state_e                           pwr_state,
+    input logic                                 sleep,
+    input port_mask_t                           present,
+    input port_mask_t                           link_up,
+    input port_mask_t                           far_sleep,
+    input port_mask_t                           far_hold,
+    input logic                                 ni_alive
+);
+
+  // Shared rule table of the run; the tiles are separate models
+  import "DPI-C" function void bn_chk_count(input string rule);
+  import "DPI-C" function longint unsigned bn_chk_total(input string rule);
+
+  typedef struct {
+    logic [FLIT_DATA_W-1:0] key;
+    longint unsigned        cycle;
+    longint unsigned        disturbed;
+    int unsigned            ahead;
+  } arrival_t;
+
+  // Compare heads without the route fields, which each router rewrites
+  function automatic logic [FLIT_DATA_W-1:0] head_key(input flit_t flit);
+    hdr_t hdr;
+    hdr = hdr_t'(flit.payload);
+    hdr.adm = '0;
+    hdr.pick = PORT_LOCAL;
+    return FLIT_DATA_W'(hdr);
+  endfunction
+
+  function automatic bit vertical(input int unsigned port);
+    return (port == int'(PORT_UP)) || (port == int'(PORT_DOWN));
+  endfunction
+
+  // Bound of a head that came in on one port and left on another, behind heads of its own VC
+  function automatic int unsigned router_bound(input int unsigned in_port,
+                                               input int unsigned out_port,
+                                               input int unsigned ahead, input int unsigned inputs);
+    int unsigned depth;
+    int unsigned loop;
+    depth = (in_port == int'(PORT_LOCAL)) ? DEPTH_LOCAL :
+        vertical(in_port) ? DEPTH_VERT : DEPTH_HORIZ;
+    loop = vertical(out_port) ? LOOP_VERT : LOOP_HORIZ;
+    return PIPE + depth - 1 + (ahead + 1) * ((2 * inputs + 1) * (MAX_FLITS + 1) + loop);
+  endfunction
+
+  // Keep a run-wide largest value in the shared table, which only counts up
+  function automatic void raise_largest(input string rule, input int unsigned value);
+    while (bn_chk_total(rule) < longint'(value)) bn_chk_count(rule);
+  endfunction
+
+  // Mark every cycle that the proofs leave out, in every tile
+  logic disturbed;
+
+  always_comb begin
+    disturbed = !rst_n || !tile_rst_n || !link_rst_n || sleep || !ni_alive
+        || (pwr_state == PWR_OFF) || (pwr_state == PWR_WAKING);
+    if (((~link_up | far_sleep | far_hold) & present) != '0) disturbed = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (disturbed) bn_chk_count("rsp_wait_disturbed");
+  end
+
+  // Follow each response head from its input to its output
+  arrival_t waiting[NUM_PORTS][2][$];
+  longint unsigned cycle_q;
+
+  initial cycle_q = 0;
+
+  always @(posedge clk) begin
+    cycle_q <= cycle_q + 1;
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        waiting[p][0].delete();
+        waiting[p][1].delete();
+      end
+    end else begin
+      // Match each leaving head to the oldest head of its kind at the front of an input VC
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (out_valid[o] && out_vc[o][1] && out_flit[o].head) begin
+          logic [FLIT_DATA_W-1:0] key;
+          int found_port;
+          int found_vc;
+          key = head_key(out_flit[o]);
+          found_port = -1;
+          found_vc = 0;
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            for (int c = 0; c < 2; c++) begin
+              if (waiting[p][c].size() != 0 && waiting[p][c][0].key == key) begin
+                if (found_port < 0 || waiting[p][c][0].cycle
+                    < waiting[found_port][found_vc][0].cycle) begin
+                  found_port = p;
+                  found_vc   = c;
+                end
+              end
+            end
+          end
+          if (found_port < 0) begin : g_unmatched
+            $error("bn_rsp_wait_chk %m: response head left on port %0d without arriving", o);
+          end else begin : g_matched
+            arrival_t arrived;
+            int unsigned wait_cycles;
+            int unsigned bound;
+            arrived = waiting[found_port][found_vc].pop_front();
+            wait_cycles = int'(cycle_q - arrived.cycle);
+            bound = router_bound(found_port, o, arrived.ahead, $countones(present));
+            if (bn_chk_total("rsp_wait_disturbed") == arrived.disturbed) begin
+              bn_chk_count("rsp_wait_judged");
+              raise_largest("rsp_wait_largest", wait_cycles);
+              raise_largest("rsp_wait_share", (100 * wait_cycles + bound - 1) / bound);
+              if (arrived.ahead == 0) raise_largest("rsp_wait_largest_alone", wait_cycles);
+              a_rsp_wait :
+              assert (wait_cycles <= bound)
+              else
+                $error(
+                    "bn_rsp_wait_chk %m: response head from port %0d to %0d waited %0d, bound %0d",
+                    found_port,
+                    o,
+                    wait_cycles,
+                    bound
+                );
+            end
+          end
+        end
+      end
+
+      // Record arriving heads
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (in_valid[p] && in_vc[p][1] && in_flit[p].head) begin
+          arrival_t arrived;
+          arrived.key = head_key(in_flit[p]);
+          arrived.cycle = cycle_q;
+          arrived.disturbed = bn_chk_total("rsp_wait_disturbed");
+          arrived.ahead = waiting[p][in_vc[p][0]].size();
+          waiting[p][in_vc[p][0]].push_back(arrived);
+        end
+      end
+    end
+  end
+
+  // Report the largest wait of the run once, from whichever checker ends first
+  final begin
+    if (bn_chk_total("rsp_wait_reported") == 0) begin
+      bn_chk_count("rsp_wait_reported");
+      $display("bn_rsp_wait_chk: %0d response heads judged, largest wait %0d cycles", bn_chk_total(
+               "rsp_wait_judged"), bn_chk_total("rsp_wait_largest"));
+      $display("bn_rsp_wait_chk: largest wait %0d cycles with no head ahead in its VC",
+               bn_chk_total("rsp_wait_largest_alone"));
+      $display("bn_rsp_wait_chk: largest wait %0d%% of its bound", bn_chk_total("rsp_wait_share"));
+    end
+  end
+
+endmodule

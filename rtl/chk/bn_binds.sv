@@ -64,12 +64,16 @@ bind bn_tile bn_tile_chk u_bn_tile_chk (
     .idle_o     (idle_o)
 );
 
-bind bn_tile bn_rsp_wait_chk u_bn_rsp_wait_chk (
-    .clk       (clk),
-    .rst_n     (router_rst_n),
+bind bn_tile bn_rsp_wait_chk #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y),
+    .MESH_Z(MESH_Z)
+) u_bn_rsp_wait_chk (
+    .clk(clk),
+    .rst_n(router_rst_n),
     .tile_rst_n(rst_n),
     .link_rst_n(rst_link_n),
-    .node      (node_i),
+    .node(node_i),
     .in_valid({
       r_in_down.valid,
       r_in_up.valid,
@@ -124,13 +128,13 @@ bind bn_tile bn_rsp_wait_chk u_bn_rsp_wait_chk (
       out_link[0].flit,
       r_to_init.flit
     }),
-    .pwr_state (pwr_state_o),
-    .sleep     (sleep),
-    .present   (present),
-    .link_up   (link_up),
-    .far_sleep (far_sleep),
-    .far_hold  (far_hold),
-    .ni_alive  (tgt_to_router.alive && router_to_init.ready)
+    .pwr_state(pwr_state_o),
+    .sleep(sleep),
+    .present(present),
+    .link_up(link_up),
+    .far_sleep(far_sleep),
+    .far_hold(far_hold),
+    .ni_alive(tgt_to_router.alive && router_to_init.ready)
 );
 
 bind bn_pwr bn_pwr_chk u_bn_pwr_chk (

@@ -3,11 +3,15 @@
 module bn_rsp_wait_chk
   import bn_pkg::*;
 #(
+    parameter int unsigned MESH_X     = MESH_X_DEFAULT,
+    parameter int unsigned MESH_Y     = MESH_Y_DEFAULT,
+    parameter int unsigned MESH_Z     = MESH_Z_DEFAULT,
     // Terms of the per-router bound: pipeline, longest response packet and credit loops
     parameter int unsigned PIPE       = 3,
     parameter int unsigned MAX_FLITS  = 9,
     parameter int unsigned LOOP_HORIZ = 5,
-    parameter int unsigned LOOP_VERT  = 8
+    parameter int unsigned LOOP_VERT  = 8,
+    parameter int unsigned LINK_BOUND = 9
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -43,9 +47,9 @@ module bn_rsp_wait_chk
   } arrival_t;
 
   // Compare heads without the route fields, which each router rewrites
-  function automatic logic [FLIT_DATA_W-1:0] head_key(input flit_t flit);
+  function automatic logic [FLIT_DATA_W-1:0] head_key(input logic [FLIT_DATA_W-1:0] payload);
     hdr_t hdr;
-    hdr = hdr_t'(flit.payload);
+    hdr = hdr_t'(payload);
     hdr.adm = '0;
     hdr.pick = PORT_LOCAL;
     return FLIT_DATA_W'(hdr);
@@ -72,6 +76,21 @@ module bn_rsp_wait_chk
     while (bn_chk_total(rule) < longint'(value)) bn_chk_count(rule);
   endfunction
 
+  function automatic int unsigned distance(input int unsigned a, input int unsigned b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  // Largest router term anywhere on the rest of a route: vertical input and output, a full VC
+  // ahead and the most linked neighbors a router of this mesh has
+  function automatic int unsigned neighbors_most();
+    return ((MESH_X > 2) ? 2 : MESH_X - 1) + ((MESH_Y > 2) ? 2 : MESH_Y - 1)
+        + ((MESH_Z > 2) ? 2 : MESH_Z - 1);
+  endfunction
+
+  localparam int unsigned LATER_BOUND = router_bound(
+      PORT_UP, PORT_UP, DEPTH_VERT - 1, neighbors_most()
+  );
+
   // Mark every cycle that the proofs leave out, in every tile
   logic disturbed;
 
@@ -88,12 +107,18 @@ module bn_rsp_wait_chk
   // Follow each response head from its input to its output
   arrival_t waiting[NUM_PORTS][2][$];
   longint unsigned cycle_q;
+  logic started;
 
-  initial cycle_q = 0;
+  // Judge nothing before the first reset, so that a run from random state starts clean
+  initial begin
+    cycle_q = 0;
+    started = 1'b0;
+  end
 
   always @(posedge clk) begin
     cycle_q <= cycle_q + 1;
-    if (!rst_n) begin
+    if (!rst_n) started <= 1'b1;
+    if (!rst_n || !started) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         waiting[p][0].delete();
         waiting[p][1].delete();
@@ -104,17 +129,17 @@ module bn_rsp_wait_chk
         if (out_valid[o] && out_vc[o][1] && out_flit[o].head) begin
           logic [FLIT_DATA_W-1:0] key;
           int found_port;
-          int found_vc;
-          key = head_key(out_flit[o]);
+          logic found_vc;
+          key = head_key(out_flit[o].payload);
           found_port = -1;
-          found_vc = 0;
+          found_vc = 1'b0;
           for (int p = 0; p < NUM_PORTS; p++) begin
             for (int c = 0; c < 2; c++) begin
               if (waiting[p][c].size() != 0 && waiting[p][c][0].key == key) begin
                 if (found_port < 0 || waiting[p][c][0].cycle
                     < waiting[found_port][found_vc][0].cycle) begin
                   found_port = p;
-                  found_vc   = c;
+                  found_vc   = 1'(c);
                 end
               end
             end
@@ -123,16 +148,25 @@ module bn_rsp_wait_chk
             $error("bn_rsp_wait_chk %m: response head left on port %0d without arriving", o);
           end else begin : g_matched
             arrival_t arrived;
+            hdr_t hdr;
             int unsigned wait_cycles;
+            int unsigned term;
             int unsigned bound;
             arrived = waiting[found_port][found_vc].pop_front();
+            hdr = hdr_t'(out_flit[o].payload);
             wait_cycles = int'(cycle_q - arrived.cycle);
-            bound = router_bound(found_port, o, arrived.ahead, $countones(present));
+
+            // Give this router its own term and every later router and link pair its largest
+            term = router_bound(found_port, o, arrived.ahead, $countones(present));
+            bound = term + LINK_BOUND * distance(hdr.dst.z, node.z) +
+                LATER_BOUND * (distance(hdr.dst.x, node.x) + distance(hdr.dst.y, node.y) +
+                               distance(hdr.dst.z, node.z));
             if (bn_chk_total("rsp_wait_disturbed") == arrived.disturbed) begin
               bn_chk_count("rsp_wait_judged");
               raise_largest("rsp_wait_largest", wait_cycles);
-              raise_largest("rsp_wait_share", (100 * wait_cycles + bound - 1) / bound);
+              raise_largest("rsp_wait_share", (100 * wait_cycles + term - 1) / term);
               if (arrived.ahead == 0) raise_largest("rsp_wait_largest_alone", wait_cycles);
+              if (wait_cycles > term) bn_chk_count("rsp_wait_over_term");
               a_rsp_wait :
               assert (wait_cycles <= bound)
               else
@@ -152,7 +186,7 @@ module bn_rsp_wait_chk
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (in_valid[p] && in_vc[p][1] && in_flit[p].head) begin
           arrival_t arrived;
-          arrived.key = head_key(in_flit[p]);
+          arrived.key = head_key(in_flit[p].payload);
           arrived.cycle = cycle_q;
           arrived.disturbed = bn_chk_total("rsp_wait_disturbed");
           arrived.ahead = waiting[p][in_vc[p][0]].size();
@@ -170,7 +204,8 @@ module bn_rsp_wait_chk
                "rsp_wait_judged"), bn_chk_total("rsp_wait_largest"));
       $display("bn_rsp_wait_chk: largest wait %0d cycles with no head ahead in its VC",
                bn_chk_total("rsp_wait_largest_alone"));
-      $display("bn_rsp_wait_chk: largest wait %0d%% of its bound", bn_chk_total("rsp_wait_share"));
+      $display("bn_rsp_wait_chk: largest wait %0d%% of its router term, %0d heads over it",
+               bn_chk_total("rsp_wait_share"), bn_chk_total("rsp_wait_over_term"));
     end
   end
 

@@ -4107,8 +4107,9 @@ only to a depth.
 
 The table lists every assumption at a boundary, the unit that keeps it and
 the proof that discharges it. The Unit proofs section gives the input
-buffer, allocator and route proofs. An assumption that section does not
-list is not discharged.
+buffer, allocator and route proofs, and section Proofs of the boundary rules
+below gives the proofs written for this table. An assumption that neither
+lists is not discharged.
 
 .. list-table::
    :header-rows: 1
@@ -4143,8 +4144,14 @@ list is not discharged.
    * - The flit read in S2 is the one granted in S1, with its head and tail
        flags (``read_matches``)
      - ``xbar_out_prove``
-     - ``bn_inport``
-     - Not discharged by a proof. In simulation, ``a_tail_matches``.
+     - ``bn_inport`` and its storage wrapper
+     - ``inport_horiz_read_prove``, ``inport_vert_read_prove`` and
+       ``inport_local_read_prove`` with the flop array, and
+       ``ram_horiz_prove`` and ``ram_vert_prove`` for the register-file
+       macros that hold the horizontal and vertical arrays under
+       ``BN_ASAP7``. The allocator passes the granted VC's front tail flag
+       to the output stage by wiring (``sa_tail``), which no proof checks.
+       In simulation, ``a_tail_matches`` and ``a_no_same_address``.
    * - A receiver returns a credit only while it holds one, so the link's
        returned credits less its flits never pass the depth
        (``credit_held``)
@@ -4172,11 +4179,23 @@ list is not discharged.
      - ``vlink_prove_*``
      - ``bn_inport``
      - Input buffer unit proof, and ``credit_conserved_in`` to 14 steps.
+       Note that the formal receiver returns a slot's credit two cycles
+       after it drains the flit at the earliest, while ``bn_inport`` on Up
+       and Down returns it in the cycle of the S1 read
+       (``inport_return_owed``). The link pair proofs therefore do not
+       cover a receiver as fast as the RTL.
    * - A vertical router input returns its whole depth after reset, one
        credit per VC a cycle (``input_advertises``)
      - ``vlink_prove_*``
-     - ``bn_inport`` (advertising is tied on for Up and Down)
-     - Not discharged by a proof.
+     - ``bn_inport`` (advertising is tied on for Up and Down), with the
+       allocator's read strobe
+     - ``inport_vert_return_prove`` (``inport_return_owed``,
+       ``inport_return_depth``). The input returns a credit on every VC in
+       each of the first 8 cycles after its own reset. The link pair
+       harness releases its receiver with the link, one cycle before the
+       first credit, while in the tile the router domain leaves reset
+       after the link on the power controller's power-up step, which no
+       proof times. In simulation, ``a_owed_flag``.
    * - A head carries a destination and route fields that a legal minimal
        route gives at that input
      - ``router_*``, ``vlink_*``
@@ -4192,10 +4211,11 @@ list is not discharged.
        cycle in which it holds the credit (response sources are eager)
      - every ``chosen_progress``
      - ``bn_ni_tgt`` at injection, the upstream router inside the mesh
-     - Not discharged as stated. Inside the mesh the upstream router sends
-       such a flit within 100 cycles (``alloc_switch_prove``) rather than
-       at once. At injection it is not discharged, because no proof covers
-       ``bn_ni_tgt``.
+     - At injection, ``ni_tgt_prove`` (``ni_tgt_eager``): the target NI
+       sends the next flit in the cycle after every cycle in which it holds
+       the credit. Inside the mesh, not discharged as stated: the upstream
+       router sends such a flit within 100 cycles
+       (``alloc_switch_prove``) rather than at once.
    * - An input VC granted its output VC, or bidding at the high level,
        keeps its flit and the credit of its output VC until it moves
        (``alloc_sa_granted_bids``)
@@ -4215,6 +4235,87 @@ The proofs also share three limits rather than assumptions: power
 management is held Active, each end is reset once at the start, and the
 link pair proofs by induction cover phase 0 and half a cycle without skew
 or drift.
+
+Proofs of the boundary rules
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three rules of the table above are proved by tasks of their own. Each runs
+in ``make formal`` by k-induction (``smtbmc`` with Bitwuzla), so it holds in
+every cycle after reset. Times are wall time with two proofs at a time on
+the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 12 18
+
+   * - Task
+     - Rule
+     - Depth
+     - Result
+   * - ``inport_vert_return_prove``
+     - Vertical form (``DEPTH`` 8, ``CREDIT_REG`` 0). The credit the link
+       sees (the owed flag with the allocator's read strobe added) is set
+       exactly while a slot of that VC is owed or read
+       (``inport_return_owed``). While no flit has arrived on a VC since
+       reset, the owed slots and the sender's credits add up to 8 with one
+       credit in each of the first 8 cycles and none after
+       (``inport_return_depth``).
+     - k = 4 steps (2 cycles)
+     - PASS (16 s)
+   * - ``inport_horiz_read_prove``, ``inport_vert_read_prove``,
+       ``inport_local_read_prove``
+     - Each form of the input port with its flop array. The flit that
+       leaves in S2 has the tail flag the allocator saw at the grant
+       (``inport_exit_tail``, beside ``inport_exit_head``), and the followed
+       flit leaves whole, with only the route fields of a head rewritten
+       (``inport_exit_flit``, carried by ``inport_tracked_whole``). A read
+       never meets a write on one slot (``inport_slot_apart``), and the
+       array clock runs in the cycle after every read
+       (``inport_clock_after_read``).
+     - k = 4 steps
+     - PASS (18 s, 29 s, 15 s)
+   * - ``ram_horiz_prove``, ``ram_vert_prove``
+     - ``bn_ram_1r1w`` at the input port's shapes (20 and 32 words of the
+       291-bit product flit) with ``BN_ASAP7``, so seven columns of
+       ``fakeregfile_32x46`` macros serve each array, read against a flop
+       array with a held registered read. Accesses follow the input port's
+       two rules above, and the array clock is gated as the input port gates
+       it. Every written word matches in the macros
+       (``ram_word_match``), the wrapper's read-valid flag follows the
+       read of the cycle before (``ram_valid_follows``), and the read data
+       equals the flop array's from the first read of a written word on
+       (``ram_read_match``).
+     - k = 4 steps
+     - PASS (37 s, 57 s)
+   * - ``ram_vert_cover``
+     - A read that is held over a cycle with the array clock stopped, so
+       the wrapper's hold register serves it.
+     - 12 steps
+     - PASS (9 s), in step 9
+   * - ``ni_tgt_prove``
+     - ``bn_ni_tgt_rsp`` with free slice answers, contexts and sleep
+       requests, and a router input that stays up and returns only credits
+       of slots it holds free. On each
+       response VC the NI spends only credits it holds, keeps packets whole
+       and sends the next flit of an open packet in the cycle after every
+       cycle in which it holds the credit (``ni_tgt_eager``).
+     - k = 4 steps
+     - PASS (2 s)
+   * - ``ni_tgt_cover``
+     - The NI sends a body flit of a burst on credit.
+     - 24 steps
+     - PASS (2 s), in step 9
+
+The macro views in ``dv/formal/bn_fv_regfile.sv`` follow the simulation
+views of the lib testbench: the read data is a free value after any edge
+without a read, and the clock gate cell latches its enable while the clock
+is low. The Local input's halves hold 10 words each and stay in flops under
+``BN_ASAP7``, so the flop proof covers them. Each new property failed its
+proof on a copy with one fault: a return count one cycle short, an S2 read
+that keeps a head's old route fields, a tail flag taken from the head flag,
+a wrapper without its hold register, an array clock that stops right after
+a read and an NI that stops draining while the router asks it to sleep.
+The two wrapper faults also fail a bounded run of 12 steps.
 
 Credit conservation and no loss, per link and VC
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -4245,79 +4346,161 @@ exactly once and never overwritten first.
 
 Credit conservation and no loss or duplication therefore follow for every
 link and VC of the 2x2x2 mesh from proofs by induction, wherever the Unit
-proofs section discharges the input buffer's and the allocator's rows
-above, and within the limits above. Inside a router, from the input buffer
-to the crossbar, they rest on the input buffer unit proof and on the
+proofs section and the table above discharge the input buffer's and the
+allocator's rows, and within the limits above. Inside a router, from the
+input buffer to the crossbar, they rest on the input buffer proofs
+(including the S2 read, with the macros under ``BN_ASAP7``) and on the
 bounded router proof.
 
 Response bound on the 2x2x2 mesh
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A minimal route in the 2x2x2 mesh has at most three hops (the diameter),
-so it crosses at most four routers and at most one vertical link pair. A
-router's bound is measured from the flit on its input link to the flit on
-its output link, which is also the next router's input, so the per-hop
-bounds add with nothing between them.
+A response packet leaves the target NI at its source node, crosses the
+routers of a minimal route and is taken by the initiator NI at its
+destination. In the 2x2x2 mesh the longest route has three hops (the
+diameter), so it crosses four routers, and one of its hops is vertical.
+The bound counts cycles from a response flit on the Local input link of the
+first router to the same flit on the Local output link of the last, where
+the initiator takes it.
 
-Inside one router a response flit waits at four points. The proofs bound
-each of them given the conditions in the second column, in cycles:
+A router's term runs from the flit on its input link to the flit on its
+output link. On a horizontal hop that output link is the next router's
+input. On a vertical hop it is the input of the link pair, whose term ends
+on the far router's input link. The terms therefore add with nothing
+between them:
+
+   T = B(r0) + B(r1) + B(r2) + B(r3) + L + I + E
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 34 12 24
+   :widths: 14 42 12 32
 
-   * - Wait
-     - Condition
-     - Bound
-     - Proof
-   * - A head asks its chosen output for a response VC
-     - A response VC of that output is free and holds a credit in every
-       cycle of the wait
-     - 14
-     - ``alloc_prove`` (``alloc_rsp_wait_bound``)
-   * - A flit that owns its output VC bids for the switch
-     - The flit is at the front of its VC and the output VC holds a credit
-     - 100
-     - ``alloc_switch_prove`` (``alloc_sa_wait_bound``)
-   * - The switch grant reaches the next router's input link
-     - None
-     - 2
-     - Input buffer proof (``inport_exit``, S2 a cycle after the grant).
-       The output register a cycle later is in no proof by induction
-       (``ahead_up`` and ``ahead_down`` check it on Up and Down to 14 steps).
-   * - The flit's credit returns to the upstream sender
-     - The sender is awake
-     - 1 after the read
-     - Input buffer proof (``inport_read_credit``) on horizontal and Local
-       inputs. On Up and Down the router adds the read strobe to the owed
-       flag, which no proof checks.
+   * - Term
+     - What it bounds
+     - Cycles
+     - Source
+   * - B(r)
+     - Wait of a response flit at router r, from its input link to its
+       output link. With D the depth of the flit's input VC, L_o the credit
+       loop behind its output (5 toward a horizontal neighbor or an NI, 8
+       toward a vertical one), N the router's linked neighbors (3 in the
+       2x2x2 mesh), P = 9 flits and k heads ahead of it in its input VC
+       (at most D - 1): B = 3 + (D - 1) + (k + 1) ((2N + 1)(P + 1) + L_o).
+     - 382, 397 or 610 at k = D - 1, and 82 or 85 at k = 0
+     - Derived from the RTL of ``bn_inport``, ``bn_alloc`` and
+       ``bn_xbar_out`` for the router proof, which has not yet proved it.
+       It assumes that each response receiver returns every credit within
+       L_o, that response senders are eager and that no request uses the
+       switch. In simulation, ``a_rsp_wait`` (``bn_rsp_wait_chk``).
+   * - L
+     - Link pair, from the flit in the sender's output register to the
+       flit on the far router's input link, in cycles of the receiving tier
+     - 9
+     - ``vlink_rsp_phase0`` and ``vlink_rsp_half``, bounded to 64 steps
+       (cycles 0 to 31), so only for flits that enter in the first cycles
+       after the link comes up (about cycle 20). No proof by induction. In
+       simulation only the zero-load hop is measured (vlink and tile_rate
+       tests).
+   * - I
+     - Injection: the target NI sends each further flit of an open
+       response packet in the cycle after every cycle in which it holds the
+       credit, so the first router's sources are eager
+     - 0
+     - ``ni_tgt_prove`` (``ni_tgt_eager``), by induction
+   * - E
+     - Ejection: the initiator takes every response flit in the cycle it
+       arrives and returns its credit, so the last router's Local output
+       drains
+     - 0
+     - The one stated assumption: the initiator reserves reorder-buffer and
+       read-data space before it issues a request. No proof covers
+       ``bn_ni_init``.
 
-The conditions couple the routers. An output VC regains a credit only when
-the next router reads a flit of that VC, and it becomes free only when the
-packet that owns it has sent its tail, whose flits may still be upstream.
-The initiator's reservation ends the chain at the mesh edge, because a
-response receiver there accepts every flit and returns its credit at once.
-That is the one assumption the bound states. A mesh bound has to be built
-from the table by following these credits and VC releases from the
-initiator back along every route. That argument has not been written out,
-no closed form of the bound has been derived, and three of its pieces are
-still not proved:
+Every route of three hops has one router with a vertical output, one with a
+vertical input and two with neither, wherever the vertical hop lies. With
+up to D - 1 heads queued ahead at every router the figure is
+382 + 382 + 397 + 610 + 9 = 1,780 cycles. A flit with no head ahead of it
+in any input VC, behind one 9-flit packet, has 82 + 82 + 85 + 85 + 9 = 343
+cycles.
 
-* The link pair's bound of 9 cycles of the receiving tier holds only to its
-  depth of 64 steps (``vlink_rsp_phase0``, ``vlink_rsp_half``).
-* ``bn_ni_tgt`` sends the next flit of an open response packet whenever it
-  holds a credit. It injects only whole packets, but no proof covers the
-  target NI.
-* The credit of a flit read from Up or Down leaves in the cycle of the read.
+The figure is a bound only where every term's conditions hold. The router
+term assumes receivers that return every credit within L_o. That holds at
+the last router, whose Local output ends at the initiator (E). At the other
+three routers the receiver is the next router's input, which returns a
+credit in the cycle after the S1 read of its flit (``inport_read_credit``)
+or in the cycle of the read on Up and Down (``inport_return_owed``). That
+read can itself wait for the next router's own outputs, so the credit loop
+behind an output inside the mesh is longer than L_o by up to the next
+router's wait. Folding the next router's bound into L_o follows the
+channel dependency graph of the response class backward from the NIs. That
+graph is acyclic in every routing mode (route testbench), so the recursion
+ends, but it has not been written out, and the 1,780-cycle figure holds
+only under the stated condition at the first three routers. Inside the mesh
+the routers' sources are not eager either: an upstream router sends the
+next flit of an open packet within 100 cycles (``alloc_switch_prove``).
+The term also leaves out request flits on the switch, so with requests in
+flight it holds at no router, and the switch proof's 100 cycles per grant
+is the only bound on what they add.
 
-The figure of 33 cycles (4 x 6 + 9) is the sum of a router bound of 6
-cycles and the link pair's bound of 9 under draining receivers and eager
-sources at every hop, which the router and link pair harnesses assume. The
-router bound of 6 cycles does not hold: ``router_rsp_only_node0`` finds a
-response head that waits 6 cycles in step 21 (cycle 10). A head can wait
-for a whole packet to free an output VC, which is the likely cause, though
-the trace could not be replayed to confirm it. The 33-cycle figure is
-therefore not a bound, and the known-issues list carries it.
+``bn_rsp_wait_chk`` (``rtl/chk/bn_rsp_wait_chk.sv``) is the simulation
+twin of the composition. ``rtl/chk/bn_binds.sv`` binds it to every
+``bn_tile``, and ``rtl/bn_chk.f`` lists it, so it runs in the mesh, tile and
+network testbenches. Working from the router's ports, it records every
+response head that arrives on an input with the number of heads of its VC
+still inside, and matches each head that leaves an output to the oldest
+waiting head with the same header (route fields aside) at the front of an
+input VC. A head that leaves without having arrived fails the run.
+
+``a_rsp_wait`` bounds a head's wait at one router by what the composition
+gives its remaining path: the router's own term B(r) for that input, output
+and queue, plus, for each router still ahead on the route, the largest term
+a router of that mesh can have (vertical input and output, a full VC ahead
+and the most linked neighbors), plus L for each vertical hop still ahead.
+At the last router of a route the bound is B(r) alone. The checker also
+counts the heads whose wait passes their own router term, without failing
+on them, because inside the mesh that term's condition is not discharged.
+
+A head is judged only if no tile of the run was disturbed between its
+arrival and its departure. A tile is disturbed in a cycle in which its
+core, link or router domain is in reset, its router asks to sleep or is Off
+or waking, a present neighbor sleeps, holds or has its link down, or an NI
+link is not up. The checkers share the count of disturbed cycles through
+the rule table (``bn_chk_count``), because each tile is a separate model,
+and judge nothing before their router's first reset, so that a run from
+random state starts clean. At the end of a run one checker prints the heads
+judged, the largest wait, the largest wait of a head with no head ahead in
+its VC, the largest wait as a share of its router term and the number of
+heads over that term.
+
+``TESTS=mesh_small scripts/run_tests.sh`` with ``JOBS=2`` ran all 104 runs
+of the 2x2x4 mesh list with the checker, and all passed. The checker
+judged 147,143 response heads, summed over the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Measure
+     - Cycles
+     - Run
+   * - Largest wait at one router
+     - 143
+     - ``random_fill``
+   * - Largest wait with no head ahead in its VC
+     - 103
+     - ``random_fill``
+   * - Largest wait as a share of its router term
+     - 102%
+     - ``sat_smoke``
+   * - Heads over their router term
+     - 2 heads, 1 cycle over each
+     - ``random_fill`` (103 against 102) and ``sat_smoke`` (86 against 85)
+
+Both heads over their term came from the target NI and left toward another
+router (East and Up), where the term's receivers are routers and request
+flits share the switch, and neither is a condition of the term. No head at
+the last router of its route passed its term. ``tier_reset_0`` reaches its
+term exactly (85 cycles). The 4x4x4 mesh has not been run with the checker.
 
 Cover points
 ------------

@@ -60,15 +60,23 @@ module bn_rsp_wait_chk
   endfunction
 
   // Bound of a head that came in on one port and left on another, behind heads of its own VC
+  // The Local output also takes responses from the Local input, because a tile may address its
+  // own slice.
   function automatic int unsigned router_bound(input int unsigned in_port,
                                                input int unsigned out_port,
-                                               input int unsigned ahead, input int unsigned inputs);
+                                               input int unsigned ahead, input int unsigned linked);
     int unsigned depth;
     int unsigned loop;
+    int unsigned senders;
     depth = (in_port == int'(PORT_LOCAL)) ? DEPTH_LOCAL :
         vertical(in_port) ? DEPTH_VERT : DEPTH_HORIZ;
     loop = vertical(out_port) ? LOOP_VERT : LOOP_HORIZ;
-    return PIPE + depth - 1 + (ahead + 1) * ((2 * inputs + 1) * (MAX_FLITS + 1) + loop);
+    senders = (out_port == int'(PORT_LOCAL)) ? linked + 1 : linked;
+    return PIPE + depth - 1 + (ahead + 1) * ((2 * senders + 1) * (MAX_FLITS + 1) + loop);
+  endfunction
+
+  function automatic int unsigned larger(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
   endfunction
 
   // Keep a run-wide largest value in the shared table, which only counts up
@@ -80,15 +88,19 @@ module bn_rsp_wait_chk
     return (a > b) ? a - b : b - a;
   endfunction
 
-  // Largest router term anywhere on the rest of a route: vertical input and output, a full VC
-  // ahead and the most linked neighbors a router of this mesh has
+  // Largest router term anywhere on the rest of a route: vertical input, a full VC ahead and the
+  // most linked neighbors a router of this mesh has
   function automatic int unsigned neighbors_most();
     return ((MESH_X > 2) ? 2 : MESH_X - 1) + ((MESH_Y > 2) ? 2 : MESH_Y - 1)
         + ((MESH_Z > 2) ? 2 : MESH_Z - 1);
   endfunction
 
-  localparam int unsigned LATER_BOUND = router_bound(
-      PORT_UP, PORT_UP, DEPTH_VERT - 1, neighbors_most()
+  localparam int unsigned LATER_BOUND = larger(
+      router_bound(
+          PORT_UP, PORT_UP, DEPTH_VERT - 1, neighbors_most()
+      ),
+      router_bound(
+          PORT_UP, PORT_LOCAL, DEPTH_VERT - 1, neighbors_most())
   );
 
   // Mark every cycle that the proofs leave out, in every tile

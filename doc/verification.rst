@@ -4239,10 +4239,11 @@ or drift.
 Proofs of the boundary rules
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Three rules of the table above are proved by tasks of their own. Each runs
-in ``make formal`` by k-induction (``smtbmc`` with Bitwuzla), so it holds in
-every cycle after reset. Times are wall time with two proofs at a time on
-the shared machine.
+Three rules of the table above are proved by tasks of their own, which
+``make formal`` runs. The ``prove`` tasks are k-induction (``smtbmc`` with
+Bitwuzla), so each rule holds in every cycle after reset, and the ``cover``
+tasks show that the harness reaches the case the rule is about. Times are
+wall time with two proofs at a time on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -4295,10 +4296,10 @@ the shared machine.
    * - ``ni_tgt_prove``
      - ``bn_ni_tgt_rsp`` with free slice answers, contexts and sleep
        requests, and a router input that stays up and returns only credits
-       of slots it holds free. On each
-       response VC the NI spends only credits it holds, keeps packets whole
-       and sends the next flit of an open packet in the cycle after every
-       cycle in which it holds the credit (``ni_tgt_eager``).
+       of slots it holds free. On each response VC the NI spends only
+       credits it holds, keeps packets whole and sends the next flit of an
+       open packet in the cycle after every cycle in which it holds the
+       credit (``ni_tgt_eager``).
      - k = 4 steps
      - PASS (2 s)
    * - ``ni_tgt_cover``
@@ -4383,15 +4384,22 @@ between them:
      - Wait of a response flit at router r, from its input link to its
        output link. With D the depth of the flit's input VC, L_o the credit
        loop behind its output (5 toward a horizontal neighbor or an NI, 8
-       toward a vertical one), N the router's linked neighbors (3 in the
-       2x2x2 mesh), P = 9 flits and k heads ahead of it in its input VC
-       (at most D - 1): B = 3 + (D - 1) + (k + 1) ((2N + 1)(P + 1) + L_o).
-     - 382, 397 or 610 at k = D - 1, and 82 or 85 at k = 0
-     - Derived from the RTL of ``bn_inport``, ``bn_alloc`` and
-       ``bn_xbar_out`` for the router proof, which has not yet proved it.
-       It assumes that each response receiver returns every credit within
-       L_o, that response senders are eager and that no request uses the
-       switch. In simulation, ``a_rsp_wait`` (``bn_rsp_wait_chk``).
+       toward a vertical one), N the inputs that can send responses to the
+       output (the linked neighbors, 3 in the 2x2x2 mesh, and one more for
+       the Local output, because a tile may address its own slice), P = 9
+       flits and k heads ahead of it in its input VC (at most D - 1):
+       B = 3 + (D - 1) + (k + 1) ((2N + 1)(P + 1) + L_o).
+     - At k = 0: 82 or 85 toward a router, 102 or 105 toward the
+       initiator. At k = D - 1: 382, 397 or 610 toward a router, 482 or
+       770 toward the initiator
+     - Router proof. ``router_turns_prove`` proves by induction that at
+       most 2N - 1 other response VCs are granted the output's VCs ahead of
+       a waiting head. The other steps (one flit a cycle, the flits ahead in
+       its own VC) are argued from the RTL, and ``router_rsp_only_node0``
+       checks the bound only to 22 steps. It assumes that each response
+       receiver returns every credit within L_o, that response senders are
+       eager and that no request uses the switch. In simulation,
+       ``a_rsp_wait`` (``bn_rsp_wait_chk``).
    * - L
      - Link pair, from the flit in the sender's output register to the
        flit on the far router's input link, in cycles of the receiving tier
@@ -4416,12 +4424,13 @@ between them:
        read-data space before it issues a request. No proof covers
        ``bn_ni_init``.
 
-Every route of three hops has one router with a vertical output, one with a
-vertical input and two with neither, wherever the vertical hop lies. With
-up to D - 1 heads queued ahead at every router the figure is
-382 + 382 + 397 + 610 + 9 = 1,780 cycles. A flit with no head ahead of it
-in any input VC, behind one 9-flit packet, has 82 + 82 + 85 + 85 + 9 = 343
-cycles.
+Every route of three hops has one router with a vertical output and one
+with a vertical input, wherever the vertical hop lies, and its last router
+sends to the initiator. The longest sum comes with the vertical hop last.
+With up to D - 1 heads queued ahead at every router the figure is
+382 + 382 + 397 + 770 + 9 = 1,940 cycles. A flit with no head ahead of it
+in any input VC, behind 9-flit packets, has 354 + 9 = 363 cycles on every
+route of three hops.
 
 The figure is a bound only where every term's conditions hold. The router
 term assumes receivers that return every credit within L_o. That holds at
@@ -4434,7 +4443,7 @@ behind an output inside the mesh is longer than L_o by up to the next
 router's wait. Folding the next router's bound into L_o follows the
 channel dependency graph of the response class backward from the NIs. That
 graph is acyclic in every routing mode (route testbench), so the recursion
-ends, but it has not been written out, and the 1,780-cycle figure holds
+ends, but it has not been written out, and the 1,940-cycle figure holds
 only under the stated condition at the first three routers. Inside the mesh
 the routers' sources are not eager either: an upstream router sends the
 next flit of an open packet within 100 cycles (``alloc_switch_prove``).
@@ -4454,8 +4463,8 @@ input VC. A head that leaves without having arrived fails the run.
 ``a_rsp_wait`` bounds a head's wait at one router by what the composition
 gives its remaining path: the router's own term B(r) for that input, output
 and queue, plus, for each router still ahead on the route, the largest term
-a router of that mesh can have (vertical input and output, a full VC ahead
-and the most linked neighbors), plus L for each vertical hop still ahead.
+a router of that mesh can have (a vertical input with a full VC ahead and
+the most senders to one output), plus L for each vertical hop still ahead.
 At the last router of a route the bound is B(r) alone. The checker also
 counts the heads whose wait passes their own router term, without failing
 on them, because inside the mesh that term's condition is not discharged.
@@ -4500,7 +4509,10 @@ Both heads over their term came from the target NI and left toward another
 router (East and Up), where the term's receivers are routers and request
 flits share the switch, and neither is a condition of the term. No head at
 the last router of its route passed its term. ``tier_reset_0`` reaches its
-term exactly (85 cycles). The 4x4x4 mesh has not been run with the checker.
+term exactly (85 cycles). The ``tile_pair``, ``tile_pwr``, ``tile_rate``,
+``tile_stack``, ``noc_elab`` and ``noc_elab_z4`` testbenches, which also
+build tiles, pass with the checker (38 runs). The 4x4x4 mesh and
+``noc_elab_full`` have not been run with it.
 
 Cover points
 ------------

@@ -1439,8 +1439,15 @@ Composition of the proofs
 
 The mesh rules are proved piece by piece. Each unit or link is proved alone,
 with the rules its neighbors keep at the shared wires taken as assumptions,
-and each assumption must be a property proved of the neighbor. The table
-lists every assumption at a boundary and the proof that discharges it.
+and each such assumption must in turn be a property proved of the
+neighbor. A rule proved by induction holds in every cycle after reset, not
+only to a depth.
+
+The table lists every assumption at a boundary, the unit that keeps it and
+the proof that discharges it. The Unit proofs section gives the input
+buffer, allocator and route proofs, and section Proofs of the boundary rules
+below gives the proofs written for this table. An assumption that neither
+lists is not discharged.
 
 .. list-table::
    :header-rows: 1
@@ -1473,9 +1480,16 @@ lists every assumption at a boundary and the proof that discharges it.
      - Allocator unit proof
    * - The flit read in S2 is the one granted in S1 (``read_matches``)
      - ``xbar_out_prove``
-     - ``bn_inport``
-     - Not discharged. In simulation, ``a_tail_matches``.
-   * - A receiver returns a credit only while it holds one
+     - ``bn_inport`` and its storage wrapper
+     - ``inport_horiz_read_prove``, ``inport_vert_read_prove`` and
+       ``inport_local_read_prove`` with the flop array, and
+       ``ram_horiz_prove`` and ``ram_vert_prove`` for the register-file
+       macros that hold the horizontal and vertical arrays under
+       ``BN_ASAP7``. The allocator passes the granted VC's front tail flag
+       to the output stage by wiring (``sa_tail``), which no proof checks.
+       In simulation, ``a_tail_matches`` and ``a_no_same_address``.
+   * - A receiver returns a credit only while it holds one, so the link's
+       returned credits less its flits never pass the depth
        (``credit_held``)
      - ``xbar_out_prove``
      - ``bn_inport``, ``bn_vlink``, both NIs
@@ -1496,13 +1510,26 @@ lists every assumption at a boundary and the proof that discharges it.
    * - The router input holds its depth and returns one credit per flit
      - ``vlink_prove_*``
      - ``bn_inport``
-     - Input port proof
+     - Input buffer unit proof, and ``credit_conserved_in`` to 14 steps.
+       Note that the formal receiver returns a slot's credit two cycles
+       after it drains the flit at the earliest, while ``bn_inport`` on Up
+       and Down returns it in the cycle of the S1 read
+       (``inport_return_owed``). The link pair proofs therefore do not
+       cover a receiver as fast as the RTL.
    * - A vertical router input returns its whole depth after reset, one
        credit per VC a cycle (``input_advertises``)
      - ``vlink_prove_*``
-     - ``bn_inport``
-     - Not discharged
-   * - A head carries route fields that a legal minimal route gives
+     - ``bn_inport`` (advertising is tied on for Up and Down), with the
+       allocator's read strobe
+     - ``inport_vert_return_prove`` (``inport_return_owed``,
+       ``inport_return_depth``). The input returns a credit on every VC in
+       each of the first 8 cycles after its own reset. The link pair
+       harness releases its receiver with the link, one cycle before the
+       first credit, while in the tile the router domain leaves reset
+       after the link on the power controller's power-up step, which no
+       proof times. In simulation, ``a_owed_flag``.
+   * - A head carries a destination and route fields that a legal minimal
+       route gives at that input
      - ``router_*``, ``vlink_*``
      - ``bn_route`` upstream
      - Route proof, and the route testbench
@@ -1514,12 +1541,15 @@ lists every assumption at a boundary and the proof that discharges it.
    * - A source of an open response packet sends its next flit whenever it
        holds the credit
      - every ``chosen_progress``
-     - ``bn_ni_tgt``, the upstream router
-     - Not discharged as stated. Inside the mesh the upstream router sends
-       within 100 cycles (``alloc_switch_prove``). No proof covers
-       ``bn_ni_tgt``.
-   * - A granted or high-bidding input VC keeps its flit and its output
-       VC's credit until it moves (``alloc_sa_granted_bids``)
+     - ``bn_ni_tgt`` at injection, the upstream router inside the mesh
+     - At injection, ``ni_tgt_prove`` (``ni_tgt_eager``): the target NI
+       sends the next flit in the cycle after every cycle in which it holds
+       the credit. Inside the mesh, not discharged as stated: the upstream
+       router sends such a flit within 100 cycles
+       (``alloc_switch_prove``) rather than at once.
+   * - An input VC granted its output VC, or bidding at the high level,
+       keeps its flit and the credit of its output VC until it moves
+       (``alloc_sa_granted_bids``)
      - ``alloc_switch_prove``
      - ``bn_inport``, ``bn_xbar_out``
      - Input port proof and ``xbar_out_prove``. In simulation,
@@ -1534,35 +1564,283 @@ Every proof also holds power management Active and resets each end once at
 the start, and the link pair proofs by induction cover phase 0 and half a
 cycle without skew or drift.
 
+Proofs of the boundary rules
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three rules of the table above are proved by tasks of their own, which
+``make formal`` runs. The ``prove`` tasks are k-induction (``smtbmc`` with
+Bitwuzla), so each rule holds in every cycle after reset, and the ``cover``
+tasks show that the harness reaches the case the rule is about. Times are
+wall time with two proofs at a time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 12 18
+
+   * - Task
+     - Rule
+     - Depth
+     - Result
+   * - ``inport_vert_return_prove``
+     - Vertical form (``DEPTH`` 8, ``CREDIT_REG`` 0). The credit the link
+       sees (the owed flag with the allocator's read strobe added) is set
+       exactly while a slot of that VC is owed or read
+       (``inport_return_owed``). While no flit has arrived on a VC since
+       reset, the owed slots and the sender's credits add up to 8 with one
+       credit in each of the first 8 cycles and none after
+       (``inport_return_depth``).
+     - k = 4 steps (2 cycles)
+     - PASS (16 s)
+   * - ``inport_horiz_read_prove``, ``inport_vert_read_prove``,
+       ``inport_local_read_prove``
+     - Each form of the input port with its flop array. The flit that
+       leaves in S2 has the tail flag the allocator saw at the grant
+       (``inport_exit_tail``, beside ``inport_exit_head``), and the followed
+       flit leaves whole, with only the route fields of a head rewritten
+       (``inport_exit_flit``, carried by ``inport_tracked_whole``). A read
+       never meets a write on one slot (``inport_slot_apart``), and the
+       array clock runs in the cycle after every read
+       (``inport_clock_after_read``).
+     - k = 4 steps
+     - PASS (18 s, 29 s, 15 s)
+   * - ``ram_horiz_prove``, ``ram_vert_prove``
+     - ``bn_ram_1r1w`` at the input port's shapes (20 and 32 words of the
+       291-bit product flit) with ``BN_ASAP7``, so seven columns of
+       ``fakeregfile_32x46`` macros serve each array, read against a flop
+       array with a held registered read. Accesses follow the input port's
+       two rules above, and the array clock is gated as the input port gates
+       it. Every written word matches in the macros
+       (``ram_word_match``), the wrapper's read-valid flag follows the
+       read of the cycle before (``ram_valid_follows``), and the read data
+       equals the flop array's from the first read of a written word on
+       (``ram_read_match``).
+     - k = 4 steps
+     - PASS (37 s, 57 s)
+   * - ``ram_vert_cover``
+     - A read that is held over a cycle with the array clock stopped, so
+       the wrapper's hold register serves it.
+     - 12 steps
+     - PASS (9 s), in step 9
+   * - ``ni_tgt_prove``
+     - ``bn_ni_tgt_rsp`` with free slice answers, contexts and sleep
+       requests, and a router input that stays up and returns only credits
+       of slots it holds free. On each response VC the NI spends only
+       credits it holds, keeps packets whole and sends the next flit of an
+       open packet in the cycle after every cycle in which it holds the
+       credit (``ni_tgt_eager``).
+     - k = 4 steps
+     - PASS (2 s)
+   * - ``ni_tgt_cover``
+     - The NI sends a body flit of a burst on credit.
+     - 24 steps
+     - PASS (2 s), in step 9
+
+The macro views in ``dv/formal/bn_fv_regfile.sv`` follow the simulation
+views of the lib testbench: the read data is a free value after any edge
+without a read, and the clock gate cell latches its enable while the clock
+is low. The Local input's halves hold 10 words each and stay in flops under
+``BN_ASAP7``, so the flop proof covers them. Each new property failed its
+proof on a copy with one fault: a return count one cycle short, an S2 read
+that keeps a head's old route fields, a tail flag taken from the head flag,
+a wrapper without its hold register, an array clock that stops right after
+a read and an NI that stops draining while the router asks it to sleep.
+The two wrapper faults also fail a bounded run of 12 steps.
+
 Credit conservation and no loss, per link and VC
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-On a horizontal link, ``xbar_out_prove`` shows the sending half of the credit
-sum and the input port proof the receiving half, and each assumes of the
-other only what the other proves. The whole sum therefore equals the depth in
-every cycle, and every granted flit is in exactly one place. A vertical link
-adds the link pair between the same two proofs, whose
-``credit_conserved_bond`` holds the same terms at the Up and Down outputs and
-at the far input. Credit conservation and no loss or duplication therefore
-follow for every link and VC of the 2x2x2 mesh from proofs by induction,
-within the limits above. Inside a router they rest on the input port proof
-and on the bounded router proof.
+A horizontal link joins an output of one router to an input of the next.
+``xbar_out_prove`` shows that the output's credit counter plus the flits
+in S2 and in the output register equal the credits the link has returned
+less the flits it has carried, and that this never exceeds the depth. The
+input buffer unit proof shows the receiving side's half of the same sum:
+the occupied slots, the freed slots not yet returned and a credit in the
+return register. Each proof assumes of the other only what the other
+proves (``credit_spend`` one way, ``credit_held`` the other), so the whole
+sum equals the depth in every cycle, as ``credit_conserved_out`` states it.
+The same identity counts flits: every flit granted at the output is in S2,
+in the output register or on the link exactly once, and the input buffer
+proof carries it from there.
+
+A vertical link adds the link pair between the same two proofs. The link
+claims a FIFO slot when a flit enters the output register and writes the
+entry a cycle later. The router's credits in ``credit_conserved_bond`` are
+the output stage's counter plus its flit in S2, and the flit in the output
+register is counted in the FIFO by its claimed slot. The sum therefore
+holds the same terms as ``xbar_out_prove``'s, and the two proofs chain at
+the Up and Down outputs, and the link pair and the input buffer proof
+chain at the far router's input. ``flits_conserved_bond`` and
+``fifo_no_overwrite`` show that each flit given a FIFO slot is read
+exactly once and never overwritten first.
+
+Credit conservation and no loss or duplication therefore follow for every
+link and VC of the 2x2x2 mesh from proofs by induction, wherever the Unit
+proofs section and the table above discharge the input buffer's and the
+allocator's rows, and within the limits above. Inside a router, from the
+input buffer to the crossbar, they rest on the input buffer proofs
+(including the S2 read, with the macros under ``BN_ASAP7``) and on the
+bounded router proof.
 
 Response bound on the 2x2x2 mesh
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A minimal route in the 2x2x2 mesh crosses at most four routers and one link
-pair. Inside one router a response flit waits for a response VC (14 cycles,
-``alloc_rsp_wait_bound``), for the switch (100 cycles,
-``alloc_sa_wait_bound``), for S2 and the output register (2 cycles,
-``inport_exit`` and, on Up and Down only, ``ahead_up`` and ``ahead_down``)
-and for its credit to return (the next cycle, ``inport_read_credit``, on
-horizontal and Local inputs). Each wait holds only while the next router
-frees a VC and returns credits, so a mesh bound has to follow those credits
-back from the initiator, which drains every response. That argument has not
-been written out. The sum of 33 cycles (four router bounds of 6 and the link
-pair's 9) is not a bound, because ``router_rsp_only_node0`` shows the router
-bound of 6 failing (Known Issues).
+A response packet leaves the target NI at its source node, crosses the
+routers of a minimal route and is taken by the initiator NI at its
+destination. In the 2x2x2 mesh the longest route has three hops (the
+diameter), so it crosses four routers, and one of its hops is vertical.
+The bound counts cycles from a response flit on the Local input link of the
+first router to the same flit on the Local output link of the last, where
+the initiator takes it.
+
+A router's term runs from the flit on its input link to the flit on its
+output link. On a horizontal hop that output link is the next router's
+input. On a vertical hop it is the input of the link pair, whose term ends
+on the far router's input link. The terms therefore add with nothing
+between them:
+
+   T = B(r0) + B(r1) + B(r2) + B(r3) + L + I + E
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 42 12 32
+
+   * - Term
+     - What it bounds
+     - Cycles
+     - Source
+   * - B(r)
+     - Wait of a response flit at router r, from its input link to its
+       output link. With D the depth of the flit's input VC, L_o the credit
+       loop behind its output (5 toward a horizontal neighbor or an NI, 8
+       toward a vertical one), N the inputs that can send responses to the
+       output (the linked neighbors, 3 in the 2x2x2 mesh, and one more for
+       the Local output, because a tile may address its own slice), P = 9
+       flits and k heads ahead of it in its input VC (at most D - 1):
+       B = 3 + (D - 1) + (k + 1) ((2N + 1)(P + 1) + L_o).
+     - At k = 0: 82 or 85 toward a router, 102 or 105 toward the
+       initiator. At k = D - 1: 382, 397 or 610 toward a router, 482 or
+       770 toward the initiator
+     - Router proof. ``router_turns_prove`` proves by induction that at
+       most 2N - 1 other response VCs are granted the output's VCs ahead of
+       a waiting head. The other steps (one flit a cycle, the flits ahead in
+       its own VC) are argued from the RTL, and ``router_rsp_only_node0``
+       checks the bound only to 22 steps. It assumes that each response
+       receiver returns every credit within L_o, that response senders are
+       eager and that no request uses the switch. In simulation,
+       ``a_rsp_wait`` (``bn_rsp_wait_chk``).
+   * - L
+     - Link pair, from the flit in the sender's output register to the
+       flit on the far router's input link, in cycles of the receiving tier
+     - 9
+     - ``vlink_rsp_phase0`` and ``vlink_rsp_half``, bounded to 64 steps
+       (cycles 0 to 31), so only for flits that enter in the first cycles
+       after the link comes up (about cycle 20). No proof by induction. In
+       simulation only the zero-load hop is measured (vlink and tile_rate
+       tests).
+   * - I
+     - Injection: the target NI sends each further flit of an open
+       response packet in the cycle after every cycle in which it holds the
+       credit, so the first router's sources are eager
+     - 0
+     - ``ni_tgt_prove`` (``ni_tgt_eager``), by induction
+   * - E
+     - Ejection: the initiator takes every response flit in the cycle it
+       arrives and returns its credit, so the last router's Local output
+       drains
+     - 0
+     - The one stated assumption: the initiator reserves reorder-buffer and
+       read-data space before it issues a request. No proof covers
+       ``bn_ni_init``.
+
+Every route of three hops has one router with a vertical output and one
+with a vertical input, wherever the vertical hop lies, and its last router
+sends to the initiator. The longest sum comes with the vertical hop last.
+With up to D - 1 heads queued ahead at every router the figure is
+382 + 382 + 397 + 770 + 9 = 1,940 cycles. A flit with no head ahead of it
+in any input VC, behind 9-flit packets, has 354 + 9 = 363 cycles on every
+route of three hops.
+
+The figure is a bound only where every term's conditions hold. The router
+term assumes receivers that return every credit within L_o. That holds at
+the last router, whose Local output ends at the initiator (E). At the other
+three routers the receiver is the next router's input, which returns a
+credit in the cycle after the S1 read of its flit (``inport_read_credit``)
+or in the cycle of the read on Up and Down (``inport_return_owed``). That
+read can itself wait for the next router's own outputs, so the credit loop
+behind an output inside the mesh is longer than L_o by up to the next
+router's wait. Folding the next router's bound into L_o follows the
+channel dependency graph of the response class backward from the NIs. That
+graph is acyclic in every routing mode (route testbench), so the recursion
+ends, but it has not been written out, and the 1,940-cycle figure holds
+only under the stated condition at the first three routers. Inside the mesh
+the routers' sources are not eager either: an upstream router sends the
+next flit of an open packet within 100 cycles (``alloc_switch_prove``).
+The term also leaves out request flits on the switch, so with requests in
+flight it holds at no router, and the switch proof's 100 cycles per grant
+is the only bound on what they add.
+
+``bn_rsp_wait_chk`` (``rtl/chk/bn_rsp_wait_chk.sv``) is the simulation
+twin of the composition. ``rtl/chk/bn_binds.sv`` binds it to every
+``bn_tile``, and ``rtl/bn_chk.f`` lists it, so it runs in the mesh, tile and
+network testbenches. Working from the router's ports, it records every
+response head that arrives on an input with the number of heads of its VC
+still inside, and matches each head that leaves an output to the oldest
+waiting head with the same header (route fields aside) at the front of an
+input VC. A head that leaves without having arrived fails the run.
+
+``a_rsp_wait`` bounds a head's wait at one router by what the composition
+gives its remaining path: the router's own term B(r) for that input, output
+and queue, plus, for each router still ahead on the route, the largest term
+a router of that mesh can have (a vertical input with a full VC ahead and
+the most senders to one output), plus L for each vertical hop still ahead.
+At the last router of a route the bound is B(r) alone. The checker also
+counts the heads whose wait passes their own router term, without failing
+on them, because inside the mesh that term's condition is not discharged.
+
+A head is judged only if no tile of the run was disturbed between its
+arrival and its departure. A tile is disturbed in a cycle in which its
+core, link or router domain is in reset, its router asks to sleep or is Off
+or waking, a present neighbor sleeps, holds or has its link down, or an NI
+link is not up. The checkers share the count of disturbed cycles through
+the rule table (``bn_chk_count``), because each tile is a separate model,
+and judge nothing before their router's first reset, so that a run from
+random state starts clean. At the end of a run one checker prints the heads
+judged, the largest wait, the largest wait of a head with no head ahead in
+its VC, the largest wait as a share of its router term and the number of
+heads over that term.
+
+``TESTS=mesh_small scripts/run_tests.sh`` with ``JOBS=2`` ran all 104 runs
+of the 2x2x4 mesh list with the checker, and all passed. The checker
+judged 147,143 response heads, summed over the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Measure
+     - Cycles
+     - Run
+   * - Largest wait at one router
+     - 143
+     - ``random_fill``
+   * - Largest wait with no head ahead in its VC
+     - 103
+     - ``random_fill``
+   * - Largest wait as a share of its router term
+     - 102%
+     - ``sat_smoke``
+   * - Heads over their router term
+     - 2 heads, 1 cycle over each
+     - ``random_fill`` (103 against 102) and ``sat_smoke`` (86 against 85)
+
+Both heads over their term came from the target NI and left toward another
+router (East and Up), where the term's receivers are routers and request
+flits share the switch, and neither is a condition of the term. No head at
+the last router of its route passed its term. ``tier_reset_0`` reaches its
+term exactly (85 cycles). The ``tile_pair``, ``tile_pwr``, ``tile_rate``,
+``tile_stack``, ``noc_elab`` and ``noc_elab_z4`` testbenches, which also
+build tiles, pass with the checker (38 runs). The 4x4x4 mesh and
+``noc_elab_full`` have not been run with it.
 
 Cover points
 ------------

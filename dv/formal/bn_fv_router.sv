@@ -11,7 +11,11 @@ module bn_fv_router
     parameter bit EAGER_ALL = 1'b0,
     // Send responses only, with every request VC idle at the sources
     parameter bit RSP_ONLY = 1'b0,
-    parameter int unsigned BOUND = 6
+    // Response bound of one router in this mesh: a vertical input, the Local output with four
+    // inputs that can send to it, packets of up to 9 flits and the formal receiver's credit loop
+    // of 6 cycles (section Response bound of one router in the verification plan)
+    parameter int unsigned BOUND = 3 + (DEPTH_VERT - 1)
+        + DEPTH_VERT * ((2 * 4 + 1) * (MAX_BEATS + 2) + 6)
 );
 
   localparam int unsigned MESH = 2;

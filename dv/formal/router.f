@@ -20,3 +20,4 @@ dv/formal/bn_fv_sink.sv
 dv/formal/bn_fv_link_mon.sv
 dv/formal/bn_fv_progress.sv
 dv/formal/bn_fv_router.sv
+dv/formal/bn_fv_rsp_turns.sv

@@ -118,10 +118,10 @@ module bn_fv_rsp_turns
   always_comb begin
     rank = '0;
     for (int a = 0; a < RSP_REQS; a++) begin
-      if ((a != chosen_index) && may_ask(a, chosen_out) && ((mask[a] && !mask[chosen_index])
-          || ((mask[a] == mask[chosen_index]) && (a < chosen_index)))) begin
-        rank = rank + 1'b1;
-      end
+      logic ahead;
+      ahead = (mask[a] && !mask[chosen_index])
+          || ((mask[a] == mask[chosen_index]) && (a < chosen_index));
+      if ((a != chosen_index) && may_ask(a, chosen_out) && ahead) rank = rank + 1'b1;
     end
   end
 

@@ -210,14 +210,16 @@ Weaknesses found and not yet fixed
        class and chosen-packet rules and ``chosen_progress``: 14 steps
        (cycle 6) at any of the eight nodes, and 18 steps (cycle 8) at node 0
        with every receiver draining, and every rule but ``chosen_progress``
-       22 steps (cycle 10) at node 0. None of these depths lets a 9-flit
-       packet enter and leave (about 28 steps) or any flit wait its bound of
-       6 cycles. With ``chosen_progress``, ``abc bmc3`` did not finish step
-       19 in 13 minutes (Bitwuzla in 4), and the run without it was stopped
-       after 25 minutes while on step 22. With responses only and a model
-       cut to the bits that the properties read, the router at node 0
-       passes 21 steps with ``abc bmc3``, and ``chosen_progress`` fails in
-       step 21 (``router_rsp_only_node0``, below).
+       22 steps (cycle 10) at node 0. With ``chosen_progress``, ``abc bmc3``
+       did not finish step 19 in 13 minutes (Bitwuzla in 4), and the run
+       without it was stopped after 25 minutes while on step 22. With
+       responses only and a model cut to the bits that the properties
+       read, every rule, ``chosen_progress`` included, holds at node 0 to
+       22 steps (cycle 10). A run to 30 steps, where a 9-flit packet enters
+       and leaves whole, did not finish step 23, and an attempt by
+       induction failed on the link monitors' rules (Verification Plan,
+       section Results). No depth lets any flit wait the router's response
+       bound of 778 cycles, which would take about 1,570 steps.
        The link pair's packet, class and chosen-packet rules and its bound
        of 9 cycles: 64 steps (cycle 31) at phase 0, half a cycle and with a
        late bond, which reaches the first flits after the link comes up in
@@ -244,21 +246,26 @@ Weaknesses found and not yet fixed
        model behind ``bn_ram_1r1w``, not the macros used under
        ``BN_ASAP7``.
    * - Response progress across the mesh
-     - The 33-cycle mesh response figure (Verification Plan, section
-       Response bound on the 2x2x2 mesh) is not a bound. The router's
-       6-cycle bound fails in ``router_rsp_only_node0`` (``make
-       formal-full``) in step 21 (cycle 10), where a response head waits
-       longer than 6 cycles. The likely cause, worked out from the design
-       and not read from the trace, is that whole packets of up to 9 flits
-       can hold both response VCs of an output, so the bound in the harness
-       is wrong rather than the RTL. The run is listed in
-       ``dv/known_failing.txt``. Per router, VC allocation (14 cycles),
-       switch allocation (100 cycles) and the credit return of horizontal
-       and Local inputs (the next cycle, ``inport_read_credit``) are proved
-       by induction. The link pair's 9-cycle bound is bounded only, the
-       target NI's eager sending of an open packet and the credit return on
-       Up and Down are in no proof, and no mesh bound has been derived from
-       these pieces.
+     - The router's response bound (Verification Plan, section Response
+       bound of one router) is derived from the RTL and not proved as a
+       whole. It is 165 cycles for 9-flit packets in the 4x4x4 mesh, and
+       778 cycles in the 2x2x2 router harness when seven 1-flit packets
+       wait ahead of a flit. Only its count of output VC grants that a
+       waiting head can lose is proved by induction
+       (``router_turns_prove``). That the two owners of an output's
+       response VCs send one flit a cycle between them is argued only, and
+       the proved switch bound allows 100 cycles per flit instead.
+       ``chosen_progress`` with the bound of 778 cycles stays bounded, at
+       22 steps (cycle 10) at node 0 with responses only
+       (``router_rsp_only_node0``, ``make formal-full``) and 14 steps
+       (cycle 6) at any node (``router_rsp_any``), and no flit can wait
+       the bound within either depth. The earlier harness bound of 6 cycles
+       failed in step 21 of ``router_rsp_only_node0`` through contention
+       for Up's response VCs, read from a trace of that failure, and not
+       through a fault of the RTL. No mesh figure is derived from the router bound yet, the link
+       pair's 9-cycle bound is bounded only, and the target NI's eager
+       sending of an open packet and the credit return on Up and Down are
+       in no proof.
    * - Formal coverage of power, reset and modes
      - Every proof holds power management Active and resets both ends once
        at the start. Sleep, power-off, wake, a link brought up again after a

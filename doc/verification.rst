@@ -3146,6 +3146,10 @@ Harnesses
        ``bn_tier`` ties it. Balanced odd-even routing. With
        ``RSP_ONLY`` every source sends responses only, so the request VCs
        stay empty.
+   * - ``bn_fv_rsp_turns``
+     - One ``bn_alloc`` with every input free, for the count of response VC
+       grants that a waiting head can lose (section Response bound of one
+       router).
    * - ``bn_fv_vlink``
      - Two ``bn_vlink`` joined through the bond, both directions, each on
        its own tier clock. Tier B runs in step with tier A (phase 0), half a
@@ -3308,8 +3312,9 @@ breaks it.
      - ``flit_no_duplicate``, ``flit_no_loss``
    * - ``chosen_progress``
      - A chosen response flit leaves within ``BOUND`` cycles of the cycle
-       in which it entered: 6 in the router harness, 9 cycles of the
-       receiving tier in the link pair harness.
+       in which it entered: 778 in the router harness (section Response
+       bound of one router), 9 cycles of the receiving tier in the link
+       pair harness.
      - ``rsp_progress`` (``bn_flow_chk``)
    * - ``fifo_fill``
      - While the link is up, the sender's view of its crossing FIFO (its
@@ -3478,6 +3483,16 @@ Results
      - 12 steps
      - A chosen response flit leaves in step 11.
      - PASS (109 s)
+   * - ``router_turns_prove`` (``make formal``)
+     - Unbounded. k-induction (``smtbmc`` with Yices), k = 6 steps
+       (3 cycles)
+     - Every cycle after reset, every input, response VC and output.
+     - PASS (28 s). A copy of ``bn_alloc`` whose response VC arbiters never
+       move their priority fails it in the base case, in step 5.
+   * - ``router_turns_cover`` (``make formal``)
+     - 16 steps
+     - A head granted an output VC after three grants to other VCs.
+     - PASS (32 s)
    * - ``vlink_rsp_phase0``, ``vlink_rsp_half`` (``make formal``)
      - 64 steps (cycles 0 to 31)
      - Reset in cycles 0 to 3. The link comes up in about cycle 20, and the
@@ -3513,8 +3528,8 @@ Results
      - 18 steps (cycles 0 to 8)
      - The router at node 0 with every receiver draining at once
        (``EAGER_ALL``), so ``chosen_progress`` covers every class. Flits
-       enter from cycle 3, and a flit would first break the bound of 6
-       cycles in about cycle 10, so the bound is not reached. A 9-flit
+       enter from cycle 3, so no flit can wait the response bound within
+       the depth, and no bound for requests is derived. A 9-flit
        packet, whose ninth flit can leave in about cycle 14 (step 28), does
        not enter and leave whole within the depth.
      - PASS (128 s, after the write pointer moved a cycle earlier). On the
@@ -3534,20 +3549,30 @@ Results
    * - ``router_rsp_only_node0`` (``make formal-full``)
      - 22 steps (cycles 0 to 10)
      - The router at node 0 with responses only (``RSP_ONLY``), every
-       property, ``chosen_progress`` with its bound of 6 cycles included, on
-       the lean model with ``abc bmc3``. Four sources can aim responses at
-       one output from cycle 3, so from about cycle 9 a flit may have waited
-       its bound. A 9-flit packet's ninth flit can leave in about cycle 14
-       (step 28), so it does not enter and leave whole within the depth.
-     - FAIL, listed in ``dv/known_failing.txt``. Steps 0 to 20 pass, and
-       ``chosen_progress`` fails for the chosen packet's head in step 21,
-       found after 1,676 s of solver time (32 minutes in all, 640 MB) from a
-       copy with depth 32. The trace could not be replayed, because the
-       split nets of the lean model do not match the witness map, so the
-       cause was not read from it. Both response VCs of an output can be
-       held by packets of up to 9 flits, so a head can wait far longer than
-       6 cycles for a VC. Every other property holds to step 20. With
-       ``btor btormc`` the same model reached only bound 2 in 6 minutes.
+       property, ``chosen_progress`` with the bound of 778 cycles, on the
+       lean model with ``abc bmc3``. Flits enter from cycle 3, so no flit
+       can wait its bound within the depth. A 9-flit packet's ninth flit
+       can leave in about cycle 14 (step 28), so it does not enter and
+       leave whole within the depth.
+     - PASS (864 s, 781 s of CPU). With the earlier bound of 6 cycles it
+       failed in step 21 (section Response bound of one router).
+   * - ``router_rsp_whole_node0`` (no list)
+     - 30 steps (cycles 0 to 14)
+     - As ``router_rsp_only_node0``, deep enough for a 9-flit packet to
+       enter and leave whole. No flit can wait its bound within the depth.
+     - Undecided, so not a pass. ``abc bmc3`` passed steps 0 to 22 in 13
+       minutes and had not finished step 23 after 30 minutes more, when
+       the run was stopped.
+   * - ``router_rsp_only_node0`` in ``prove`` mode (a copy of
+       ``router.sby``)
+     - k-induction, k = 8 steps
+     - An attempt to prove the responses-only router by induction, with
+       ``smtbmc`` and Bitwuzla.
+     - FAIL in the induction step after 4 minutes, the base case passing.
+       15 assertions of the link monitors fail from states that no run from
+       reset reaches (``credit_bound``, and ``write_on_req0`` on an output
+       at the mesh edge). The router harness has none of the invariants
+       that would rule such states out.
    * - ``router_cover_ninth_rsp_node0`` (no list)
      - Steps 27 to 34
      - Cover of the ninth flit of a chosen response leaving, on the same
@@ -3574,8 +3599,10 @@ through ``scripts/formal.sh`` or ``sby`` one or two at a time on the shared
 moved a cycle earlier, and are in wall time. The router and link pair
 proofs spend most of their time building the model. ``make formal`` ran
 as a whole with two proofs at a time (``FORMAL_JOBS=2``) in 5 minutes 1
-second, and all 12 of its proofs passed. ``make formal-full`` was not run
-as a whole on this tree.
+second, and all 12 of its proofs passed. ``router_turns_prove`` and
+``router_turns_cover`` were added to ``make formal`` later and run alone
+through ``scripts/formal.sh``, and ``make formal`` was not run as a whole
+again. ``make formal-full`` was not run as a whole on this tree.
 ``router_safety_node0`` ran on the tree before that change, from a copy of
 its ``.sby`` file with a larger depth, and the depth in the repository is
 the one it passed. ``mesh_bmc`` ran on this RTL.
@@ -4310,14 +4337,136 @@ still not proved:
   target NI.
 * The credit of a flit read from Up or Down leaves in the cycle of the read.
 
-The figure of 33 cycles (4 x 6 + 9) is the sum of a router bound of 6
-cycles and the link pair's bound of 9 under draining receivers and eager
-sources at every hop, which the router and link pair harnesses assume. The
-router bound of 6 cycles does not hold: ``router_rsp_only_node0`` finds a
-response head that waits 6 cycles in step 21 (cycle 10). A head can wait
-for a whole packet to free an output VC, which is the likely cause, though
-the trace could not be replayed to confirm it. The 33-cycle figure is
-therefore not a bound, and the known-issues list carries it.
+The figure of 33 cycles (4 x 6 + 9) in earlier versions of this plan
+added a router bound of 6 cycles, which does not hold (section Response
+bound of one router). No mesh figure is given until the mesh argument above
+is written out from the router bound below.
+
+Response bound of one router
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A router's response bound is counted from the cycle a flit is on its input
+link to the cycle it is on the output link, so the zero-load value is 3
+(LT and S1, S2, output register). It holds under the conditions of the
+router harness: every response receiver returns a credit within its credit
+loop, a sender of an open response packet sends its next flit whenever it
+holds the credit, and only responses use the switch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Symbol
+     - Meaning
+     - Value
+   * - D\ :sub:`i`
+     - Depth of the flit's input VC
+     - 5 horizontal and Local, 8 on Up and Down
+   * - P
+     - Length of the longest response packet, in flits
+     - 1 to 9
+   * - N
+     - Inputs that can send responses to the output. A mesh output never
+       takes a flit back out of its own input. The Local output takes
+       flits from every input, Local included, because a tile can address
+       its own slice.
+     - At most 6 for a mesh output and 7 for Local. In the 2x2x2 mesh 3
+       and 4.
+   * - L\ :sub:`o`
+     - Credit loop behind the output, from the grant that spends a credit to
+       the first grant that can spend it again
+     - 5 horizontal and Local, 8 on Up and Down, 6 at every formal receiver
+   * - k
+     - Heads of whole packets still ahead of the flit in its own input VC
+     - 0 to D\ :sub:`i` - 1, and 0 when every packet has at least
+       D\ :sub:`i` flits
+
+The bound in cycles is
+
+  B = 3 + (D\ :sub:`i` - 1) + (k + 1) x ((2N + 1) x (P + 1) + L\ :sub:`o`)
+
+The flits ahead in the flit's own VC leave one a cycle. A head at the front
+of its VC then waits for an output VC of the response class. The two
+response VCs of the output may both be held, and at most 2N - 1 other
+response VCs are granted one of them before the head, each at most once,
+because the VC arbiter moves its priority past every winner. Each of these
+2N + 1 packets sends up to P flits, one a cycle, and each hand-over can
+leave the output idle for a cycle, because only one VC of an output is
+allocated per cycle and a speculative switch grant to a head that lost its
+VC sends nothing. The VC that is released may have to wait one credit loop
+for a credit. Every head ahead of the flit in its own VC waits the same
+way, which gives the factor k + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Case
+     - N
+     - L\ :sub:`o`
+     - B (cycles)
+   * - 9-flit packets, horizontal input to a horizontal output
+     - 6
+     - 5
+     - 142
+   * - 9-flit packets, Up or Down input to Up or Down
+     - 6
+     - 8
+     - 148
+   * - 9-flit packets, Up or Down input to Local
+     - 7
+     - 5
+     - 165
+   * - Seven 1-flit packets ahead, Up or Down input to Local
+     - 7
+     - 5
+     - 1,250
+   * - 2x2x2 harness, 9-flit packets, Up input to Local
+     - 4
+     - 6
+     - 106
+   * - 2x2x2 harness, seven 1-flit packets ahead, Up input to Local
+     - 4
+     - 6
+     - 778
+
+The router harness checks the last value (``BOUND`` in ``bn_fv_router``).
+Only the count of 2N - 1 other winners is proved by induction
+(``router_turns_prove``, below). The rest is argued from the RTL, and one
+step of it is not proved: that the owners of an output's two response VCs
+send one flit a cycle between them while they hold flits and credits. The
+proved switch bound gives 100 cycles per flit instead
+(``alloc_switch_prove``), which also covers request traffic on the switch.
+
+``router_turns_prove`` (``bn_fv_rsp_turns``) holds one ``bn_alloc`` with
+every input free, routes that never turn back except on Local, and the
+chosen response VC's head and route held from its first request for an
+output VC until it is granted one, as its input port keeps them. It proves
+that the grants of that output's response VCs to other input VCs during
+the wait, plus the chosen VC's rank among those that can ask, never exceed
+2N - 1, so no input VC wins twice ahead of a waiting head.
+``router_turns_cover`` reaches a head granted after three such grants.
+
+A 6-cycle bound failed in ``router_rsp_only_node0`` in step 21. ``abc
+bmc3`` writes no trace there, and the split nets of the lean model do not
+map back onto the design, so the task was run again with ``smtbmc`` and
+Bitwuzla on the lean model without ``splitcells`` and ``splitnets``. It
+fails in the same step (9 minutes), and its trace shows plain round-robin
+contention for the Up output and no fault in the RTL:
+
+* Cycle 3: the chosen 1-flit write response enters on North, VC RSP1, for
+  node 5, and selects Up.
+* Cycles 4 to 7: it asks Up for a response VC in every cycle and loses to
+  the Local RSP1, East RSP0, East RSP1 and North RSP0 heads, in that
+  order, each winning once. In cycles 4 and 5 both of Up's response VCs
+  are free with credits, but one is allocated per cycle. In cycle 5 Up's
+  switch goes to North RSP0, whose VC request lost, so Up sends nothing.
+* Cycles 8 and 9: a 4-flit packet from North and a 2-flit packet from East
+  hold both response VCs of Up, and Up's credits never fall below 2.
+* Cycle 10: East's tail has left, the chosen head wins Up's RSP1, and
+  North's switch request goes to North RSP0, which owns Up's RSP0. The head
+  has not left by cycle 9, 6 cycles after it entered, so the bound fails
+  in cycle 10 (step 21). It could leave in cycle 13 at the earliest.
 
 Cover points
 ------------

@@ -180,16 +180,34 @@ Weaknesses found and not yet fixed
    * - Item
      - Reason and effect
    * - Depth of the formal proofs
-     - The input port, the allocator, the route function, the output stage
-       and the link pair's conservation and FIFO bound at phase 0 and half a
-       cycle are proved without a depth bound. Every other property is
-       bounded: the router to 14 steps (cycle 6) at any node, 18 steps at
-       node 0 with every receiver draining and 22 steps without
-       ``chosen_progress``, the link pair's packet rules and 9-cycle bound
-       to 64 steps (cycle 31), ``fifo_fill`` with a late bond to 80 steps,
-       and the mesh to 17 steps. None lets a 9-flit packet enter and leave a
-       router (about 28 steps), so a fault that needs fuller buffers, longer
-       packets or more cycles is outside them.
+     - The input port in its three forms, the allocator and the route
+       function are proved without a depth bound (Verification Plan,
+       section Unit proofs), and so are the output stage
+       (``xbar_out_prove``) and the vertical link pair's credit
+       conservation, flit conservation and FIFO bound at phase 0 and half a
+       cycle (``vlink_prove_phase0``, ``vlink_prove_half``). Every other
+       property is bounded, at these depths. The router's credit, packet,
+       class and chosen-packet rules and ``chosen_progress``: 14 steps
+       (cycle 6) at any of the eight nodes, and 18 steps (cycle 8) at node 0
+       with every receiver draining, and every rule but ``chosen_progress``
+       22 steps (cycle 10) at node 0. With ``chosen_progress``, ``abc bmc3``
+       did not finish step 19 in 13 minutes (Bitwuzla in 4), and the run
+       without it was stopped after 25 minutes while on step 22. With
+       responses only and a model cut to the bits that the properties
+       read, every rule, ``chosen_progress`` included, holds at node 0 to
+       22 steps (cycle 10). A run to 30 steps, where a 9-flit packet enters
+       and leaves whole, did not finish step 23, and an attempt by
+       induction failed on the link monitors' rules (Verification Plan,
+       section Results). No depth lets any flit wait the router's response
+       bound of 778 cycles, which would take about 1,570 steps.
+       The link pair's packet, class and chosen-packet rules and its bound
+       of 9 cycles: 64 steps (cycle 31) at phase 0, half a cycle and with a
+       late bond, which reaches the first flits after the link comes up in
+       about cycle 20. With a late bond the bond conservation rules are also
+       bounded at 64 steps, and ``fifo_fill`` at 80 steps (cycle 39). Drift
+       is run for the FIFO occupancy only. The whole mesh is at 17 steps.
+       A fault that needs fuller buffers, longer packets or more cycles in
+       the router or the mesh is outside these depths.
    * - Switch allocation wait in the allocator proof
      - ``alloc_switch_prove`` assumes that a granted or high-bidding VC
        keeps its flit and credit until it moves, which the other unit
@@ -202,12 +220,26 @@ Weaknesses found and not yet fixed
        and between packets, and prove the flop model behind
        ``bn_ram_1r1w``, not the macros.
    * - Response progress across the mesh
-     - Per router, VC allocation (14 cycles), switch allocation (100 cycles)
-       and the credit return of horizontal and Local inputs are proved by
-       induction. The link pair's 9-cycle bound is bounded only, the target
-       NI's eager sending and the credit return on Up and Down are in no
-       proof, and no mesh bound has been derived from these pieces (entry
-       Response progress on the 2x2x2 mesh above).
+     - The router's response bound (Verification Plan, section Response
+       bound of one router) is derived from the RTL and not proved as a
+       whole. It is 165 cycles for 9-flit packets in the 4x4x4 mesh, and
+       778 cycles in the 2x2x2 router harness when seven 1-flit packets
+       wait ahead of a flit. Only its count of output VC grants that a
+       waiting head can lose is proved by induction
+       (``router_turns_prove``). That the two owners of an output's
+       response VCs send one flit a cycle between them is argued only, and
+       the proved switch bound allows 100 cycles per flit instead.
+       ``chosen_progress`` with the bound of 778 cycles stays bounded, at
+       22 steps (cycle 10) at node 0 with responses only
+       (``router_rsp_only_node0``, ``make formal-full``) and 14 steps
+       (cycle 6) at any node (``router_rsp_any``), and no flit can wait
+       the bound within either depth. The earlier harness bound of 6 cycles
+       failed in step 21 of ``router_rsp_only_node0`` through contention
+       for Up's response VCs, read from a trace of that failure, and not
+       through a fault of the RTL. No mesh figure is derived from the router bound yet, the link
+       pair's 9-cycle bound is bounded only, and the target NI's eager
+       sending of an open packet and the credit return on Up and Down are
+       in no proof.
    * - Formal coverage of power, reset and modes
      - Every proof holds power management Active and resets both ends once.
        Sleep, power-off, wake, a link brought up again after a far reset,

@@ -1239,6 +1239,9 @@ Harness                                Design under proof
                                        hold the chosen input's granted VCs ready
 ``bn_fv_route`` (``route.sby``)        ``bn_route`` against a routing model written from the Interface
                                        Specification (section Routing)
+``bn_fv_rsp_turns`` (``router.sby``)  One ``bn_alloc`` with every input free, for the count of response VC
+                                       grants that a waiting head can lose (section Response bound of one
+                                       router)
 =====================================  =========================================================================
 
 The harnesses make these abstractions:
@@ -1296,7 +1299,7 @@ Property                   Rule                                             Conc
 ``chosen_left_once``       A chosen flit leaves only after it entered, and  ``flit_no_duplicate``,
                            once                                             ``flit_no_loss``
 ``chosen_progress``        A chosen response flit leaves within ``BOUND``   ``rsp_progress``
-                           cycles: 6 in the router harness, 9 of the
+                           cycles: 778 in the router harness, 9 of the
                            receiving tier in the link pair
 ``fifo_fill``              The sender's view of its FIFO holds at most      ``a_fill_max``
                            ``FILL_MAX`` entries while the link is up        (``bn_vlink_fill_chk``)
@@ -1397,6 +1400,8 @@ Task                           List         Depth                          Resul
 ``vlink_cover_induct_phase0``  formal       64 steps                       Pass
 ``router_rsp_any``             formal       14 steps (cycle 6), any node   Pass
 ``router_cover_any``           formal       12 steps                       Pass
+``router_turns_prove``         formal       Unbounded (k-induction)        Pass
+``router_turns_cover``         formal       16 steps                       Pass
 ``vlink_rsp_phase0``           formal       64 steps (cycle 31)            Pass
 ``vlink_rsp_half``             formal       64 steps (cycle 31)            Pass
 ``vlink_rsp_skew``             formal       64 steps (cycle 31)            Pass
@@ -1411,15 +1416,19 @@ Task                           List         Depth                          Resul
 ``vlink_bond_skew``            formal-full  64 steps                       Pass
 ``router_full_node0_eager``    formal-full  18 steps (cycle 8), node 0     Pass
 ``router_safety_node0``        formal-full  22 steps (cycle 10), node 0    No failure, stopped
-``router_rsp_only_node0``      formal-full  22 steps (cycle 10), node 0    Known failing
+``router_rsp_only_node0``      formal-full  22 steps (cycle 10), node 0    Pass, bound not reached
 ``mesh_bmc``                   formal-full  17 steps (cycle 8)             No failure, stopped
 =============================  ===========  =============================  ===================
 
 The README gives the formal results and their make targets (Measured
 results, Formal proofs), and the Known Issues the depth of each bounded
-proof. ``router_rsp_only_node0`` fails ``chosen_progress`` for the chosen
-head in step 21, where both response VCs of an output can be held by packets
-of up to 9 flits.
+proof. The proofs of the boundary rules (``inport_vert_return_prove``, the
+``read_prove`` and ``ram`` tasks and ``ni_tgt_prove``) are listed in
+section Composition of the proofs. ``router_rsp_only_node0`` checks the
+bound of 778 cycles (section Response bound of one router), which no flit
+can reach within 22 steps. ``router_rsp_whole_node0``, deep enough for a
+9-flit packet (30 steps), is in no list: it passed steps 0 to 22 and was
+undecided at step 23.
 
 FIFO occupancy
 ~~~~~~~~~~~~~~
@@ -1841,6 +1850,132 @@ term exactly (85 cycles). The ``tile_pair``, ``tile_pwr``, ``tile_rate``,
 ``tile_stack``, ``noc_elab`` and ``noc_elab_z4`` testbenches, which also
 build tiles, pass with the checker (38 runs). The 4x4x4 mesh and
 ``noc_elab_full`` have not been run with it.
+
+Response bound of one router
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A router's response bound is counted from the cycle a flit is on its input
+link to the cycle it is on the output link, so the zero-load value is 3
+(LT and S1, S2, output register). It holds under the conditions of the
+router harness: every response receiver returns a credit within its credit
+loop, a sender of an open response packet sends its next flit whenever it
+holds the credit, and only responses use the switch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Symbol
+     - Meaning
+     - Value
+   * - D\ :sub:`i`
+     - Depth of the flit's input VC
+     - 5 horizontal and Local, 8 on Up and Down
+   * - P
+     - Length of the longest response packet, in flits
+     - 1 to 9
+   * - N
+     - Inputs that can send responses to the output. A mesh output never
+       takes a flit back out of its own input. The Local output takes
+       flits from every input, Local included, because a tile can address
+       its own slice.
+     - At most 6 for a mesh output and 7 for Local. In the 2x2x2 mesh 3
+       and 4.
+   * - L\ :sub:`o`
+     - Credit loop behind the output, from the grant that spends a credit to
+       the first grant that can spend it again
+     - 5 horizontal and Local, 8 on Up and Down, 6 at every formal receiver
+   * - k
+     - Heads of whole packets still ahead of the flit in its own input VC
+     - 0 to D\ :sub:`i` - 1, and 0 when every packet has at least
+       D\ :sub:`i` flits
+
+The bound in cycles is
+
+  B = 3 + (D\ :sub:`i` - 1) + (k + 1) x ((2N + 1) x (P + 1) + L\ :sub:`o`)
+
+The flits ahead in the flit's own VC leave one a cycle. A head at the front
+of its VC then waits for an output VC of the response class. The two
+response VCs of the output may both be held, and at most 2N - 1 other
+response VCs are granted one of them before the head, each at most once,
+because the VC arbiter moves its priority past every winner. Each of these
+2N + 1 packets sends up to P flits, one a cycle, and each hand-over can
+leave the output idle for a cycle, because only one VC of an output is
+allocated per cycle and a speculative switch grant to a head that lost its
+VC sends nothing. The VC that is released may have to wait one credit loop
+for a credit. Every head ahead of the flit in its own VC waits the same
+way, which gives the factor k + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Case
+     - N
+     - L\ :sub:`o`
+     - B (cycles)
+   * - 9-flit packets, horizontal input to a horizontal output
+     - 6
+     - 5
+     - 142
+   * - 9-flit packets, Up or Down input to Up or Down
+     - 6
+     - 8
+     - 148
+   * - 9-flit packets, Up or Down input to Local
+     - 7
+     - 5
+     - 165
+   * - Seven 1-flit packets ahead, Up or Down input to Local
+     - 7
+     - 5
+     - 1,250
+   * - 2x2x2 harness, 9-flit packets, Up input to Local
+     - 4
+     - 6
+     - 106
+   * - 2x2x2 harness, seven 1-flit packets ahead, Up input to Local
+     - 4
+     - 6
+     - 778
+
+The router harness checks the last value (``BOUND`` in ``bn_fv_router``).
+Only the count of 2N - 1 other winners is proved by induction
+(``router_turns_prove``, below). The rest is argued from the RTL, and one
+step of it is not proved: that the owners of an output's two response VCs
+send one flit a cycle between them while they hold flits and credits. The
+proved switch bound gives 100 cycles per flit instead
+(``alloc_switch_prove``), which also covers request traffic on the switch.
+
+``router_turns_prove`` (``bn_fv_rsp_turns``) holds one ``bn_alloc`` with
+every input free, routes that never turn back except on Local, and the
+chosen response VC's head and route held from its first request for an
+output VC until it is granted one, as its input port keeps them. It proves
+that the grants of that output's response VCs to other input VCs during
+the wait, plus the chosen VC's rank among those that can ask, never exceed
+2N - 1, so no input VC wins twice ahead of a waiting head.
+``router_turns_cover`` reaches a head granted after three such grants.
+
+A 6-cycle bound failed in ``router_rsp_only_node0`` in step 21. ``abc
+bmc3`` writes no trace there, and the split nets of the lean model do not
+map back onto the design, so the task was run again with ``smtbmc`` and
+Bitwuzla on the lean model without ``splitcells`` and ``splitnets``. It
+fails in the same step (9 minutes), and its trace shows plain round-robin
+contention for the Up output and no fault in the RTL:
+
+* Cycle 3: the chosen 1-flit write response enters on North, VC RSP1, for
+  node 5, and selects Up.
+* Cycles 4 to 7: it asks Up for a response VC in every cycle and loses to
+  the Local RSP1, East RSP0, East RSP1 and North RSP0 heads, in that
+  order, each winning once. In cycles 4 and 5 both of Up's response VCs
+  are free with credits, but one is allocated per cycle. In cycle 5 Up's
+  switch goes to North RSP0, whose VC request lost, so Up sends nothing.
+* Cycles 8 and 9: a 4-flit packet from North and a 2-flit packet from East
+  hold both response VCs of Up, and Up's credits never fall below 2.
+* Cycle 10: East's tail has left, the chosen head wins Up's RSP1, and
+  North's switch request goes to North RSP0, which owns Up's RSP0. The head
+  has not left by cycle 9, 6 cycles after it entered, so the bound fails
+  in cycle 10 (step 21). It could leave in cycle 13 at the earliest.
 
 Cover points
 ------------

@@ -265,7 +265,7 @@ module bn_fv_mesh
             .rst_link_n      (rst_n),
             .router_en_i     (1'b1),
             .router_on_i     (1'b1),
-            .router_rst_n_i  (1'b1),
+            .router_rst_n_next_i(1'b1),
             .router_drained_i(1'b1),
             .sleep_i         (1'b0),
             .from_router     (out_link[LINK]),

@@ -214,27 +214,27 @@ module bn_fv_vlink
     logic link_up;
 
     bn_vlink u_vlink (
-        .clk             (clk[s]),
-        .rst_n           (rst_n[s]),
-        .rst_link_n      (rst_n[s]),
-        .router_en_i     (1'b1),
-        .router_on_i     (1'b1),
-        .router_rst_n_i  (1'b1),
-        .router_drained_i(1'b1),
-        .sleep_i         (1'b0),
-        .from_router     (from_router[s]),
-        .ahead_valid_i   (ahead_valid[s]),
-        .ahead_vc_i      (ahead_vc[s]),
-        .to_router       (to_router[s]),
-        .fwd_o           (fwd[s]),
-        .bwd_i           (bwd_far[1-s]),
-        .fwd_i           (fwd_far[1-s]),
-        .bwd_o           (bwd[s]),
-        .far_sleep_o     (),
-        .far_hold_o      (),
-        .link_up_o       (link_up),
-        .edge_o          (),
-        .idle_o          ()
+        .clk                (clk[s]),
+        .rst_n              (rst_n[s]),
+        .rst_link_n         (rst_n[s]),
+        .router_en_i        (1'b1),
+        .router_on_i        (1'b1),
+        .router_rst_n_next_i(1'b1),
+        .router_drained_i   (1'b1),
+        .sleep_i            (1'b0),
+        .from_router        (from_router[s]),
+        .ahead_valid_i      (ahead_valid[s]),
+        .ahead_vc_i         (ahead_vc[s]),
+        .to_router          (to_router[s]),
+        .fwd_o              (fwd[s]),
+        .bwd_i              (bwd_far[1-s]),
+        .fwd_i              (fwd_far[1-s]),
+        .bwd_o              (bwd[s]),
+        .far_sleep_o        (),
+        .far_hold_o         (),
+        .link_up_o          (link_up),
+        .edge_o             (),
+        .idle_o             ()
     );
 
     // Follow the sender's view of its crossing FIFO through a copy of its pointer synchronizer

@@ -61,6 +61,7 @@ bind bn_tile bn_tile_chk u_bn_tile_chk (
     .m_bready   (m_bready),
     .m_arvalid  (m_arvalid),
     .m_rready   (m_rready),
+    .reset_copy ({u_vlink_down.router_live, u_vlink_up.router_live} == {2{router_rst_n}}),
     .idle_o     (idle_o)
 );
 
@@ -81,8 +82,7 @@ bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
     .router_rst_n_o(router_rst_n_o),
     .iso_o         (iso_o),
     .iso_copies_same(iso_copy_o == {ISO_COPIES{iso_o}}),
-    .vlink_copies_same((vlink_rst_n_o == {VLINK_COPIES{router_rst_n_o}})
-        && (vlink_on_o == {VLINK_COPIES{links_on_o}})),
+    .vlink_copies_same(vlink_on_o == {VLINK_COPIES{links_on_o}}),
     .state_o       (2'(state_o)),
     .pctl_off_req_o(pctl_off_req_o),
     .pctl_off_ack_i(pctl_off_ack_i)

@@ -50,7 +50,7 @@ module bn_pwr_chk (
 
   a_vlink_copies :
   assert property (@(posedge clk) disable iff (!rst_n) vlink_copies_same)
-  else $error("bn_pwr_chk %m: vertical link copies differ from router_rst_n_o or links_on_o");
+  else $error("bn_pwr_chk %m: vertical link copies differ from links_on_o");
 
   a_iso_step :
   assert property (@(posedge clk) disable iff (!rst_n) iso_o == unpowered)

@@ -14,6 +14,7 @@ module bn_tile_chk (
     input logic m_bready,
     input logic m_arvalid,
     input logic m_rready,
+    input logic reset_copy,
     input logic idle_o
 );
 
@@ -21,6 +22,11 @@ module bn_tile_chk (
   assert property (@(posedge clk) !port_open_i |-> !(s_awready || s_wready || s_bvalid ||
       s_arready || s_rvalid || m_awvalid || m_wvalid || m_bready || m_arvalid || m_rready))
   else $error("bn_tile_chk %m: AXI handshake signal asserted while the tile is in reset");
+
+  // Each vertical link's copy of the router domain reset follows the reset itself
+  a_vlink_reset_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_copy)
+  else $error("bn_tile_chk %m: vertical link copy of the router domain reset differs from it");
 
   a_idle_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(idle_o))

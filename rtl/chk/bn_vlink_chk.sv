@@ -66,7 +66,7 @@ module bn_vlink_chk
   else $error("bn_vlink: write into a full crossing FIFO");
 
   a_write_up :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> link_up && rst_link_n)
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> link_up)
   else $error("bn_vlink: FIFO written while the link is down");
 
   // Receiver reads only written entries
@@ -197,10 +197,11 @@ module bn_vlink_chk
   c_fifo_deep :
   cover property (@(posedge clk) disable iff (!rst_n) link_up && tx_fill >= vlink_ptr_t'(5));
 
-  // Alive falls with the link reset and the session counters clear only while alive is low
+  // Alive and the session fall at the edge after the link reset, and the session counters clear
+  // only while alive is low
   a_alive_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !rst_link_n |-> !alive)
-  else $error("bn_vlink: alive while the link is in reset");
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_link_n |=> !alive && !link_up)
+  else $error("bn_vlink: alive or the session up in a cycle after the link reset");
 
   a_clear_down :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !alive && !link_up)

@@ -6,7 +6,7 @@ module bn_pwr
     // Copies of the isolation enable, one for each group of clamps that the tile places apart
     // (the defaults are the tile's, so the unit is laid out alone as it is used)
     parameter int unsigned ISO_COPIES  = 11,
-    // Copies of the router domain reset and the link flag for the vertical links
+    // Copies of the link flag for the vertical links
     parameter int unsigned VLINK_COPIES = 2
 ) (
     input  logic              clk,
@@ -22,7 +22,7 @@ module bn_pwr
     output logic              router_en_o,
     output logic              arrive_en_o,
     output logic              router_rst_n_o,
-    output logic [VLINK_COPIES-1:0] vlink_rst_n_o,
+    output logic              router_rst_n_next_o,
     output logic              iso_o,
     output logic [ISO_COPIES-1:0] iso_copy_o,
     output logic              sleep_o,
@@ -187,14 +187,14 @@ module bn_pwr
   end
 
   // Decode the outputs of the next step
-  // Every signal that leaves the unit is a flop loaded from the next step, so it changes at the
-  // same edge as the step itself and the cross-unit paths it heads start at a register.
+  // Every signal that leaves the unit but the reset decode below is a flop loaded from the next
+  // step, so it changes at the same edge as the step itself and the cross-unit paths it heads
+  // start at a register.
   always_comb begin
-    router_en_next    = 1'b1;
-    arrive_en_next    = 1'b0;
-    router_rst_n_next = 1'b1;
-    iso_next          = 1'b0;
-    off_req_next      = 1'b0;
+    router_en_next = 1'b1;
+    arrive_en_next = 1'b0;
+    iso_next       = 1'b0;
+    off_req_next   = 1'b0;
     case (seq_next)
       SEQ_GATED, SEQ_DRAIN: begin
         router_en_next = 1'b0;
@@ -210,23 +210,30 @@ module bn_pwr
         off_req_next   = 1'b1;
       end
       SEQ_OFF: begin
-        router_en_next    = 1'b0;
-        router_rst_n_next = 1'b0;
-        iso_next          = 1'b1;
-        off_req_next      = 1'b1;
+        router_en_next = 1'b0;
+        iso_next       = 1'b1;
+        off_req_next   = 1'b1;
       end
       SEQ_POWER_UP: begin
-        router_en_next    = 1'b0;
-        router_rst_n_next = 1'b0;
-        iso_next          = 1'b1;
+        router_en_next = 1'b0;
+        iso_next       = 1'b1;
       end
       SEQ_RESET: begin
-        router_rst_n_next = 1'b0;
-        iso_next          = 1'b1;
+        iso_next = 1'b1;
       end
       default: ;
     endcase
   end
+
+  // Decode the router domain reset of the next step from the step itself
+  // Only the off acknowledge and the reset count move the sequence into or out of the reset
+  // steps, so this decode is a few gates from flops and the acknowledge. The vertical links
+  // register it as their own copy of the router domain reset.
+  assign router_rst_n_next = !(((seq_q == SEQ_OFF_REQ) && pctl_off_ack_i) || (seq_q == SEQ_OFF)
+      || (seq_q == SEQ_POWER_UP)
+      || ((seq_q == SEQ_RESET) && (reset_count_q != RESET_W'(RESET_CYCLES - 1))));
+
+  assign router_rst_n_next_o = router_rst_n_next;
 
   always_comb begin
     case (seq_next)
@@ -261,9 +268,8 @@ module bn_pwr
 
   // Copies for the loads that lie apart
   // Each isolation copy drives the clamps of one link port or one group of router edges, and
-  // each vertical link takes its own copy of the router domain reset and of the link flag, so no
-  // one flop drives the whole tile. The copies are loaded like the flops they copy and are kept
-  // apart in synthesis.
+  // each vertical link takes its own copy of the link flag, so no one flop drives the whole
+  // tile. The copies are loaded like the flops they copy and are kept apart in synthesis.
   for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
     (* keep *)
     always_ff @(posedge clk) begin
@@ -279,11 +285,9 @@ module bn_pwr
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        vlink_rst_n_o[c] <= 1'b0;
-        vlink_on_o[c]    <= 1'b0;
+        vlink_on_o[c] <= 1'b0;
       end else begin
-        vlink_rst_n_o[c] <= router_rst_n_next;
-        vlink_on_o[c]    <= links_on_next;
+        vlink_on_o[c] <= links_on_next;
       end
     end
   end

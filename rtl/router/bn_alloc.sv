@@ -279,12 +279,14 @@ module bn_alloc
   // Return the credits of the inputs that free their slot at once
   // Such an input (a vertical one) drives only its registered owed flags, and the slot that this
   // cycle's grant frees is added here, so the credit leaves this unit toward the vertical link's
-  // gray count and no logic of another unit lies between.
+  // gray count and no logic of another unit lies between. The owed flags read set in reset, and
+  // the credit is left ungated then, because the isolation clamp holds it and the link's count of
+  // these slots is held in reset with the router domain.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (FREE_RETURN[i]) begin
-          in_credit_o[i][v] = rst_n && (in_owed_i[i][v] || (moved_in[i] && (sa_vc[i] == VC_W'(v))));
+          in_credit_o[i][v] = in_owed_i[i][v] || (moved_in[i] && (sa_vc[i] == VC_W'(v)));
         end else begin
           in_credit_o[i][v] = in_owed_i[i][v];
         end

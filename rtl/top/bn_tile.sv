@@ -279,7 +279,7 @@ module bn_tile
   logic pwr_rst_n;
   logic iso;
   logic [ISO_COPIES-1:0] iso_copy;
-  logic [1:0] vlink_rst_n;
+  logic router_rst_n_next;
   logic [1:0] vlink_on;
   logic arrive;
   logic wake;
@@ -680,28 +680,28 @@ module bn_tile
       .ISO_COPIES  (ISO_COPIES),
       .VLINK_COPIES(2)
   ) u_pwr (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .gate_threshold_i(cfg_i.gate_threshold),
-      .off_threshold_i (cfg_i.off_threshold),
-      .idle_i          (idle_o),
-      .arrive_i        (arrive),
-      .wake_i          (wake),
-      .router_up_i     (router_up),
-      .hold_all_i      (hold_all),
-      .hold_none_i     (hold_none),
-      .router_en_o     (pwr_router_en),
-      .arrive_en_o     (pwr_arrive_en),
-      .router_rst_n_o  (pwr_rst_n),
-      .vlink_rst_n_o   (vlink_rst_n),
-      .iso_o           (iso),
-      .iso_copy_o      (iso_copy),
-      .sleep_o         (sleep),
-      .links_on_o      (links_on),
-      .vlink_on_o      (vlink_on),
-      .state_o         (pwr_state_o),
-      .pctl_off_req_o  (pctl_off_req_o),
-      .pctl_off_ack_i  (pctl_off_ack_i)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .gate_threshold_i   (cfg_i.gate_threshold),
+      .off_threshold_i    (cfg_i.off_threshold),
+      .idle_i             (idle_o),
+      .arrive_i           (arrive),
+      .wake_i             (wake),
+      .router_up_i        (router_up),
+      .hold_all_i         (hold_all),
+      .hold_none_i        (hold_none),
+      .router_en_o        (pwr_router_en),
+      .arrive_en_o        (pwr_arrive_en),
+      .router_rst_n_o     (pwr_rst_n),
+      .router_rst_n_next_o(router_rst_n_next),
+      .iso_o              (iso),
+      .iso_copy_o         (iso_copy),
+      .sleep_o            (sleep),
+      .links_on_o         (links_on),
+      .vlink_on_o         (vlink_on),
+      .state_o            (pwr_state_o),
+      .pctl_off_req_o     (pctl_off_req_o),
+      .pctl_off_ack_i     (pctl_off_ack_i)
   );
 
   // Initiator network interface
@@ -762,51 +762,51 @@ module bn_tile
 
   // Vertical links
   bn_vlink u_vlink_up (
-      .clk             (clk),
-      .rst_link_n      (rst_link_n),
-      .rst_n           (rst_n),
-      .router_en_i     (router_en),
-      .router_on_i     (vlink_on[0]),
-      .router_rst_n_i  (rst_n && vlink_rst_n[0]),
-      .router_drained_i(drained[PORT_UP]),
-      .sleep_i         (sleep),
-      .from_router     (up_out),
-      .ahead_valid_i   (up_ahead.valid),
-      .ahead_vc_i      (up_ahead.vc),
-      .to_router       (up_in),
-      .fwd_o           (up_fwd_o),
-      .bwd_i           (up_bwd_i),
-      .fwd_i           (up_fwd_i),
-      .bwd_o           (up_bwd_o),
-      .far_sleep_o     (up_far_sleep),
-      .far_hold_o      (up_far_hold),
-      .link_up_o       (up_link_up_o),
-      .edge_o          (up_edge_o),
-      .idle_o          (up_idle)
+      .clk                (clk),
+      .rst_link_n         (rst_link_n),
+      .rst_n              (rst_n),
+      .router_en_i        (router_en),
+      .router_on_i        (vlink_on[0]),
+      .router_rst_n_next_i(router_rst_n_next),
+      .router_drained_i   (drained[PORT_UP]),
+      .sleep_i            (sleep),
+      .from_router        (up_out),
+      .ahead_valid_i      (up_ahead.valid),
+      .ahead_vc_i         (up_ahead.vc),
+      .to_router          (up_in),
+      .fwd_o              (up_fwd_o),
+      .bwd_i              (up_bwd_i),
+      .fwd_i              (up_fwd_i),
+      .bwd_o              (up_bwd_o),
+      .far_sleep_o        (up_far_sleep),
+      .far_hold_o         (up_far_hold),
+      .link_up_o          (up_link_up_o),
+      .edge_o             (up_edge_o),
+      .idle_o             (up_idle)
   );
 
   bn_vlink u_vlink_down (
-      .clk             (clk),
-      .rst_link_n      (rst_link_n),
-      .rst_n           (rst_n),
-      .router_en_i     (router_en),
-      .router_on_i     (vlink_on[1]),
-      .router_rst_n_i  (rst_n && vlink_rst_n[1]),
-      .router_drained_i(drained[PORT_DOWN]),
-      .sleep_i         (sleep),
-      .from_router     (down_out),
-      .ahead_valid_i   (down_ahead.valid),
-      .ahead_vc_i      (down_ahead.vc),
-      .to_router       (down_in),
-      .fwd_o           (down_fwd_o),
-      .bwd_i           (down_bwd_i),
-      .fwd_i           (down_fwd_i),
-      .bwd_o           (down_bwd_o),
-      .far_sleep_o     (down_far_sleep),
-      .far_hold_o      (down_far_hold),
-      .link_up_o       (down_link_up_o),
-      .edge_o          (down_edge_o),
-      .idle_o          (down_idle)
+      .clk                (clk),
+      .rst_link_n         (rst_link_n),
+      .rst_n              (rst_n),
+      .router_en_i        (router_en),
+      .router_on_i        (vlink_on[1]),
+      .router_rst_n_next_i(router_rst_n_next),
+      .router_drained_i   (drained[PORT_DOWN]),
+      .sleep_i            (sleep),
+      .from_router        (down_out),
+      .ahead_valid_i      (down_ahead.valid),
+      .ahead_vc_i         (down_ahead.vc),
+      .to_router          (down_in),
+      .fwd_o              (down_fwd_o),
+      .bwd_i              (down_bwd_i),
+      .fwd_i              (down_fwd_i),
+      .bwd_o              (down_bwd_o),
+      .far_sleep_o        (down_far_sleep),
+      .far_hold_o         (down_far_hold),
+      .link_up_o          (down_link_up_o),
+      .edge_o             (down_edge_o),
+      .idle_o             (down_idle)
   );
 
   // Count a vertical link as idle once it is up and drained, or down while one end sleeps, unless

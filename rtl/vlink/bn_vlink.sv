@@ -8,7 +8,7 @@ module bn_vlink
     input  logic                    rst_link_n,
     input  logic                    router_en_i,
     input  logic                    router_on_i,
-    input  logic                    router_rst_n_i,
+    input  logic                    router_rst_n_next_i,
     input  logic                    router_drained_i,
     input  logic                    sleep_i,
            bn_link_if.rx            from_router,
@@ -27,6 +27,10 @@ module bn_vlink
 );
 
   logic alive;
+  logic tier_up;
+  logic router_live;
+  logic sleep_q;
+  logic wake_q;
   logic link_up;
   logic clear;
   logic far_edge;
@@ -64,10 +68,9 @@ module bn_vlink
   assign bond_zero = !fwd_i.alive && !fwd_i.wake && !fwd_i.sleep && (fwd_i.wptr_gray == '0)
       && (bwd_i == '0);
 
-  // Link state
-  // A router that powers off ends the session as a link reset of this end would. Its link flag
-  // is registered here first, so the bond's alive leaves a flop of this unit and the tier's link
-  // reset alone, and the session ends a cycle after the flag falls.
+  // Register the router's link flag
+  // A router that powers off ends the session as a link reset of this end would, a cycle after
+  // the flag falls.
   logic router_on_q;
 
   always_ff @(posedge clk) begin
@@ -78,10 +81,29 @@ module bn_vlink
     end
   end
 
+  // Mark the tier out of link reset toward the router
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rst_link_n) begin
+      tier_up <= 1'b0;
+    end else begin
+      tier_up <= 1'b1;
+    end
+  end
+
+  // Copy the router domain reset
+  // bn_pwr hands over the reset of its next step, so this copy changes at the same edge as the
+  // router's own reset and closes the credit toward the router in the first cycle of it. The
+  // copy follows that decode in every cycle, in reset too, so it needs no reset of its own.
+  always_ff @(posedge clk) begin
+    router_live <= router_rst_n_next_i;
+  end
+
+  // Link state
   bn_vlink_ctrl u_ctrl (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rst_link_n (rst_link_n && router_on_q),
+      .rst_link_n (rst_link_n),
+      .enable_i   (router_on_q),
       .far_alive_i(fwd_i.alive),
       .bond_zero_i(bond_zero),
       .primed_i   (primed),
@@ -99,66 +121,82 @@ module bn_vlink
   // Toward the router each side is up whenever this tier is out of link reset, so the router
   // never sees a bond session end. Credits stay consistent across it here.
   bn_vlink_tx u_tx (
-      .clk           (link_clk),
-      .aon_clk       (clk),
-      .rst_n         (rst_n),
-      .router_rst_n_i(router_rst_n_i),
-      .tier_up_i     (rst_link_n),
-      .up_i          (link_up),
-      .clear_i       (clear),
-      .edge_i        (far_edge),
-      .asleep_i      (asleep && settled),
-      .from_router   (from_router),
-      .ahead_valid_i (ahead_valid_i),
-      .ahead_vc_i    (ahead_vc_i),
-      .entry_o       (fwd_o.entry),
-      .wptr_gray_o   (fwd_o.wptr_gray),
-      .rptr_gray_i   (bwd_i.rptr_gray),
-      .credit_gray_i (bwd_i.credit_gray),
-      .empty_o       (tx_empty),
-      .idle_o        (tx_idle),
-      .quiet_o       (tx_quiet)
+      .clk          (link_clk),
+      .aon_clk      (clk),
+      .rst_n        (rst_n),
+      .router_live_i(router_live),
+      .tier_up_i    (tier_up),
+      .up_i         (link_up),
+      .clear_i      (clear),
+      .edge_i       (far_edge),
+      .asleep_i     (asleep && settled),
+      .from_router  (from_router),
+      .ahead_valid_i(ahead_valid_i),
+      .ahead_vc_i   (ahead_vc_i),
+      .entry_o      (fwd_o.entry),
+      .wptr_gray_o  (fwd_o.wptr_gray),
+      .rptr_gray_i  (bwd_i.rptr_gray),
+      .credit_gray_i(bwd_i.credit_gray),
+      .empty_o      (tx_empty),
+      .idle_o       (tx_idle),
+      .quiet_o      (tx_quiet)
   );
 
   // Receiver from the far tier
   bn_vlink_rx u_rx (
-      .clk           (link_clk),
-      .aon_clk       (clk),
-      .rst_n         (rst_n),
-      .router_rst_n_i(router_rst_n_i),
-      .tier_up_i     (rst_link_n),
-      .up_i          (link_up),
-      .clear_i       (clear),
-      .edge_i        (far_edge),
-      .asleep_i      (asleep && settled),
-      .far_sleep_i   (far_sleep || hold_q),
-      .wake_i        (far_wake),
-      .to_router     (to_router),
-      .entry_i       (fwd_i.entry),
-      .wptr_gray_i   (fwd_i.wptr_gray),
-      .rptr_gray_o   (bwd_o.rptr_gray),
-      .credit_gray_o (bwd_o.credit_gray),
-      .primed_o      (primed),
-      .idle_o        (rx_idle),
-      .quiet_o       (rx_quiet)
+      .clk          (link_clk),
+      .aon_clk      (clk),
+      .rst_n        (rst_n),
+      .router_live_i(router_live),
+      .up_i         (link_up),
+      .clear_i      (clear),
+      .edge_i       (far_edge),
+      .asleep_i     (asleep && settled),
+      .far_sleep_i  (far_sleep || hold_q),
+      .wake_i       (far_wake),
+      .to_router    (to_router),
+      .entry_i      (fwd_i.entry),
+      .wptr_gray_i  (fwd_i.wptr_gray),
+      .rptr_gray_o  (bwd_o.rptr_gray),
+      .credit_gray_o(bwd_o.credit_gray),
+      .primed_o     (primed),
+      .idle_o       (rx_idle),
+      .quiet_o      (rx_quiet)
   );
 
   // Stretch the router's wake over the bond
   // The wake is a one-cycle pulse, and the far clock may sample it at either edge, so it is held
-  // for WAKE_HOLD cycles from a register.
+  // for WAKE_HOLD cycles. The bond bit is a flop of its own, loaded with the count's next value.
   localparam int unsigned WAKE_HOLD = 3;
   localparam int unsigned WAKE_W = $clog2(WAKE_HOLD + 1);
 
   logic [WAKE_W-1:0] wake_count;
+  logic [WAKE_W-1:0] wake_count_next;
+
+  always_comb begin
+    wake_count_next = wake_count;
+    if (from_router.wake) begin
+      wake_count_next = WAKE_W'(WAKE_HOLD);
+    end else if (wake_count != '0) begin
+      wake_count_next = wake_count - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wake_count <= '0;
-    end else if (from_router.wake) begin
-      wake_count <= WAKE_W'(WAKE_HOLD);
-    end else if (wake_count != '0) begin
-      wake_count <= wake_count - 1'b1;
+      wake_q     <= 1'b0;
+    end else begin
+      wake_count <= wake_count_next;
+      wake_q     <= wake_count_next != '0;
     end
+  end
+
+  // Register the router's sleep for the bond
+  // The flop copies the power controller's flag in every cycle, in reset too, where that flag
+  // reads 1, so it needs no reset of its own and a tile in reset still reads as asleep.
+  always_ff @(posedge clk) begin
+    sleep_q <= sleep_i;
   end
 
   // Synchronize the far wake
@@ -206,8 +244,8 @@ module bn_vlink
 
   // Drive the bond flags
   assign fwd_o.alive = alive;
-  assign fwd_o.wake  = wake_count != '0;
-  assign fwd_o.sleep = sleep_i;
+  assign fwd_o.wake  = wake_q;
+  assign fwd_o.sleep = sleep_q;
   assign bwd_o.alive = alive;
   assign bwd_o.hold  = hold_q;
 

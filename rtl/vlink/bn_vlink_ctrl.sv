@@ -4,6 +4,7 @@ module bn_vlink_ctrl (
     input  logic clk,
     input  logic rst_n,
     input  logic rst_link_n,
+    input  logic enable_i,
     input  logic far_alive_i,
     input  logic bond_zero_i,
     input  logic primed_i,
@@ -74,20 +75,20 @@ module bn_vlink_ctrl (
     state_next = state;
     case (state)
       LINK_DOWN: begin
-        if (rst_link_n && (down_count == COUNT_W'(QUIET_WAIT + SETTLE_WAIT)) && far_seen_low
+        if (enable_i && (down_count == COUNT_W'(QUIET_WAIT + SETTLE_WAIT)) && far_seen_low
             && primed_i) begin
           state_next = LINK_READY;
         end
       end
       LINK_READY: begin
-        if (!rst_link_n) begin
+        if (!enable_i) begin
           state_next = LINK_DOWN;
         end else if (far_alive) begin
           state_next = LINK_UP;
         end
       end
       LINK_UP: begin
-        if (!rst_link_n || !far_alive) begin
+        if (!enable_i || !far_alive) begin
           state_next = LINK_DOWN;
         end
       end
@@ -95,21 +96,34 @@ module bn_vlink_ctrl (
     endcase
   end
 
-  // Advance the state, the down counter and the far-low record
-  // A core reset counts as having seen the far end low. The far end leaves its session within a
-  // few cycles of our alive dropping, long before our reset and settle time have passed.
+  // Advance the state and the flags that leave the unit
+  // The link reset is the reset of the session flops, so alive and up fall at the edge after it
+  // is asserted and reach the bond and the FIFO pointers from flops.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state        <= LINK_DOWN;
-      down_count   <= '0;
-      far_seen_low <= 1'b1;
+    if (!rst_n || !rst_link_n) begin
+      state      <= LINK_DOWN;
+      down_count <= '0;
+      alive_o    <= 1'b0;
+      up_o       <= 1'b0;
     end else begin
-      state <= state_next;
+      state   <= state_next;
+      alive_o <= state_next != LINK_DOWN;
+      up_o    <= state_next == LINK_UP;
       if (state_next != LINK_DOWN) begin
         down_count <= '0;
       end else if (down_count != COUNT_W'(QUIET_WAIT + SETTLE_WAIT)) begin
         down_count <= down_count + 1'b1;
       end
+    end
+  end
+
+  // Record the far end low
+  // A core reset counts as having seen the far end low. The far end leaves its session within a
+  // few cycles of our alive dropping, long before our reset and settle time have passed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      far_seen_low <= 1'b1;
+    end else begin
       if (state != LINK_DOWN) begin
         far_seen_low <= !far_alive;
       end else if (!far_alive) begin
@@ -118,9 +132,7 @@ module bn_vlink_ctrl (
     end
   end
 
-  // Drive the status
-  assign alive_o = (state != LINK_DOWN) && rst_link_n;
-  assign up_o = (state == LINK_UP) && rst_link_n;
+  // Drive the session status
   assign clear_o = (state == LINK_DOWN) && (down_count >= COUNT_W'(QUIET_WAIT));
   assign settled_o = (state == LINK_READY)
       || ((state == LINK_DOWN) && (down_count == COUNT_W'(QUIET_WAIT + SETTLE_WAIT)));

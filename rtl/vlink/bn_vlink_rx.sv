@@ -6,8 +6,7 @@ module bn_vlink_rx
     input  logic                                         clk,
     input  logic                                         aon_clk,
     input  logic                                         rst_n,
-    input  logic                                         router_rst_n_i,
-    input  logic                                         tier_up_i,
+    input  logic                                         router_live_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
     input  logic                                         edge_i,
@@ -150,12 +149,16 @@ module bn_vlink_rx
   assign to_router.wake  = wake_i;
   assign to_router.sleep = far_sleep_i;
   // Report the session as alive so the router resends its cost table on every bring-up
-  assign to_router.alive = tier_up_i && up_i;
+  assign to_router.alive = up_i;
 
   // Count credits and lend them across the bond
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    lent_t unlent;
-    logic  may_lend;
+    lent_t  unlent;
+    logic   may_lend;
+    count_t own_kept;
+    count_t own_freed;
+    lent_t  lent_kept;
+    lent_t  lent_lent;
 
     assign flit_to_router[v] = to_router.valid && (to_router.vc == v);
     assign flit_from_bond[v] = flit_to_router[v] && bond_flit;
@@ -167,6 +170,12 @@ module bn_vlink_rx
     assign unlent = lent_t'(own[v]) - lent[v];
     assign may_lend = up_i && (!far_sleep_i || due_nz[v]) && !cut[v] && !hold_lend;
     assign lend[v] = may_lend && ((unlent > 0) || ((unlent == 0) && to_router.credit[v]));
+
+    // Prepare both next counts, so the credit and the lend only pick one
+    assign own_kept = own[v] - count_t'(flit_to_router[v]);
+    assign own_freed = own_kept + 1'b1;
+    assign lent_kept = lent[v] - lent_t'(flit_from_bond[v]);
+    assign lent_lent = lent_kept + 1'b1;
 
     bn_due_count #(
         .WIDTH(CREDIT_W)
@@ -188,17 +197,17 @@ module bn_vlink_rx
         cut[v]         <= 1'b0;
       end else begin
         // A router reset after power-off advertises its whole depth again
-        if (!router_rst_n_i) begin
+        if (!router_live_i) begin
           own[v] <= '0;
         end else begin
-          own[v] <= own[v] + count_t'(to_router.credit[v]) - count_t'(flit_to_router[v]);
+          own[v] <= to_router.credit[v] ? own_freed : own_kept;
         end
 
         // Take back what the far sender held once the session ends
         if (!up_i) begin
           lent[v] <= '0;
         end else begin
-          lent[v] <= lent[v] + lent_t'(lend[v]) - lent_t'(flit_from_bond[v]);
+          lent[v] <= lend[v] ? lent_lent : lent_kept;
         end
 
         if (clear_i) begin
@@ -236,7 +245,7 @@ module bn_vlink_rx
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !router_rst_n_i) begin
+    if (!rst_n || !router_live_i) begin
       primed_o <= 1'b0;
     end else if (all_own) begin
       primed_o <= 1'b1;
@@ -259,7 +268,7 @@ module bn_vlink_rx
   // Report when a stopped clock would change nothing
   // On a running link there is no entry to read and nothing to lend. Facing the stack end no
   // packet may wait for its poisoned tail.
-  assign quiet_o = router_rst_n_i && (starve_count == '0) && (cut == '0)
+  assign quiet_o = router_live_i && (starve_count == '0) && (cut == '0)
       && ((idle_o && !clear_i) || (!up_i && (edge_i || asleep_i) && (open_packet == '0)));
 
 endmodule

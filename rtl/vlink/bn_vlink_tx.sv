@@ -6,7 +6,7 @@ module bn_vlink_tx
     input  logic                                         clk,
     input  logic                                         aon_clk,
     input  logic                                         rst_n,
-    input  logic                                         router_rst_n_i,
+    input  logic                                         router_live_i,
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
@@ -56,7 +56,10 @@ module bn_vlink_tx
   logic [NUM_VCS-1:0] open_packet;
   logic [NUM_VCS-1:0] discard;
   logic [NUM_VCS-1:0] drop;
+  logic [NUM_VCS-1:0] returned;
   logic [NUM_VCS-1:0] arrival;
+  logic [NUM_VCS-1:0] offer_now;
+  logic [NUM_VCS-1:0] offer_on_return;
   logic [NUM_VCS-1:0] pulse;
   count_t delivered_gray[NUM_VCS];
   count_t credit_sync[NUM_VCS];
@@ -178,29 +181,32 @@ module bn_vlink_tx
     );
 
     // Take one returned credit a cycle; a second one seen in the same cycle waits
-    assign arrival[v]   = up_i && (credit_sync[v] != delivered_gray[v]);
+    assign returned[v]  = credit_sync[v] != delivered_gray[v];
+    assign arrival[v]   = up_i && returned[v];
 
     // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
     // This path runs on into the router's allocator in the same cycle, so it starts only at
-    // flops of this unit (the sign of the owe count is kept in flops) and never at the router's
-    // flit. Credits kept for a router that was powered off are repaid first, and they do not
-    // change the owe count because the far end already backs them.
+    // flops of this unit and never at the router's flit. Every term but the returned count is
+    // settled first, and that compare meets them in the last gates. Credits kept for a router
+    // that was powered off are repaid first, and they do not change the owe count because the
+    // far end already backs them. The copy of the router domain reset closes the credit in the
+    // cycles the router is held in reset.
     assign refund_nz[v] = refund[v] != '0;
 
     always_comb begin
-      repay[v] = 1'b0;
-      if (!router_rst_n_i) begin
-        pulse[v] = 1'b0;
-      end else if (refund_nz[v]) begin
-        pulse[v] = 1'b1;
-        repay[v] = 1'b1;
+      if (refund_nz[v]) begin
+        offer_now[v] = 1'b1;
       end else if (up_i) begin
-        pulse[v] = owe_positive[v] || (owe_zero[v] && arrival[v]);
+        offer_now[v] = owe_positive[v];
       end else begin
-        pulse[v] = edge_i && (held[v] != count_t'(DEPTH_VERT));
+        offer_now[v] = edge_i && (held[v] != count_t'(DEPTH_VERT));
       end
     end
+
+    assign offer_on_return[v] = !refund_nz[v] && up_i && owe_zero[v];
+    assign pulse[v] = router_live_i && (offer_now[v] || (offer_on_return[v] && returned[v]));
+    assign repay[v] = router_live_i && refund_nz[v];
 
     assign held_next[v] = held[v] + count_t'(pulse[v]) - count_t'(flit_here);
 
@@ -219,7 +225,7 @@ module bn_vlink_tx
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         refund[v] <= '0;
-      end else if (!router_rst_n_i) begin
+      end else if (!router_live_i) begin
         refund[v] <= refund[v] + held[v];
       end else if (repay[v]) begin
         refund[v] <= refund[v] - 1'b1;
@@ -236,7 +242,7 @@ module bn_vlink_tx
         open_packet[v]    <= 1'b0;
         discard[v]        <= 1'b0;
       end else begin
-        held[v] <= router_rst_n_i ? held_next[v] : '0;
+        held[v] <= router_live_i ? held_next[v] : '0;
 
         // Count credits returned by the far end
         if (clear_i) begin
@@ -287,7 +293,7 @@ module bn_vlink_tx
   always_comb begin
     down_home = asleep_i && !up_i;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (router_rst_n_i) begin
+      if (router_live_i) begin
         if ((held[v] != count_t'(DEPTH_VERT)) || refund_nz[v]) down_home = 1'b0;
       end else if (refund[v] != count_t'(DEPTH_VERT)) begin
         down_home = 1'b0;
@@ -317,6 +323,6 @@ module bn_vlink_tx
     end
   end
 
-  assign quiet_o = router_rst_n_i && (quiet_up || quiet_edge || quiet_asleep);
+  assign quiet_o = router_live_i && (quiet_up || quiet_edge || quiet_asleep);
 
 endmodule

@@ -265,7 +265,7 @@ module tb_vlink;
       .rst_link_n    (rst_link_n[0]),
       .router_en_i   (1'b1),
       .router_on_i   (1'b1),
-      .router_rst_n_i(1'b1),
+      .router_rst_n_next_i(1'b1),
       .router_drained_i(1'b1),
       .sleep_i       (1'b0),
       .far_sleep_o   (),
@@ -289,7 +289,7 @@ module tb_vlink;
       .rst_link_n    (rst_link_n[1]),
       .router_en_i   (1'b1),
       .router_on_i   (1'b1),
-      .router_rst_n_i(1'b1),
+      .router_rst_n_next_i(1'b1),
       .router_drained_i(1'b1),
       .sleep_i       (1'b0),
       .far_sleep_o   (),
@@ -321,7 +321,7 @@ module tb_vlink;
       .rst_link_n    (rst_link_n[0]),
       .router_en_i   (1'b1),
       .router_on_i   (1'b1),
-      .router_rst_n_i(1'b1),
+      .router_rst_n_next_i(1'b1),
       .router_drained_i(1'b1),
       .sleep_i       (1'b0),
       .far_sleep_o   (),
@@ -520,7 +520,11 @@ module tb_vlink;
         flit_t next_flit;
 
         candidates.delete();
-        link_ok = link_up[0] && link_up[1];
+
+        // Take the session as ended from the first cycle of either link reset
+        // The link's flags fall only at the next edge, and a flit presented in that cycle may
+        // still be lost with the session.
+        link_ok = link_up[0] && link_up[1] && rst_link_n[0] && rst_link_n[1];
 
         // An output that bypasses its credit counter spends a credit in the cycle it arrives
         if (credit_bypass != 0) take_credits(2);

@@ -280,9 +280,10 @@ The vertical ports are arranged for it as well:
   passes only its last gates before its gray credit count.
 * A vertical output spends a credit in the cycle it reaches the router.
   The sender side of ``bn_vlink`` decides the credit from flops only (its
-  synchronized gray count, its delivered count and the sign of its owe
-  count). The allocator takes it on a port of its own
-  (``out_credit_new_i``) and ORs it with the credit flag of
+  synchronized gray count, its delivered count, the sign of its owe count
+  and its copy of the router domain reset). The compare of the two counts
+  meets the other terms in the last gates. The allocator takes it on a port
+  of its own (``out_credit_new_i``) and ORs it with the credit flag of
   ``bn_xbar_out``, which adds it to its count without a bypass.
 
 The vertical credit return starts at flops of the sender side of
@@ -379,8 +380,8 @@ reconciles them instead:
   session are then backed by real slots.
 
 Each ``bn_vlink`` gets two resets: ``rst_link_n``, which drops ``alive`` and
-stops FIFO writes at once, and the core ``rst_n`` eight cycles later. A
-link-down seen from the far end follows the same order inside the link,
+stops FIFO writes at the next edge, and the core ``rst_n`` eight cycles
+later. A link-down seen from the far end follows the same order inside the link,
 where a small counter delays the clearing of the session's pointers and
 counters and then the return of ``alive``. Clearing the pointers only after
 the far end has seen ``alive`` low keeps a pointer change and a link-down
@@ -512,6 +513,21 @@ tester may observe, are in the Interface Specification, section Resets.
 A tier's ``rst_n`` must also reset the initiators and slices attached to it.
 An SRAM slice that kept an answer pending across the reset would otherwise
 hand an old response to the NI, which would pair it with a new request.
+
+Reset rule
+~~~~~~~~~~
+
+A reset reaches flops only at their synchronous reset. No unit output and
+no path between units passes an AND with a reset, and a signal whose flops
+are already held in reset is not gated with it again. The tier's link reset
+is therefore the reset of the vertical link's session flops, so ``alive``,
+the session flag and ``ready`` toward the router fall at the edge after it
+is asserted. The vertical link gates its credit toward the router with its
+own registered copy of the router domain reset (section Power sequence),
+and the allocator returns the vertical inputs' credits without the router
+reset, because the isolation clamp and the link's slot count hold them in
+that reset. A reset enters a clock-gate enable (``!rst_n || ...``) only
+where a synchronously reset flop behind the gate needs its clock in reset.
 
 Cost network
 ------------
@@ -735,9 +751,14 @@ Power sequence
 for each step. ``sleep_o`` is a flop of its own, outside the step, because
 it outlives an abort.
 
-Every output of ``bn_pwr`` is a flop. The outputs that follow the step are
-loaded from the next step, so they change at the same clock edge as the
-step does and the sequence takes no extra cycle. The one term that is not
+Every output of ``bn_pwr`` but one is a flop. The outputs that follow the
+step are loaded from the next step, so they change at the same clock edge
+as the step does and the sequence takes no extra cycle. The exception is
+``router_rst_n_next_o``, the router domain reset of the next step, decoded
+from the step, the reset count and ``pctl_off_ack_i``. Each vertical link
+registers it as its own copy of the router domain reset, which changes at
+the same edge as ``router_rst_n_o`` and closes the link's credit toward the
+router in the first cycle of the reset. The one term that is not
 registered is the arrival enable of a gated step. ``bn_tile`` forms the
 router clock enable as ``router_en_o`` or ``arrive_en_o`` with an arrival
 or a flag change, because an arriving flit must turn the clock on in its
@@ -798,19 +819,20 @@ Neighbor side
 
 ``bn_tile`` registers the horizontal neighbors' ``alive``, ``sleep``,
 ``ready`` and ``hold`` where they enter the tile and hands them to the
-router on its link interfaces. The vertical links pass the far ``sleep``
-and ``hold`` through two-flop synchronizers. A router output is closed when
-its link is down or the neighbor asks to sleep. A closed output allocates
-no new VC, sends no cost entry, and a head flit that waits for it drives
-``wake`` from a register. A packet that already holds its VC finishes. The
-tile answers each horizontal neighbor with a ``hold`` flop that rises one
-cycle after the neighbor's ``sleep`` was seen with the output drained (no
-VC allocated, nothing in S2 or the output register) and no credit sent
-toward it. The vertical link does the same with its crossing FIFO empty as
-the sender sees it. Each NI answers for its own injection and credits. An
-output stays closed while its own ``hold`` is still 1, because the hold flop
-falls one cycle after the neighbor's ``sleep`` and nothing may be sent while
-it reads 1.
+router on its link interfaces. The vertical links pass the far ``sleep`` and
+``hold`` through two-flop synchronizers, and register this router's
+``sleep`` before the bond, so every bond flag leaves a flop of the link. A
+router output is closed when its link is down or the neighbor asks to sleep.
+A closed output allocates no new VC, sends no cost entry, and a head flit
+that waits for it drives ``wake`` from a register. A packet that already
+holds its VC finishes. The tile answers each horizontal neighbor with a
+``hold`` flop that rises one cycle after the neighbor's ``sleep`` was seen
+with the output drained (no VC allocated, nothing in S2 or the output
+register) and no credit sent toward it. The vertical link does the same with
+its crossing FIFO empty as the sender sees it. Each NI answers for its own
+injection and credits. An output stays closed while its own ``hold`` is
+still 1, because the hold flop falls one cycle after the neighbor's
+``sleep`` and nothing may be sent while it reads 1.
 
 A router input advertises credits only while its sender is alive and not
 asleep, and reloads its owed count to the full depth while the sender is
@@ -909,11 +931,12 @@ Power controller ports
      - out
      - 1
      - Router domain reset for power-up (active low, ANDed with ``rst_n``)
-   * - ``vlink_rst_n_o``
+   * - ``router_rst_n_next_o``
      - out
-     - ``VLINK_COPIES``
-     - Copies of ``router_rst_n_o``, one for each vertical link, so the
-       router's reset net drives no link logic
+     - 1
+     - Router domain reset of the next step (active low, not registered),
+       which each vertical link registers as its own copy of
+       ``router_rst_n_o``
    * - ``iso_o``
      - out
      - 1

@@ -781,10 +781,12 @@ later, every wake:
    credits arrive.
 
 A session ends when either end enters reset. The tier drives its link reset
-(``rst_link_n``) first, which drops ``alive`` and stops FIFO writes at once.
-The core reset follows ``RST_LEAD`` cycles later, when the far end has
-already seen ``alive`` low. This staging keeps a stale FIFO entry from being
-read into a running tier.
+(``rst_link_n``) first, which drops ``alive`` and stops FIFO writes at the
+next clock edge, so a flit or cost entry that a router presents in the first
+cycle of the link reset may be lost with the session. The core reset
+follows ``RST_LEAD`` cycles later, when the far end has already seen
+``alive`` low. This staging keeps a stale FIFO entry from being read into a
+running tier.
 
 When an end sees its partner's ``alive`` fall:
 

@@ -94,23 +94,23 @@ Missed targets
        in proportion to their delays, after 50 ps of uncertainty per unit
        and 100 ps of wire allowance per crossing, and an output that only
        its own unit's flops drive keeps at least 200 ps, with the receiver
-       taking the rest. On the present RTL, 21 of the 1,723 port groups are
-       below the unit's synthesized delay. Timed alone against the table,
+       taking the rest. The last ``make synth``, on the RTL before the
+       vertical link change below, put 21 of the 1,723 port groups below
+       the unit's synthesized delay. Timed alone against the table,
        ``bn_route``, ``bn_ni_init``, ``bn_ni_tgt``, ``bn_cost``, ``bn_pwr``
        and ``bn_inport_vert`` meet it, and ``bn_xbar_out`` (-10.6 ps),
        ``bn_inport_local`` (-12.0 ps), ``bn_inport`` (-35.5 ps),
        ``bn_alloc`` (-75.1 ps) and ``bn_vlink`` (-191.5 ps) miss it (``make
-       synth``). The vertical credit return is still one path through three
-       units and 163 ps too long for the period with the allowances. It
-       starts at the ``vlink_rst_n_o`` flop of ``bn_pwr``, passes
-       ``bn_vlink``'s credit toward the router, which that reset gates, and
-       both allocator levels, and ends in the credit count of the receiver
-       side of ``bn_vlink``. The gate must stay, because a router that is
-       powered off must see no credit arrive, so cutting the path needs a
-       reset copy one cycle earlier or a credit register that keeps the
-       eight-cycle loop. A register on the credit (tried) made the loop 9
-       cycles at exact clock alignment, and an ungated credit (tried)
-       reached routers that were powered off.
+       synth``). In that RTL the vertical credit return ran through three
+       units, from the router domain reset copy of ``bn_pwr`` through
+       ``bn_vlink``'s gate and both allocator levels. In the present RTL
+       the gate is a flop of ``bn_vlink``, loaded from ``bn_pwr``'s decode
+       of the next step, so the return starts and ends at flops of
+       ``bn_vlink`` and crosses only the allocator, and the link reset
+       reaches only flop resets in ``bn_vlink``. ``make synth``
+       and ``make pnr`` have not been run on the present RTL, and
+       ``budgets.tsv`` gives the two renamed ports (``router_rst_n_next_o``,
+       ``router_rst_n_next_i``) estimated budgets until they are.
    * - Tile link outputs
      - A tile output to another tile settles 400 ps after the clock, the
        wire takes 100 ps and the receiving tile keeps 2,000 ps, and the
@@ -156,7 +156,9 @@ Missed targets
        gate) was stopped in detailed routing for lack of time. ``bn_cost`` was
        not laid out on the present RTL, because its detailed routing did not
        fit in memory beside the other work. Every unit has had at least two
-       attempts over the RTL of this and earlier trees. syn/README.rst gives
+       attempts over the RTL of this and earlier trees. ``bn_vlink``,
+       ``bn_alloc`` and ``bn_pwr`` changed after these layouts (entry Unit
+       port budgets) and have not been laid out again. syn/README.rst gives
        every figure.
    * - ``bn_alloc`` grant path under the tile budgets
      - The arbiters grant from a priority order set by the registered mask

@@ -98,6 +98,16 @@ module bn_vlink
     router_live <= router_rst_n_next_i;
   end
 
+  // Delay the core reset for the flops that the far tier reads
+  // A power-on reset starts the link and core resets together, and alive falls only at the first
+  // edge of it. The pointers and credit counts on the bond therefore return to zero one edge
+  // later, so the far end never sees them move back before alive falls.
+  logic bond_rst_n;
+
+  always_ff @(posedge clk) begin
+    bond_rst_n <= rst_n;
+  end
+
   // Link state
   bn_vlink_ctrl u_ctrl (
       .clk        (clk),
@@ -124,6 +134,7 @@ module bn_vlink
       .clk          (link_clk),
       .aon_clk      (clk),
       .rst_n        (rst_n),
+      .bond_rst_n_i (bond_rst_n),
       .router_live_i(router_live),
       .tier_up_i    (tier_up),
       .up_i         (link_up),
@@ -147,6 +158,7 @@ module bn_vlink
       .clk          (link_clk),
       .aon_clk      (clk),
       .rst_n        (rst_n),
+      .bond_rst_n_i (bond_rst_n),
       .router_live_i(router_live),
       .up_i         (link_up),
       .clear_i      (clear),

@@ -6,6 +6,7 @@ module bn_vlink_rx
     input  logic                                         clk,
     input  logic                                         aon_clk,
     input  logic                                         rst_n,
+    input  logic                                         bond_rst_n_i,
     input  logic                                         router_live_i,
     input  logic                                         up_i,
     input  logic                                         clear_i,
@@ -75,7 +76,7 @@ module bn_vlink_rx
   assign bond_flit  = entry_read && entry_i.flit_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_i) begin
+    if (!bond_rst_n_i || clear_i) begin
       rptr      <= '0;
       rptr_gray <= '0;
     end else if (entry_read) begin
@@ -192,7 +193,6 @@ module bn_vlink_rx
       if (!rst_n) begin
         own[v]         <= '0;
         lent[v]        <= '0;
-        credit_gray[v] <= '0;
         open_packet[v] <= 1'b0;
         cut[v]         <= 1'b0;
       end else begin
@@ -210,12 +210,6 @@ module bn_vlink_rx
           lent[v] <= lend[v] ? lent_lent : lent_kept;
         end
 
-        if (clear_i) begin
-          credit_gray[v] <= '0;
-        end else if (lend[v]) begin
-          credit_gray[v] <= count_gray_inc(credit_gray[v]);
-        end
-
         if (flit_to_router[v]) begin
           open_packet[v] <= !to_router.flit.tail;
         end
@@ -226,6 +220,15 @@ module bn_vlink_rx
         end else if (!up_i && open_packet[v]) begin
           cut[v] <= 1'b1;
         end
+      end
+    end
+
+    // Count the lent credits for the bond
+    always_ff @(posedge clk) begin
+      if (!bond_rst_n_i || clear_i) begin
+        credit_gray[v] <= '0;
+      end else if (lend[v]) begin
+        credit_gray[v] <= count_gray_inc(credit_gray[v]);
       end
     end
 

@@ -6,6 +6,7 @@ module bn_vlink_tx
     input  logic                                         clk,
     input  logic                                         aon_clk,
     input  logic                                         rst_n,
+    input  logic                                         bond_rst_n_i,
     input  logic                                         router_live_i,
     input  logic                                         tier_up_i,
     input  logic                                         up_i,
@@ -98,7 +99,7 @@ module bn_vlink_tx
 
   // Advance the write pointer
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_i) begin
+    if (!bond_rst_n_i || clear_i) begin
       wptr      <= '0;
       wptr_gray <= '0;
     end else if (entry_claim) begin
@@ -110,10 +111,10 @@ module bn_vlink_tx
   assign wptr_gray_o = wptr_gray;
 
   // Remember the claimed slot
-  // A claimed slot is always written in the next cycle, also across a link-down or a clear, so
-  // the pointer never names an entry that was not stored.
+  // A claimed slot is always written in the next cycle, also across a link-down, a clear or the
+  // first edge of a reset, so the pointer never names an entry that was not stored.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bond_rst_n_i) begin
       store_q <= 1'b0;
       keep_q  <= 1'b0;
       cost_q  <= '0;
@@ -131,9 +132,10 @@ module bn_vlink_tx
   end
 
   // Store the entry from the output register
+  // A flit that a router reset took from the output register leaves its claimed slot empty.
   always_comb begin
     entry_in            = '0;
-    entry_in.flit_valid = keep_q;
+    entry_in.flit_valid = keep_q && from_router.valid;
     entry_in.vc         = from_router.vc;
     entry_in.flit       = from_router.flit;
     entry_in.cost       = cost_q;

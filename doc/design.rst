@@ -751,15 +751,17 @@ Power sequence
 for each step. ``sleep_o`` is a flop of its own, outside the step, because
 it outlives an abort.
 
-Every output of ``bn_pwr`` but one is a flop. The outputs that follow the
+Every output of ``bn_pwr`` but two is a flop. The outputs that follow the
 step are loaded from the next step, so they change at the same clock edge
-as the step does and the sequence takes no extra cycle. The exception is
-``router_rst_n_next_o``, the router domain reset of the next step, decoded
-from the step, the reset count and ``pctl_off_ack_i``. Each vertical link
-registers it as its own copy of the router domain reset, which changes at
-the same edge as ``router_rst_n_o`` and closes the link's credit toward the
-router in the first cycle of the reset. The one term that is not
-registered is the arrival enable of a gated step. ``bn_tile`` forms the
+as the step does and the sequence takes no extra cycle. The exceptions are
+the next values of two flops, which each vertical link registers as its own
+copy. ``router_rst_n_next_o`` is the router domain reset of the next step,
+decoded from the step, the reset count and ``pctl_off_ack_i``, and the
+link's copy closes its credit toward the router in the first cycle of the
+reset. ``sleep_next_o`` is the next value of ``sleep_o``, and the link's
+copy drives ``sleep`` on the bond. Both copies change at the same edge as
+the flops of ``bn_pwr``. The one term that is not registered is the
+arrival enable of a gated step. ``bn_tile`` forms the
 router clock enable as ``router_en_o`` or ``arrive_en_o`` with an arrival
 or a flag change, because an arriving flit must turn the clock on in its
 own cycle.
@@ -820,8 +822,9 @@ Neighbor side
 ``bn_tile`` registers the horizontal neighbors' ``alive``, ``sleep``,
 ``ready`` and ``hold`` where they enter the tile and hands them to the
 router on its link interfaces. The vertical links pass the far ``sleep`` and
-``hold`` through two-flop synchronizers, and register this router's
-``sleep`` before the bond, so every bond flag leaves a flop of the link. A
+``hold`` through two-flop synchronizers, and register the next value of
+this router's ``sleep`` for the bond, so every bond flag leaves a flop of
+the link. A
 router output is closed when its link is down or the neighbor asks to sleep.
 A closed output allocates no new VC, sends no cost entry, and a head flit
 that waits for it drives ``wake`` from a register. A packet that already
@@ -953,6 +956,11 @@ Power controller ports
      - out
      - 1
      - ``sleep`` on every link of the router
+   * - ``sleep_next_o``
+     - out
+     - 1
+     - Next value of ``sleep_o`` (not registered), which each vertical link
+       registers for the bond
    * - ``links_on_o``
      - out
      - 1

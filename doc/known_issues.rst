@@ -109,8 +109,11 @@ Missed targets
        ``bn_vlink`` and crosses only the allocator, and the link reset
        reaches only flop resets in ``bn_vlink``. ``make synth``
        and ``make pnr`` have not been run on the present RTL, and
-       ``budgets.tsv`` gives the two renamed ports (``router_rst_n_next_o``,
-       ``router_rst_n_next_i``) estimated budgets until they are.
+       ``budgets.tsv`` gives the new ports (``router_rst_n_next_o``,
+       ``sleep_next_o`` and the vertical link inputs they drive) estimated
+       budgets until they are. The latest of these paths runs from the
+       tile's arrival and idle terms through the next step of ``bn_pwr``
+       into the link's sleep flop.
    * - Tile link outputs
      - A tile output to another tile settles 400 ps after the clock, the
        wire takes 100 ps and the receiving tile keeps 2,000 ps, and the

@@ -221,7 +221,7 @@ module bn_fv_vlink
         .router_on_i        (1'b1),
         .router_rst_n_next_i(1'b1),
         .router_drained_i   (1'b1),
-        .sleep_i            (1'b0),
+        .sleep_next_i       (1'b0),
         .from_router        (from_router[s]),
         .ahead_valid_i      (ahead_valid[s]),
         .ahead_vc_i         (ahead_vc[s]),

@@ -26,6 +26,7 @@ module bn_pwr
     output logic              iso_o,
     output logic [ISO_COPIES-1:0] iso_copy_o,
     output logic              sleep_o,
+    output logic              sleep_next_o,
     output logic              links_on_o,
     output logic [VLINK_COPIES-1:0] vlink_on_o,
     output pwr_state_e        state_o,
@@ -56,6 +57,7 @@ module bn_pwr
   logic       [RESET_W-1:0] reset_count_q;
   logic                     wake_pending_q;
   logic                     sleep_q;
+  logic                     sleep_next;
   logic                     links_on_q;
   logic                     links_on_next;
   logic                     drain_ok;
@@ -162,17 +164,27 @@ module bn_pwr
 
   // Ask the neighbors to hold
   // Sleep falls only once every answer reads 1, also after an abort, so an answer still on its
-  // way from an earlier request is never taken for the next one.
+  // way from an earlier request is never taken for the next one. The vertical links register the
+  // next value for the bond, so their copy changes at the same edge as sleep_o.
+  always_comb begin
+    sleep_next = sleep_q;
+    if (seq_next == SEQ_DRAIN) begin
+      sleep_next = 1'b1;
+    end else if (((seq_q == SEQ_ACTIVE) || (seq_q == SEQ_GATED) || (seq_q == SEQ_WAKE))
+                 && hold_all_i) begin
+      sleep_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sleep_q <= 1'b1;
-    end else if (seq_next == SEQ_DRAIN) begin
-      sleep_q <= 1'b1;
-    end else if (((seq_q == SEQ_ACTIVE) || (seq_q == SEQ_GATED) || (seq_q == SEQ_WAKE))
-                 && hold_all_i) begin
-      sleep_q <= 1'b0;
+    end else begin
+      sleep_q <= sleep_next;
     end
   end
+
+  assign sleep_next_o = sleep_next;
 
   // Raise the links once the router domain is out of reset and drop them at the off request
   assign links_on_next = (seq_next != SEQ_OFF_REQ) && (seq_next != SEQ_OFF)

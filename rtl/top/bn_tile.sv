@@ -285,6 +285,7 @@ module bn_tile
   logic wake;
   logic touch;
   logic sleep;
+  logic sleep_next;
   logic links_on;
   logic router_up;
   logic hold_all;
@@ -697,6 +698,7 @@ module bn_tile
       .iso_o              (iso),
       .iso_copy_o         (iso_copy),
       .sleep_o            (sleep),
+      .sleep_next_o       (sleep_next),
       .links_on_o         (links_on),
       .vlink_on_o         (vlink_on),
       .state_o            (pwr_state_o),
@@ -769,7 +771,7 @@ module bn_tile
       .router_on_i        (vlink_on[0]),
       .router_rst_n_next_i(router_rst_n_next),
       .router_drained_i   (drained[PORT_UP]),
-      .sleep_i            (sleep),
+      .sleep_next_i       (sleep_next),
       .from_router        (up_out),
       .ahead_valid_i      (up_ahead.valid),
       .ahead_vc_i         (up_ahead.vc),
@@ -793,7 +795,7 @@ module bn_tile
       .router_on_i        (vlink_on[1]),
       .router_rst_n_next_i(router_rst_n_next),
       .router_drained_i   (drained[PORT_DOWN]),
-      .sleep_i            (sleep),
+      .sleep_next_i       (sleep_next),
       .from_router        (down_out),
       .ahead_valid_i      (down_ahead.valid),
       .ahead_vc_i         (down_ahead.vc),

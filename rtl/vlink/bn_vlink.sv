@@ -10,7 +10,7 @@ module bn_vlink
     input  logic                    router_on_i,
     input  logic                    router_rst_n_next_i,
     input  logic                    router_drained_i,
-    input  logic                    sleep_i,
+    input  logic                    sleep_next_i,
            bn_link_if.rx            from_router,
     input  logic                    ahead_valid_i,
     input  logic         [VC_W-1:0] ahead_vc_i,
@@ -110,18 +110,19 @@ module bn_vlink
 
   // Link state
   bn_vlink_ctrl u_ctrl (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rst_link_n (rst_link_n),
-      .enable_i   (router_on_q),
-      .far_alive_i(fwd_i.alive),
-      .bond_zero_i(bond_zero),
-      .primed_i   (primed),
-      .alive_o    (alive),
-      .up_o       (link_up),
-      .clear_o    (clear),
-      .settled_o  (settled),
-      .edge_o     (far_edge)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_link_n   (rst_link_n),
+      .enable_i     (router_on_q),
+      .enable_next_i(router_on_i),
+      .far_alive_i  (fwd_i.alive),
+      .bond_zero_i  (bond_zero),
+      .primed_i     (primed),
+      .alive_o      (alive),
+      .up_o         (link_up),
+      .clear_o      (clear),
+      .settled_o    (settled),
+      .edge_o       (far_edge)
   );
 
   // One end sleeps, so the session stays down until it wakes
@@ -205,10 +206,11 @@ module bn_vlink
   end
 
   // Register the router's sleep for the bond
-  // The flop copies the power controller's flag in every cycle, in reset too, where that flag
-  // reads 1, so it needs no reset of its own and a tile in reset still reads as asleep.
+  // bn_pwr hands over the next value of its sleep flag, so this copy changes at the same edge as
+  // the flag itself. It follows that value in every cycle, in reset too, where it reads 1, so it
+  // needs no reset of its own and a tile in reset still reads as asleep.
   always_ff @(posedge clk) begin
-    sleep_q <= sleep_i;
+    sleep_q <= sleep_next_i;
   end
 
   // Synchronize the far wake

@@ -5,6 +5,7 @@ module bn_vlink_ctrl (
     input  logic rst_n,
     input  logic rst_link_n,
     input  logic enable_i,
+    input  logic enable_next_i,
     input  logic far_alive_i,
     input  logic bond_zero_i,
     input  logic primed_i,
@@ -98,7 +99,8 @@ module bn_vlink_ctrl (
 
   // Advance the state and the flags that leave the unit
   // The link reset is the reset of the session flops, so alive and up fall at the edge after it
-  // is asserted and reach the bond and the FIFO pointers from flops.
+  // is asserted and reach the bond and the FIFO pointers from flops. Both also take the next
+  // enable, so they fall in the cycle the enable does, a cycle before the state.
   always_ff @(posedge clk) begin
     if (!rst_n || !rst_link_n) begin
       state      <= LINK_DOWN;
@@ -107,8 +109,8 @@ module bn_vlink_ctrl (
       up_o       <= 1'b0;
     end else begin
       state   <= state_next;
-      alive_o <= state_next != LINK_DOWN;
-      up_o    <= state_next == LINK_UP;
+      alive_o <= (state_next != LINK_DOWN) && enable_next_i;
+      up_o    <= (state_next == LINK_UP) && enable_next_i;
       if (state_next != LINK_DOWN) begin
         down_count <= '0;
       end else if (down_count != COUNT_W'(QUIET_WAIT + SETTLE_WAIT)) begin

@@ -239,15 +239,38 @@ isolation clamp or a strap mask between them:
   it on a port of its own (``out_credit_new_i``) and ORs it with the credit
   flag of ``bn_xbar_out``.
 
-The vertical credit return therefore runs from the ``vlink_rst_n_o`` flop of
-``bn_pwr`` and the sender flops of ``bn_vlink``, through the strap mask, both
-allocator levels and the allocator's completion of the vertical input's
-credit, then the isolation clamp, to the last gates of the receiver side of
-``bn_vlink`` before its gray credit count. The port budgets give the
-allocator's share to ``bn_alloc`` as a path from ``out_credit_new_i`` to
-``in_credit_o``. The tier straps (``up_absent_i``, ``down_absent_i``) mask
-the vertical outputs' credit and ready. They change only while the tile is
-in reset, so the constraints time them as false paths (syn/README.rst).
+The vertical ports are arranged for it as well:
+
+* Every output is registered, the Up and Down outputs too. A flit read from
+  an input array crosses only the crossbar before a flop, and ``bn_vlink``
+  writes its crossing FIFO from the output register.
+* A vertical input (``bn_inport`` with ``CREDIT_REG`` 0) returns the credit
+  of every freed slot at once, because ``bn_vlink`` does its own lending. It
+  drives only its registered owed flags, and ``bn_alloc`` adds the slot
+  that its S1 grant frees (``FREE_RETURN``, ``in_owed_i`` to
+  ``in_credit_o``). The receiver side of
+  ``bn_vlink`` settles its lending rules from its own flops, so the grant
+  passes only its last gates before its gray credit count.
+* A vertical output spends a credit in the cycle it reaches the router.
+  The sender side of ``bn_vlink`` decides the credit from flops only (its
+  synchronized gray count, its delivered count, the sign of its owe count
+  and its copy of the router domain reset). The compare of the two counts
+  meets the other terms in the last gates. The allocator takes it on a port
+  of its own (``out_credit_new_i``) and ORs it with the credit flag of
+  ``bn_xbar_out``, which adds it to its count without a bypass.
+
+The vertical credit return starts at flops of the sender side of
+``bn_vlink``, passes the strap mask, both allocator levels and the
+allocator's completion of the vertical input's credit, then the isolation
+clamp, and ends in the last gates of the receiver side before its gray
+credit count. No logic outside the units lies on it but the mask and the
+clamp, so each crossing starts at a flop of the sender or ends at flops of
+the receiver. The allocator's share of the period is therefore a through
+path from ``out_credit_new_i`` to ``in_credit_o``, which the port budgets
+give to ``bn_alloc`` alone. The tier straps
+(``up_absent_i``, ``down_absent_i``) mask the vertical outputs' credit and
+ready. They change only while the tile is in reset, so the constraints time
+them as false paths. The constraints are in ``syn/README.rst``.
 
 Vertical links
 --------------
@@ -318,12 +341,13 @@ reconciles them instead:
   session are then backed by real slots.
 
 Each ``bn_vlink`` gets two resets: ``rst_link_n``, which drops ``alive`` and
-stops FIFO writes at once, and the core ``rst_n`` eight cycles later. A
-link-down seen from the far end follows the same order, with a small counter
-that delays the clearing of the pointers and then the return of ``alive``.
-Clearing the pointers only after the far end has seen ``alive`` low keeps a
-pointer change and a link-down from crossing in different synchronizers and
-pushing a stale flit into the running tier.
+stops FIFO writes at the next edge, and the core ``rst_n`` eight cycles
+later. A link-down seen from the far end follows the same order inside the link,
+where a small counter delays the clearing of the session's pointers and
+counters and then the return of ``alive``. Clearing the pointers only after
+the far end has seen ``alive`` low keeps a pointer change and a link-down
+from crossing in different synchronizers and pushing a stale flit into the
+running tier.
 
 An all-zero bond is taken as the stack end only after a wait far longer
 than any reset, because a far tier in reset reads the same, and the link
@@ -476,6 +500,21 @@ tester may observe, are in the Interface Specification, section Resets.
 A tier's ``rst_n`` must also reset the initiators and slices attached to it.
 An SRAM slice that kept an answer pending across the reset would otherwise
 hand an old response to the NI, which would pair it with a new request.
+
+Reset rule
+~~~~~~~~~~
+
+A reset reaches flops only at their synchronous reset. No unit output and
+no path between units passes an AND with a reset, and a signal whose flops
+are already held in reset is not gated with it again. The tier's link reset
+is therefore the reset of the vertical link's session flops, so ``alive``,
+the session flag and ``ready`` toward the router fall at the edge after it
+is asserted. The vertical link gates its credit toward the router with its
+own registered copy of the router domain reset (section Power sequence),
+and the allocator returns the vertical inputs' credits without the router
+reset, because the isolation clamp and the link's slot count hold them in
+that reset. A reset enters a clock-gate enable (``!rst_n || ...``) only
+where a synchronously reset flop behind the gate needs its clock in reset.
 
 Cost network
 ------------
@@ -675,10 +714,20 @@ Power sequence
 for each step. ``sleep_o`` is a flop of its own, outside the step, because
 it outlives an abort.
 
-Every output of ``bn_pwr`` is a flop loaded from the next step, so it
-changes at the same edge as the step. ``bn_tile`` forms the router clock
-enable as ``router_en_o``, or ``arrive_en_o`` with an arrival or a flag
-change, because an arriving flit must turn the clock on in its own cycle.
+Every output of ``bn_pwr`` but two is a flop. The outputs that follow the
+step are loaded from the next step, so they change at the same clock edge
+as the step does and the sequence takes no extra cycle. The exceptions are
+the next values of two flops, which each vertical link registers as its own
+copy. ``router_rst_n_next_o`` is the router domain reset of the next step,
+decoded from the step, the reset count and ``pctl_off_ack_i``, and the
+link's copy closes its credit toward the router in the first cycle of the
+reset. ``sleep_next_o`` is the next value of ``sleep_o``, and the link's
+copy drives ``sleep`` on the bond. Both copies change at the same edge as
+the flops of ``bn_pwr``. The one term that is not registered is the
+arrival enable of a gated step. ``bn_tile`` forms the
+router clock enable as ``router_en_o`` or ``arrive_en_o`` with an arrival
+or a flag change, because an arriving flit must turn the clock on in its
+own cycle.
 
 ============  ===========  ===============================================================================
 Step          Reported     Router domain and exit
@@ -713,19 +762,21 @@ Neighbor side
 
 ``bn_tile`` registers the horizontal neighbors' ``alive``, ``sleep``,
 ``ready`` and ``hold`` where they enter the tile and hands them to the
-router on its link interfaces. The vertical links pass the far ``sleep``
-and ``hold`` through two-flop synchronizers. A router output is closed when
-its link is down or the neighbor asks to sleep. A closed output allocates
-no new VC, sends no cost entry, and a head flit that waits for it drives
-``wake`` from a register. A packet that already holds its VC finishes. The
-tile answers each horizontal neighbor with a ``hold`` flop that rises one
-cycle after the neighbor's ``sleep`` was seen with the output drained (no
-VC allocated, nothing in S2 or the output register) and no credit sent
-toward it. The vertical link does the same with its crossing FIFO empty as
-the sender sees it. Each NI answers for its own injection and credits. An
-output stays closed while its own ``hold`` is still 1, because the hold flop
-falls one cycle after the neighbor's ``sleep`` and nothing may be sent while
-it reads 1.
+router on its link interfaces. The vertical links pass the far ``sleep`` and
+``hold`` through two-flop synchronizers, and register the next value of
+this router's ``sleep`` for the bond, so every bond flag leaves a flop of
+the link. A
+router output is closed when its link is down or the neighbor asks to sleep.
+A closed output allocates no new VC, sends no cost entry, and a head flit
+that waits for it drives ``wake`` from a register. A packet that already
+holds its VC finishes. The tile answers each horizontal neighbor with a
+``hold`` flop that rises one cycle after the neighbor's ``sleep`` was seen
+with the output drained (no VC allocated, nothing in S2 or the output
+register) and no credit sent toward it. The vertical link does the same with
+its crossing FIFO empty as the sender sees it. Each NI answers for its own
+injection and credits. An output stays closed while its own ``hold`` is
+still 1, because the hold flop falls one cycle after the neighbor's
+``sleep`` and nothing may be sent while it reads 1.
 
 A router input advertises credits only while its sender is alive and not
 asleep, and reloads its owed count to the full depth while the sender is
@@ -765,44 +816,108 @@ Power controller ports
 
 .. table:: ``bn_pwr``
 
-   ====================  ====  ================  ============================================================
-   Port                  Dir   Width             Meaning
-   ====================  ====  ================  ============================================================
-   ``clk``, ``rst_n``    in    1                 Tier clock (ungated) and the tile's core reset
-   ``gate_threshold_i``  in    16                ``GATE_THRESHOLD``; 0 disables clock gating
-   ``off_threshold_i``   in    24                ``OFF_THRESHOLD``; 0 disables power-off
-   ``idle_i``            in    1                 The tile is idle (router, both NIs, both vertical links)
-   ``arrive_i``          in    1                 A flit, a cost entry or a credit reaches the router in this
-                                                 cycle
-   ``wake_i``            in    1                 Lookahead wake from a neighbor link or either NI
-   ``router_up_i``       in    1                 The router domain is out of reset and every link toward an
-                                                 awake neighbor is up
-   ``hold_all_i``        in    1                 Every neighbor and both NIs answer ``hold`` = 1
-   ``hold_none_i``       in    1                 No neighbor and neither NI answers ``hold`` = 1
-   ``router_en_o``       out   1                 The router clock runs for the whole step (ACTIVE, RESET and
-                                                 WAKE)
-   ``arrive_en_o``       out   1                 The step is GATED or DRAIN, so an arrival or a change of a
-                                                 neighbor flag the router reads enables the clock in its own
-                                                 cycle, without restarting the idle count
-   ``router_rst_n_o``    out   1                 Router domain reset for power-up (active low, ANDed with
-                                                 ``rst_n``)
-   ``vlink_rst_n_o``     out   ``VLINK_COPIES``  Copies of ``router_rst_n_o``, one for each vertical link, so
-                                                 the router's reset net drives no link logic
-   ``iso_o``             out   1                 Isolation of the router domain edges that have no copy of
-                                                 their own (the NI and vertical link credits toward the
-                                                 router and the status)
-   ``iso_copy_o``        out   ``ISO_COPIES``    Copies of ``iso_o``. The tile gives one to the clamps of
-                                                 each horizontal link output port (forward and backward half
-                                                 apart), one to each of the Up and Down outputs and one to
-                                                 both NI outputs, so every link output leaves a flop of its
-                                                 own and its clamp
-   ``sleep_o``           out   1                 ``sleep`` on every link of the router
-   ``links_on_o``        out   1                 ``alive`` and ``ready`` on every link of the router
-   ``vlink_on_o``        out   ``VLINK_COPIES``  Copies of ``links_on_o``, one for each vertical link session
-   ``state_o``           out   2                 ``pwr_state_e`` for ``PWR_STATE``
-   ``pctl_off_req_o``    out   1                 Four-phase request to the tile power controller
-   ``pctl_off_ack_i``    in    1                 Power controller acknowledge
-   ====================  ====  ================  ============================================================
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Tier clock (ungated) and the tile's core reset
+   * - ``gate_threshold_i``
+     - in
+     - 16
+     - ``GATE_THRESHOLD``; 0 disables clock gating
+   * - ``off_threshold_i``
+     - in
+     - 24
+     - ``OFF_THRESHOLD``; 0 disables power-off
+   * - ``idle_i``
+     - in
+     - 1
+     - The tile is idle (router, both NIs, both vertical links)
+   * - ``arrive_i``
+     - in
+     - 1
+     - A flit, a cost entry or a credit reaches the router in this cycle
+   * - ``wake_i``
+     - in
+     - 1
+     - Lookahead wake from a neighbor link or either NI
+   * - ``router_up_i``
+     - in
+     - 1
+     - The router domain is out of reset and every link toward an awake
+       neighbor is up
+   * - ``hold_all_i``
+     - in
+     - 1
+     - Every neighbor and both NIs answer ``hold`` = 1
+   * - ``hold_none_i``
+     - in
+     - 1
+     - No neighbor and neither NI answers ``hold`` = 1
+   * - ``router_en_o``
+     - out
+     - 1
+     - The router clock runs for the whole step (ACTIVE, RESET and WAKE)
+   * - ``arrive_en_o``
+     - out
+     - 1
+     - The step is GATED or DRAIN, so an arrival or a change of a neighbor
+       flag the router reads enables the clock in its own cycle, without
+       restarting the idle count
+   * - ``router_rst_n_o``
+     - out
+     - 1
+     - Router domain reset for power-up (active low, ANDed with ``rst_n``)
+   * - ``router_rst_n_next_o``
+     - out
+     - 1
+     - Router domain reset of the next step (active low, not registered),
+       which each vertical link registers as its own copy of
+       ``router_rst_n_o``
+   * - ``iso_o``
+     - out
+     - 1
+     - Isolation of the router domain edges that have no copy of their own
+       (the NI and vertical link credits toward the router and the status)
+   * - ``iso_copy_o``
+     - out
+     - ``ISO_COPIES``
+     - Copies of ``iso_o``. The tile gives one to the clamps of each
+       horizontal link output port (forward and backward half apart), one to
+       each of the Up and Down outputs and one to both NI outputs, so every
+       link output leaves a flop of its own and its clamp
+   * - ``sleep_o``
+     - out
+     - 1
+     - ``sleep`` on every link of the router
+   * - ``sleep_next_o``
+     - out
+     - 1
+     - Next value of ``sleep_o`` (not registered), which each vertical link
+       registers for the bond
+   * - ``links_on_o``
+     - out
+     - 1
+     - ``alive`` and ``ready`` on every link of the router
+   * - ``vlink_on_o``
+     - out
+     - ``VLINK_COPIES``
+     - Copies of ``links_on_o``, one for each vertical link session
+   * - ``state_o``
+     - out
+     - 2
+     - ``pwr_state_e`` for ``PWR_STATE``
+   * - ``pctl_off_req_o``
+     - out
+     - 1
+     - Four-phase request to the tile power controller
+   * - ``pctl_off_ack_i``
+     - in
+     - 1
+     - Power controller acknowledge
 
 Register block
 --------------

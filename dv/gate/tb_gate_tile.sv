@@ -18,7 +18,7 @@ module tb_gate_tile;
   logic rst_link_n;
   logic rst_n;
   logic rst_next_n;
-  logic port_open;
+  logic port_open_next;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   bit checking = 1'b0;
@@ -152,7 +152,7 @@ module tb_gate_tile;
       .node_i(6'd0),
       .cfg_i(cfg),
       .recover_i(1'b0),
-      .port_open_i(port_open),
+      .port_open_next_i(port_open_next),
       .up_absent_i(1'b1),
       .down_absent_i(1'b1),
       .s_awvalid(s_awvalid),
@@ -507,18 +507,18 @@ module tb_gate_tile;
     rst_link_n = 1'b0;
     rst_n = 1'b1;
     rst_next_n = 1'b1;
-    port_open = 1'b0;
+    port_open_next = 1'b0;
     repeat (RST_LEAD - 1) @(posedge clk);
     rst_next_n <= 1'b0;
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (2 * RST_LEAD - 1) @(posedge clk);
     rst_next_n <= 1'b1;
+    port_open_next <= 1'b1;
     @(posedge clk);
     por_n <= 1'b1;
     rst_link_n <= 1'b1;
     rst_n <= 1'b1;
-    port_open <= 1'b1;
     @(posedge clk);
     checking = 1'b1;
     $display("gate_tile: reset released at cycle %0d, checking control outputs", cycle);

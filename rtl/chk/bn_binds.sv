@@ -48,20 +48,20 @@ bind bn_csr bn_csr_chk u_bn_csr_chk (
 );
 
 bind bn_tile bn_tile_chk u_bn_tile_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .port_open_i(port_open_i),
-    .s_awready  (s_awready),
-    .s_wready   (s_wready),
-    .s_bvalid   (s_bvalid),
-    .s_arready  (s_arready),
-    .s_rvalid   (s_rvalid),
-    .m_awvalid  (m_awvalid),
-    .m_wvalid   (m_wvalid),
-    .m_bready   (m_bready),
-    .m_arvalid  (m_arvalid),
-    .m_rready   (m_rready),
-    .idle_o     (idle_o)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_open_next_i(port_open_next_i),
+    .s_awready       (s_awready),
+    .s_wready        (s_wready),
+    .s_bvalid        (s_bvalid),
+    .s_arready       (s_arready),
+    .s_rvalid        (s_rvalid),
+    .m_awvalid       (m_awvalid),
+    .m_wvalid        (m_wvalid),
+    .m_bready        (m_bready),
+    .m_arvalid       (m_arvalid),
+    .m_rready        (m_rready),
+    .idle_o          (idle_o)
 );
 
 bind bn_pwr bn_pwr_chk u_bn_pwr_chk (

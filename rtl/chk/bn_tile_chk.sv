@@ -3,7 +3,7 @@
 module bn_tile_chk (
     input logic clk,
     input logic rst_n,
-    input logic port_open_i,
+    input logic port_open_next_i,
     input logic s_awready,
     input logic s_wready,
     input logic s_bvalid,
@@ -17,9 +17,11 @@ module bn_tile_chk (
     input logic idle_o
 );
 
+  // Judge each cycle by the port-open value loaded at the edge that starts it
   a_closed_in_reset :
-  assert property (@(posedge clk) !port_open_i |-> !(s_awready || s_wready || s_bvalid ||
-      s_arready || s_rvalid || m_awvalid || m_wvalid || m_bready || m_arvalid || m_rready))
+  assert property (@(posedge clk) !port_open_next_i ##1 1'b1 |-> !(s_awready || s_wready ||
+      s_bvalid || s_arready || s_rvalid || m_awvalid || m_wvalid || m_bready || m_arvalid ||
+      m_rready))
   else $error("bn_tile_chk %m: AXI handshake signal asserted while the tile is in reset");
 
   a_idle_known :

@@ -8,6 +8,7 @@ module bn_rst_seq #(
     input  logic rst_in_n,
     output logic por_n,
     output logic rst_link_n,
+    output logic rst_link_next_n,
     output logic rst_next_n,
     output logic rst_n
 );
@@ -78,13 +79,15 @@ module bn_rst_seq #(
   end
 
   // Drive every reset from a flop
-  // The core reset's next value also leaves the unit, so the few NI flops that close the AXI
-  // ports can be cleared at the same edge as the core reset without its net on their outputs.
+  // The next values of the link and core resets also leave the unit, so the few flops that close
+  // the AXI and APB ports can change at the same edge as the resets without their nets on the
+  // port outputs.
+  assign rst_link_next_n = por_sync_n && state_q == SEQ_RUN && rst_sync_n;
   assign rst_next_n = por_sync_n && state_q != SEQ_HOLD;
 
   always_ff @(posedge clk) begin
     por_n      <= por_sync_n;
-    rst_link_n <= por_sync_n && state_q == SEQ_RUN && rst_sync_n;
+    rst_link_n <= rst_link_next_n;
     rst_n      <= rst_next_n;
   end
 

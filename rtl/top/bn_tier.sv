@@ -129,9 +129,11 @@ module bn_tier
 
   logic                              tier_por_n;
   logic                              rst_link_n;
+  logic                              rst_link_next_n;
   logic                              core_rst_n;
   logic                              core_rst_next_n;
   logic                              port_open;
+  logic                              port_open_next;
   logic                              recover;
   logic                              quiet;
   logic                              all_held_idle;
@@ -171,16 +173,21 @@ module bn_tier
 
   // Sequence the tier resets
   bn_rst_seq u_rst_seq (
-      .clk       (clk),
-      .por_in_n  (por_n),
-      .rst_in_n  (rst_n),
-      .por_n     (tier_por_n),
-      .rst_link_n(rst_link_n),
-      .rst_next_n(core_rst_next_n),
-      .rst_n     (core_rst_n)
+      .clk            (clk),
+      .por_in_n       (por_n),
+      .rst_in_n       (rst_n),
+      .por_n          (tier_por_n),
+      .rst_link_n     (rst_link_n),
+      .rst_link_next_n(rst_link_next_n),
+      .rst_next_n     (core_rst_next_n),
+      .rst_n          (core_rst_n)
   );
 
+  // Open the ports once both resets have ended
+  // Every unit closes its ports with a flop of its own loaded from the next value, so no reset
+  // net reaches a port output.
   assign port_open = rst_link_n & core_rst_n;
+  assign port_open_next = rst_link_next_n & core_rst_next_n;
 
   // Recover after every reset in the network
   assign quiet = &(tile_idle & tile_held);
@@ -315,7 +322,7 @@ module bn_tier
         .node_i('{z: tier_id, y: COORD_W'(Y), x: COORD_W'(X)}),
         .cfg_i(cfg),
         .recover_i(recover),
-        .port_open_i(port_open),
+        .port_open_next_i(port_open_next),
         .up_absent_i(tier_id == COORD_W'(MESH_Z - 1)),
         .down_absent_i(tier_id == '0),
         .s_awvalid(s_awvalid[t]),

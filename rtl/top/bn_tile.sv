@@ -17,7 +17,7 @@ module bn_tile
     input node_t node_i,
     input cfg_t  cfg_i,
     input logic  recover_i,
-    input logic  port_open_i,
+    input logic  port_open_next_i,
     input logic  up_absent_i,
     input logic  down_absent_i,
 
@@ -183,9 +183,22 @@ module bn_tile
   logic up_idle;
   logic down_idle;
 
-  // Connect the initiator port, closed while the tile is in reset
-  assign s_axi.awvalid = s_awvalid & port_open_i;
-  assign s_awready = s_axi.awready & port_open_i;
+  // Close both AXI ports from the first cycle of the link or core reset
+  // The flop is loaded from the next value of the port-open condition, so it falls at the same
+  // edge as the resets and keeps their nets, which reach the tile late, off the port outputs.
+  logic port_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!port_open_next_i) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
+
+  // Connect the initiator port
+  assign s_axi.awvalid = s_awvalid & port_open_q;
+  assign s_awready = s_axi.awready & port_open_q;
   assign s_axi.awid = s_awid;
   assign s_axi.awaddr = s_awaddr;
   assign s_axi.awlen = s_awlen;
@@ -195,17 +208,17 @@ module bn_tile
   assign s_axi.awcache = s_awcache;
   assign s_axi.awprot = s_awprot;
   assign s_axi.awqos = s_awqos;
-  assign s_axi.wvalid = s_wvalid & port_open_i;
-  assign s_wready = s_axi.wready & port_open_i;
+  assign s_axi.wvalid = s_wvalid & port_open_q;
+  assign s_wready = s_axi.wready & port_open_q;
   assign s_axi.wdata = s_wdata;
   assign s_axi.wstrb = s_wstrb;
   assign s_axi.wlast = s_wlast;
-  assign s_bvalid = s_axi.bvalid & port_open_i;
-  assign s_axi.bready = s_bready & port_open_i;
+  assign s_bvalid = s_axi.bvalid & port_open_q;
+  assign s_axi.bready = s_bready & port_open_q;
   assign s_bid = s_axi.bid;
   assign s_bresp = s_axi.bresp;
-  assign s_axi.arvalid = s_arvalid & port_open_i;
-  assign s_arready = s_axi.arready & port_open_i;
+  assign s_axi.arvalid = s_arvalid & port_open_q;
+  assign s_arready = s_axi.arready & port_open_q;
   assign s_axi.arid = s_arid;
   assign s_axi.araddr = s_araddr;
   assign s_axi.arlen = s_arlen;
@@ -215,16 +228,16 @@ module bn_tile
   assign s_axi.arcache = s_arcache;
   assign s_axi.arprot = s_arprot;
   assign s_axi.arqos = s_arqos;
-  assign s_rvalid = s_axi.rvalid & port_open_i;
-  assign s_axi.rready = s_rready & port_open_i;
+  assign s_rvalid = s_axi.rvalid & port_open_q;
+  assign s_axi.rready = s_rready & port_open_q;
   assign s_rid = s_axi.rid;
   assign s_rdata = s_axi.rdata;
   assign s_rresp = s_axi.rresp;
   assign s_rlast = s_axi.rlast;
 
-  // Connect the slice port, closed while the tile is in reset
-  assign m_awvalid = m_axi.awvalid & port_open_i;
-  assign m_axi.awready = m_awready & port_open_i;
+  // Connect the slice port
+  assign m_awvalid = m_axi.awvalid & port_open_q;
+  assign m_axi.awready = m_awready & port_open_q;
   assign m_awid = m_axi.awid;
   assign m_awaddr = m_axi.awaddr;
   assign m_awlen = m_axi.awlen;
@@ -234,17 +247,17 @@ module bn_tile
   assign m_awcache = m_axi.awcache;
   assign m_awprot = m_axi.awprot;
   assign m_awqos = m_axi.awqos;
-  assign m_wvalid = m_axi.wvalid & port_open_i;
-  assign m_axi.wready = m_wready & port_open_i;
+  assign m_wvalid = m_axi.wvalid & port_open_q;
+  assign m_axi.wready = m_wready & port_open_q;
   assign m_wdata = m_axi.wdata;
   assign m_wstrb = m_axi.wstrb;
   assign m_wlast = m_axi.wlast;
-  assign m_axi.bvalid = m_bvalid & port_open_i;
-  assign m_bready = m_axi.bready & port_open_i;
+  assign m_axi.bvalid = m_bvalid & port_open_q;
+  assign m_bready = m_axi.bready & port_open_q;
   assign m_axi.bid = m_bid;
   assign m_axi.bresp = m_bresp;
-  assign m_arvalid = m_axi.arvalid & port_open_i;
-  assign m_axi.arready = m_arready & port_open_i;
+  assign m_arvalid = m_axi.arvalid & port_open_q;
+  assign m_axi.arready = m_arready & port_open_q;
   assign m_arid = m_axi.arid;
   assign m_araddr = m_axi.araddr;
   assign m_arlen = m_axi.arlen;
@@ -254,8 +267,8 @@ module bn_tile
   assign m_arcache = m_axi.arcache;
   assign m_arprot = m_axi.arprot;
   assign m_arqos = m_axi.arqos;
-  assign m_axi.rvalid = m_rvalid & port_open_i;
-  assign m_rready = m_axi.rready & port_open_i;
+  assign m_axi.rvalid = m_rvalid & port_open_q;
+  assign m_rready = m_axi.rready & port_open_q;
   assign m_axi.rid = m_rid;
   assign m_axi.rdata = m_rdata;
   assign m_axi.rresp = m_rresp;

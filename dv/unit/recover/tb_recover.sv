@@ -104,13 +104,14 @@ module tb_recover;
     logic seq_por_n, seq_link_n, seq_core_n;
 
     bn_rst_seq u_rst_seq (
-        .clk       (clk[z]),
-        .por_in_n  (por_n[z]),
-        .rst_in_n  (rst_n[z]),
-        .por_n     (seq_por_n),
-        .rst_link_n(seq_link_n),
-        .rst_next_n(),
-        .rst_n     (seq_core_n)
+        .clk            (clk[z]),
+        .por_in_n       (por_n[z]),
+        .rst_in_n       (rst_n[z]),
+        .por_n          (seq_por_n),
+        .rst_link_n     (seq_link_n),
+        .rst_link_next_n(),
+        .rst_next_n     (),
+        .rst_n          (seq_core_n)
     );
 
     assign link_n[z]   = use_seq ? seq_link_n : rst_n[z] && por_n[z];

@@ -18,16 +18,19 @@ module tb_tile_pair #(
   logic rst_next_n;
   logic rst_n;
   logic recover_i;
-  logic port_open_i;
+  logic port_open;
+  logic port_open_next;
 
   // Reset drives: straight from the testbench, or through the tier's sequencer
   logic direct_por_n;
-  logic direct_link_n;
+  logic direct_link_next_n = 1'b0;
+  logic direct_link_n = 1'b0;
   logic direct_core_next_n = 1'b0;
   logic direct_core_n = 1'b0;
   logic pin_por_n = 1'b0;
   logic pin_rst_n = 1'b0;
   logic seq_por_n;
+  logic seq_link_next_n;
   logic seq_link_n;
   logic seq_core_next_n;
   logic seq_core_n;
@@ -65,25 +68,33 @@ module tb_tile_pair #(
   pwr_state_e pwr_state_o[2];
 
   always #1250 clk = !clk;
-  assign port_open_i = rst_n && rst_link_n;
+  assign port_open = rst_n && rst_link_n;
 
   bn_rst_seq u_rst_seq (
-      .clk       (clk),
-      .por_in_n  (pin_por_n),
-      .rst_in_n  (pin_rst_n),
-      .por_n     (seq_por_n),
-      .rst_link_n(seq_link_n),
-      .rst_next_n(seq_core_next_n),
-      .rst_n     (seq_core_n)
+      .clk            (clk),
+      .por_in_n       (pin_por_n),
+      .rst_in_n       (pin_rst_n),
+      .por_n          (seq_por_n),
+      .rst_link_n     (seq_link_n),
+      .rst_link_next_n(seq_link_next_n),
+      .rst_next_n     (seq_core_next_n),
+      .rst_n          (seq_core_n)
   );
 
-  // The direct core reset follows its next value, as the sequencer's does
-  always @(posedge clk) direct_core_n <= direct_core_next_n;
+  // The direct link and core resets follow their next values, as the sequencer's do
+  always @(posedge clk) begin
+    direct_link_n <= direct_link_next_n;
+    direct_core_n <= direct_core_next_n;
+  end
 
-  assign por_n      = use_seq ? seq_por_n : direct_por_n;
+  assign por_n = use_seq ? seq_por_n : direct_por_n;
   assign rst_link_n = use_seq ? seq_link_n : direct_link_n;
   assign rst_next_n = use_seq ? seq_core_next_n : direct_core_next_n;
-  assign rst_n      = use_seq ? seq_core_n : direct_core_n;
+  assign rst_n = use_seq ? seq_core_n : direct_core_n;
+
+  // The tiles close their ports one edge after the next value of both resets
+  assign port_open_next = use_seq ? seq_link_next_n && seq_core_next_n
+      : direct_link_next_n && direct_core_next_n;
 
   // Recovery controller of the tier, used by the reset tests only
   logic [1:0] tile_quiet;
@@ -136,7 +147,7 @@ module tb_tile_pair #(
         .node_i(node_i[i]),
         .cfg_i(cfg_i[i]),
         .recover_i(recover_i),
-        .port_open_i(port_open_i),
+        .port_open_next_i(port_open_next),
         .up_absent_i(up_absent_i),
         .down_absent_i(down_absent_i),
         .index_i(i),
@@ -268,16 +279,16 @@ module tb_tile_pair #(
 
   task automatic reset_pair();
     direct_por_n = 1'b0;
-    direct_link_n = 1'b0;
+    direct_link_next_n = 1'b0;
     direct_core_next_n = 1'b0;
     pin_por_n = 1'b0;
     pin_rst_n = 1'b0;
     wait_cycles(9);
     @(negedge clk);
     direct_core_next_n = 1'b1;
+    direct_link_next_n = 1'b1;
     @(negedge clk);
     direct_por_n = 1'b1;
-    direct_link_n = 1'b1;
     pin_por_n = 1'b1;
     pin_rst_n = 1'b1;
   endtask
@@ -526,17 +537,18 @@ module tb_tile_pair #(
     epoch1 = power_on ? '0 : epoch_of(1);
     @(negedge clk);
     direct_core_next_n = 1'b0;
+    direct_link_next_n = 1'b0;
     @(negedge clk);
-    direct_link_n = 1'b0;
     if (power_on) direct_por_n = 1'b0;
     wait_cycles(11);
     @(negedge clk);
     if (core_at == 0) direct_core_next_n = 1'b1;
+    if (link_at == 0) direct_link_next_n = 1'b1;
     wait_cycles(1);
     fork
       for (int c = 0; c <= open_at; c++) begin
         @(negedge clk);
-        if (c == link_at) direct_link_n = 1'b1;
+        if (c + 1 == link_at) direct_link_next_n = 1'b1;
         if (c + 1 == core_at) direct_core_next_n = 1'b1;
         if (c == core_at) direct_por_n = 1'b1;
       end
@@ -568,11 +580,11 @@ module tb_tile_pair #(
     do begin
       @(posedge clk);
       #1;
-    end while (port_open_i);
+    end while (port_open);
     do begin
       @(posedge clk);
       #1;
-    end while (!port_open_i);
+    end while (!port_open);
     first_access(what, round, epoch0, epoch1);
     wait_run(what);
   endtask

@@ -7,10 +7,11 @@ module tb_tile_pwr;
 
   logic clk = 1'b0;
   logic por_n;
-  logic rst_link_n;
+  logic rst_link_next_n = 1'b0;
+  logic rst_link_n = 1'b0;
   logic rst_next_n = 1'b0;
   logic rst_n = 1'b0;
-  logic port_open_i;
+  logic port_open_next_i;
   cfg_t cfg_i;
   link_fwd_t east_fwd_i = '0;
   link_fwd_t east_fwd_o;
@@ -45,9 +46,11 @@ module tb_tile_pwr;
   bit late_reset = 1'b0;
   logic rst_link_late = 1'b0;
   logic rst_link_tile;
+  logic rst_link_tile_next;
 
   always @(posedge clk) rst_link_late <= rst_link_n;
   assign rst_link_tile = late_reset ? rst_link_late : rst_link_n;
+  assign rst_link_tile_next = late_reset ? rst_link_n : rst_link_next_n;
 
   // Node 0 with no tier above or below
   bn_tile_bench u_bench (
@@ -59,7 +62,7 @@ module tb_tile_pwr;
       .node_i('0),
       .cfg_i(cfg_i),
       .recover_i(1'b0),
-      .port_open_i(port_open_i),
+      .port_open_next_i(port_open_next_i),
       .up_absent_i(1'b1),
       .down_absent_i(1'b1),
       .index_i(0),
@@ -143,7 +146,7 @@ module tb_tile_pwr;
   end
 
   always #1250 clk = !clk;
-  assign port_open_i = rst_n && rst_link_tile;
+  assign port_open_next_i = rst_next_n && rst_link_tile_next;
   initial
     cfg_i = '{
         route_mode: MODE_XYZ,
@@ -163,8 +166,12 @@ module tb_tile_pwr;
   always @(posedge u_bench.u_tile.router_clk) rclk_edges++;
   always @(posedge clk) cycles++;
 
-  // Follow the next value of the core reset, which the testbench drives as the sequencer does
-  always @(posedge clk) rst_n <= rst_next_n;
+  // Follow the next values of the link and core resets, which the testbench drives as the
+  // sequencer does
+  always @(posedge clk) begin
+    rst_link_n <= rst_link_next_n;
+    rst_n <= rst_next_n;
+  end
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -198,14 +205,14 @@ module tb_tile_pwr;
   // Bring the tile out of reset
   task automatic reset_tile();
     por_n = 0;
-    rst_link_n = 0;
+    rst_link_next_n = 0;
     rst_next_n = 0;
     wait_cycles(9);
     @(negedge clk);
     rst_next_n = 1;
+    rst_link_next_n = 1;
     @(negedge clk);
     por_n = 1;
-    rst_link_n = 1;
     $display("reset released, state %0d", pwr_state_o);
   endtask
 
@@ -259,21 +266,23 @@ module tb_tile_pwr;
     $display("read from active router: %0d cycles", lat);
     $display("wake penalty %0d cycles (limit 10)", gated_lat - lat);
     if (gated_lat - lat > 10) errors++;
+    // Leave the last gap a cycle short, so the link reset's next value falls a cycle ahead
     for (int i = 0; i < 20; i++) begin
       do_read(32'h8000_0000 + 32'(i * 64), lat);
-      wait_cycles(i);
+      wait_cycles(i < 19 ? i : i - 1);
     end
+
     // Reset the tile while idle and read again
     @(negedge clk);
-    rst_link_n = 0;
-    wait_cycles(7);
+    rst_link_next_n = 0;
+    wait_cycles(8);
     @(negedge clk);
     rst_next_n = 0;
     wait_cycles(4);
     @(negedge clk);
     rst_next_n = 1;
+    rst_link_next_n = 1;
     @(negedge clk);
-    rst_link_n = 1;
     wait_cycles(40);
     do_read(32'h8000_0200, lat);
     $display("read after reset: %0d cycles", lat);
@@ -398,16 +407,17 @@ module tb_tile_pwr;
       endcase
       $display("reset at point %0d: step %0d, request %b, acknowledge %b", point,
                int'(u_bench.u_tile.u_pwr.seq_q), pctl_off_req_o, pctl_off_ack_i);
+      // The point is seen at an edge, so the link reset reaches the tile one edge later
       @(negedge clk);
-      rst_link_n = 0;
-      wait_cycles(7);
+      rst_link_next_n = 0;
+      wait_cycles(8);
       @(negedge clk);
       rst_next_n = 0;
       wait_cycles(3);
       @(negedge clk);
       rst_next_n = 1;
+      rst_link_next_n = 1;
       @(negedge clk);
-      rst_link_n = 1;
       if (pctl_off_req_o !== 1'b0) begin
         errors++;
         $display("off request not low after the reset");
@@ -794,31 +804,31 @@ module tb_tile_pwr;
   // One reset as the tier's sequencer drives it: the link reset, the core reset RST_LEAD cycles
   // later, then a release of both, the link up to two cycles from the core. Requests stay
   // presented throughout, so the first open cycle carries whatever is pending.
+  // Both resets are driven through their next values, which change a cycle ahead of the resets,
+  // so the task starts a cycle before the link reset and the caller waits a cycle less.
   task automatic seq_reset(bit power_on, int unsigned hold, int skew);
     @(negedge clk);
-    rst_link_n = 1'b0;
+    rst_link_next_n = 1'b0;
     wait_cycles(RST_LEAD);
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_next_n = 1'b0;
+    @(negedge clk);
     if (power_on) por_n = 1'b0;
     traffic_drop();
     wait_cycles(hold);
     @(negedge clk);
     traffic_drop();
     traffic_fill();
-    if (skew < 0) begin
-      @(negedge clk);
-      rst_link_n = 1'b1;
-      wait_cycles(-skew - 1);
-    end
+    if (skew <= 0) rst_link_next_n = 1'b1;
+    for (int c = 0; c < -skew; c++) @(negedge clk);
+    rst_next_n = 1'b1;
     @(negedge clk);
-    rst_n = 1'b1;
     por_n = 1'b1;
     if (skew > 0) begin
-      wait_cycles(skew - 1);
+      for (int c = 1; c < skew; c++) @(negedge clk);
+      rst_link_next_n = 1'b1;
       @(negedge clk);
     end
-    rst_link_n = 1'b1;
     mark_open();
   endtask
 
@@ -850,7 +860,7 @@ module tb_tile_pwr;
         skew = int'(traffic_rng.range(0, 4)) - 2;
         power_on = traffic_rng.percent(30);
       end
-      wait_cycles(delay);
+      wait_cycles(delay - 1);
       $display(
           "[%0d] round %0d: %s, core held %0d cycles, link released %0d cycles after core, %0d reads and %0d writes done",
           cycles, r, power_on ? "por_n" : "rst_n", hold, skew, reads_done, writes_done);

@@ -65,6 +65,7 @@ module bn_rate_tile
   int unsigned pctl_aborts;
 
   // Hold the tile's core reset one cycle behind the bench reset, which serves as its next value
+  // The link reset ends a cycle before the core reset, so the ports open with the core reset.
   logic core_rst_n = 1'b0;
 
   always @(posedge clk) core_rst_n <= rst_n;
@@ -82,7 +83,7 @@ module bn_rate_tile
       .node_i(node_i),
       .cfg_i(cfg_i),
       .recover_i(1'b0),
-      .port_open_i(core_rst_n && rst_link_n),
+      .port_open_next_i(rst_n),
       .up_absent_i(up_absent_i),
       .down_absent_i(down_absent_i),
       .s_awvalid(init.awvalid),

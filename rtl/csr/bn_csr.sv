@@ -11,6 +11,7 @@ module bn_csr
     input logic   clk,
     input logic   por_n,
     input logic   rst_n,
+    input logic   port_open_next_i,
     input coord_t tier_id,
 
     bn_apb_if.subordinate apb,
@@ -92,6 +93,19 @@ module bn_csr
   sel_mode_e sel_mode_next;
   logic mode_known_next;
 
+  // Close the port from the first cycle of the tier reset
+  // The flop is loaded from the next value of the port-open condition, so it falls at the same
+  // edge as the reset and keeps the reset net off PSLVERR, PRDATA and the next mode.
+  logic open_q;
+
+  always_ff @(posedge clk) begin
+    if (!port_open_next_i) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // Decode the access
   logic access;
   logic [WORD_W-1:0] word;
@@ -133,7 +147,7 @@ module bn_csr
   // A mode write needs a defined route and a held and idle network
   assign value_error = (word == WORD_MODE) && ((apb.pwdata[1:0] == 2'd3) || !all_held_idle_i);
 
-  assign error = !rst_n || (apb.paddr[1:0] != 2'b00) || !defined ||
+  assign error = !open_q || (apb.paddr[1:0] != 2'b00) || !defined ||
       (apb.pwrite && ((apb.pstrb != 4'hF) || !writable || value_error));
 
   assign write_ok = access && apb.pwrite && !error;
@@ -141,23 +155,20 @@ module bn_csr
 
   // Choose the next mode
   // The mode agreement in bn_recover is a flop loaded from these, so it changes at the same edge
-  // as the mode.
+  // as the mode. The power-on reset is left to the flops' own reset. It differs from these only
+  // in a power-on reset, and bn_recover is then held in its link reset.
   always_comb begin
     route_mode_next = route_mode_q;
     sel_mode_next   = sel_mode_q;
     mode_known_next = mode_known_q;
-    if (!por_n) begin
-      route_mode_next = ROUTE_RESET;
-      sel_mode_next   = SEL_RESET;
-      mode_known_next = 1'b0;
-    end else if (write_ok && word == WORD_MODE) begin
+    if (write_ok && word == WORD_MODE) begin
       route_mode_next = route_mode_e'(apb.pwdata[1:0]);
       sel_mode_next   = sel_mode_e'(apb.pwdata[4]);
       mode_known_next = 1'b1;
-    end else if (rst_n && !mode_known_q && mode_adopt_i) begin
+    end else if (open_q && !mode_known_q && mode_adopt_i) begin
       route_mode_next = mode_adopt_value_i;
       mode_known_next = 1'b1;
-    end else if (rst_n && !mode_known_q && mode_default_i) begin
+    end else if (open_q && !mode_known_q && mode_default_i) begin
       mode_known_next = 1'b1;
     end
   end

@@ -236,6 +236,7 @@ module bn_tier
       .clk               (clk),
       .por_n             (tier_por_n),
       .rst_n             (port_open),
+      .port_open_next_i  (port_open_next),
       .tier_id           (tier_id),
       .apb               (apb),
       .cfg_o             (cfg),

@@ -144,6 +144,7 @@ module tb_regs;
   logic clk;
   logic [BLOCKS-1:0] por_n;
   logic [BLOCKS-1:0] rst_n;
+  logic [BLOCKS-1:0] open_next;
   logic [BLOCKS-1:0] psel;
   logic [BLOCKS-1:0] penable;
   logic [BLOCKS-1:0] pwrite;
@@ -203,6 +204,7 @@ module tb_regs;
         .clk               (clk),
         .por_n             (por_n[b]),
         .rst_n             (rst_n[b]),
+        .port_open_next_i  (open_next[b]),
         .tier_id           (COORD_W'(b == 0 ? 1 : 3)),
         .apb               (apb),
         .cfg_o             (cfg[b]),
@@ -225,9 +227,10 @@ module tb_regs;
     );
 
     // Check the next mode that the block reports against the mode it then holds
+    // A power-on reset loads the reset mode, not known, whatever the block reports.
     always @(posedge clk) begin
-      mode_known_next_q <= mode_known_next;
-      mode_next_q <= mode_next;
+      mode_known_next_q <= por_n[b] ? mode_known_next : 1'b0;
+      mode_next_q <= por_n[b] ? mode_next : MODE_BALANCED;
     end
 
     always @(negedge clk) begin
@@ -442,11 +445,15 @@ module tb_regs;
   endtask
 
   // Pulse the resets of one block
+  // The port opens from the next value of the reset, which the sequencer drives a cycle ahead
   task automatic pulse(int unsigned b, bit power_on);
     @(negedge clk);
     if (power_on) por_n[b] = 1'b0;
     rst_n[b] = 1'b0;
-    repeat (3) @(negedge clk);
+    open_next[b] = 1'b0;
+    repeat (2) @(negedge clk);
+    open_next[b] = 1'b1;
+    @(negedge clk);
     por_n[b] = 1'b1;
     rst_n[b] = 1'b1;
     if (power_on) model_por(b);
@@ -512,6 +519,7 @@ module tb_regs;
       check_write(b, REG_HOLD, 32'h1, 1'b0, "HOLD before reset");
       @(negedge clk);
       rst_n[b] = 1'b0;
+      open_next[b] = 1'b0;
       apb(b, 1'b0, REG_ID, 32'h0, 4'h0, data, err);
       if (!err || data != 32'h0) error($sformatf("ID read in reset: %08h, pslverr %0d", data, err));
       apb(b, 1'b1, REG_COST_CFG, 32'h0000_0202, 4'hF, data, err);
@@ -519,6 +527,7 @@ module tb_regs;
 
       // Set up in the last reset cycle, so the access phase is the first cycle after reset
       @(negedge clk);
+      open_next[b] = 1'b1;
       psel[b] = 1'b1;
       penable[b] = 1'b0;
       pwrite[b] = 1'b1;
@@ -541,7 +550,9 @@ module tb_regs;
       @(negedge clk);
       por_n[b] = 1'b0;
       rst_n[b] = 1'b0;
+      open_next[b] = 1'b0;
       repeat (2) @(negedge clk);
+      open_next[b] = 1'b1;
       psel[b] = 1'b1;
       penable[b] = 1'b0;
       pwrite[b] = 1'b0;
@@ -705,6 +716,7 @@ module tb_regs;
     mode_match = '1;
     por_n = '0;
     rst_n = '0;
+    open_next = '0;
     for (int b = 0; b < int'(BLOCKS); b++) begin
       quiet_inputs(b);
       model_por(b);
@@ -712,7 +724,9 @@ module tb_regs;
     $display("test %s", test_name);
 
     // Power-on reset of both blocks
-    repeat (4) @(negedge clk);
+    repeat (3) @(negedge clk);
+    open_next = '1;
+    @(negedge clk);
     por_n = '1;
     rst_n = '1;
 

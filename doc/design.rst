@@ -430,7 +430,9 @@ link reset at once and the core reset eight cycles later, and releases both
 together. The link reset lasts at least sixteen cycles after either input
 is released, so a reset of one tier is seen by every other tier before the
 reset tier comes out. Every flop is reset synchronously except the synchronizer's own
-stages.
+stages. A power-on reset takes the same lead as ``rst_n``. Its reset of the
+sticky registers waits for the core reset, because the routing mode is one
+of them and the routers still run in the lead.
 
 An AXI port must accept nothing from the first cycle of the core reset, but
 a flop on a synchronous reset still shows its old value in that cycle. The
@@ -464,6 +466,13 @@ accept a request in the first cycle after reset. The valid registers and
 ``run`` are cleared by ``rst_n`` as well and stay low in that cycle. The
 register that finds the recovery edge reads 1 from the first reset cycle, so
 no abort is taken in reset and ``abort`` needs no reset term.
+
+The tile and the register block close their ports in the link reset as
+well, each with one flop loaded from the next value of both resets
+(``port_open_next``, which ``bn_tier`` forms from the sequencer's
+``rst_link_next_n`` and ``rst_next_n``). In ``bn_tile`` the flop gates every
+AXI valid and ready. In ``bn_csr`` it forces PSLVERR and gates the mode
+adoption and default.
 
 ``bn_recover`` puts the tier into recovery after its own reset and whenever
 it sees another tier's reset over the bond. It holds injection at every
@@ -835,8 +844,10 @@ lint`` checks it against ``bn_csr`` (``scripts/regs_check.sh``).
                                                                               resets the sticky registers
    ``rst_n``                                 in    1                          Tier link reset (it covers the
                                                                               core reset). Resets ``HOLD``,
-                                                                              the counters and the status, and
-                                                                              closes the APB port.
+                                                                              the counters and the status.
+   ``port_open_next_i``                      in    1                          Next value of the port-open
+                                                                              condition, loaded into the flop
+                                                                              that closes the APB port
    ``tier_id``                               in    ``coord_t``                Tier strap, read back in
                                                                               ``GEOMETRY``
    ``apb``                                         ``bn_apb_if.subordinate``  Register port, wired to the
@@ -850,7 +861,7 @@ lint`` checks it against ``bn_csr`` (``scripts/regs_check.sh``).
                                                                               ``por_n``
    ``mode_known_next_o``, ``mode_next_o``    out   1, ``route_mode_e``        The values ``mode_known_o`` and
                                                                               ``MODE.ROUTE`` take at the next
-                                                                              edge
+                                                                              edge outside a power-on reset
    ``mode_adopt_i``, ``mode_adopt_value_i``  in    1, ``route_mode_e``        A neighbor side reports one
                                                                               agreed mode. Taken only while
                                                                               the mode is not known.

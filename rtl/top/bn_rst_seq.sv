@@ -24,6 +24,9 @@ module bn_rst_seq #(
   logic                     por_sync_n;
   logic                     rst_sync_n;
   logic                     rst_req_n;
+  logic                     por_req;
+  logic                     por_hold;
+  logic                     por_wait_q;
   seq_state_e               state_q;
   logic       [COUNT_W-1:0] count_q;
 
@@ -42,12 +45,15 @@ module bn_rst_seq #(
       .rst_out_n(rst_sync_n)
   );
 
-  // Step the link reset ahead of the core reset
-  // The link reset always lasts 2 x RST_LEAD cycles. A power-on reset enters the hold at a count
-  // of 0 and a functional reset at RST_LEAD, after its lead, so a short por_n pulse is not
-  // released before its status has crossed the stack.
+  // Step the link reset ahead of the core reset, for either input
+  // A power-on reset that finds the core reset asserted, the hold, or no defined state restarts
+  // the hold at 0, so a cold start keeps its core in reset and the link reset still lasts
+  // 2 x RST_LEAD cycles after the pin. A lead count past its end, which only random flops hold,
+  // ends the lead at once.
+  assign por_hold = !por_sync_n && (!rst_n || (state_q != SEQ_RUN && state_q != SEQ_LEAD));
+
   always_ff @(posedge clk) begin
-    if (!por_sync_n) begin
+    if (por_hold) begin
       state_q <= SEQ_HOLD;
       count_q <= '0;
     end else begin
@@ -59,7 +65,7 @@ module bn_rst_seq #(
           end
         end
         SEQ_LEAD: begin
-          if (count_q == COUNT_W'(RST_LEAD - 1)) begin
+          if (count_q >= COUNT_W'(RST_LEAD - 1)) begin
             state_q <= SEQ_HOLD;
             count_q <= COUNT_W'(RST_LEAD);
           end else begin
@@ -81,12 +87,19 @@ module bn_rst_seq #(
   // Drive every reset from a flop
   // The next values of the link and core resets also leave the unit, so the few flops that close
   // the AXI and APB ports can change at the same edge as the resets without their nets on the
-  // port outputs.
+  // port outputs. The core reset falls at the last lead edge, RST_LEAD edges after the link reset.
   assign rst_link_next_n = por_sync_n && state_q == SEQ_RUN && rst_sync_n;
-  assign rst_next_n = por_sync_n && state_q != SEQ_HOLD;
+  assign rst_next_n = !por_hold && (state_q == SEQ_RUN
+      || (state_q == SEQ_LEAD && count_q < COUNT_W'(RST_LEAD - 1)));
+
+  // Assert the sticky reset with the core reset
+  // The routing mode is a sticky register and the routers still run in the lead, so a power-on
+  // reset waits there for the core reset, however short its pulse.
+  assign por_req = !por_sync_n || por_wait_q;
 
   always_ff @(posedge clk) begin
-    por_n      <= por_sync_n;
+    por_wait_q <= por_req && rst_next_n;
+    por_n      <= !por_req || rst_next_n;
     rst_link_n <= rst_link_next_n;
     rst_n      <= rst_next_n;
   end

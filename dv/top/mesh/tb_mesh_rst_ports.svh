@@ -19,6 +19,11 @@
   longint unsigned rp_window_cycles[N];
 
   localparam int unsigned RP_REPORT_LIMIT = 20;
+
+  // Cycles by which the link reset leads the core reset (RST_LEAD of the Interface Specification)
+  localparam int unsigned RP_RST_LEAD = 8;
+  int unsigned rp_leads;
+  int unsigned rp_lead_errors;
   int unsigned rp_reported;
 
   initial begin
@@ -93,6 +98,9 @@
     logic rst_q = 1'b0;
     bit ran = 1'b0;
     logic any_q = 1'b0;
+    logic core_q = 1'b1;
+    bit judged = 1'b0;
+    int unsigned lead = 0;
     logic [T-1:0][23:0] up_counts_q;
     logic [T-1:0][23:0] down_counts_q;
 
@@ -110,9 +118,28 @@
         // AXI ports closed from the first cycle to the last
         rp_reset_cycles[z]++;
         if (in_link && g_tier[z].u_tier.core_rst_n) rp_lead_cycles[z]++;
+        if (!rst_q) begin
+          judged = ran;
+          lead = 0;
+        end
         if (!rst_q && ran) begin
           rp_resets[z]++;
           if (any_q) rp_busy_before[z]++;
+        end
+
+        // Every core reset of a running tier follows exactly RST_LEAD link reset cycles
+        if (in_link && g_tier[z].u_tier.core_rst_n) begin
+          lead++;
+        end else if (!g_tier[z].u_tier.core_rst_n && core_q) begin
+          if (judged) begin
+            rp_leads++;
+            if (lead != RP_RST_LEAD) begin
+              rp_lead_errors++;
+              rp_note($sformatf("tier %0d core reset after %0d link reset cycles, expected %0d", z,
+                                lead, RP_RST_LEAD));
+            end
+          end
+          lead = 0;
         end
         for (int n = z * T; n < (z + 1) * T; n++) begin
           if (rp_outputs(n) != '0) begin
@@ -191,6 +218,7 @@
       if (!in_rst) ran = 1'b1;
       link_q <= in_link;
       rst_q  <= in_rst;
+      core_q <= g_tier[z].u_tier.core_rst_n;
       any_q  <= any_out;
     end
   end
@@ -346,6 +374,8 @@
     $display(
         "reset ports: %0d port errors, %0d handshakes in reset, %0d bond cycles checked with %0d errors",
         rp_port_errors, rp_handshakes, bond_cycles, rp_bond_errors);
+    $display("reset ports: %0d link reset leads checked against %0d cycles, %0d errors", rp_leads,
+             RP_RST_LEAD, rp_lead_errors);
     $display(
         "reset ports: %0d power-off windows, %0d cycles checked, %0d arrivals, %0d isolation errors, %0d bond moves",
         windows, window_cycles, rp_arrive_errors, rp_isolate_errors, rp_far_errors);
@@ -353,6 +383,9 @@
           "every AXI valid and ready 0 in every cycle of a link or core reset (%0d errors)",
           rp_port_errors));
     check(rp_handshakes == 0, $sformatf("no AXI handshake in a reset cycle (%0d)", rp_handshakes));
+    check(rp_lead_errors == 0 && rp_leads >= resets, $sformatf(
+          "every core reset %0d cycles after its link reset (%0d errors, %0d leads for %0d resets)",
+          RP_RST_LEAD, rp_lead_errors, rp_leads, resets));
     check(rp_bond_errors == 0, $sformatf("bond bits at their reset values in link reset (%0d errors)",
                                          rp_bond_errors));
     check(rp_arrive_errors == 0, $sformatf(

@@ -128,6 +128,7 @@ module tb_router;
   logic  [NUM_LINKS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] in_occupancy;
   cost_msg_t [NUM_LINKS-1:0]                        drv_cost;
   cost_msg_t [NUM_LINKS-1:0]                        mon_cost;
+  cost_msg_t [NUM_LINKS-1:0]                        cost_vert_q = '0;
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
     assign in_if[l].valid   = drv_valid[l];
@@ -378,11 +379,15 @@ module tb_router;
     for (int l = 0; l < 2; l++) begin
       if (mon_cost[l].valid) report_error($sformatf("%s carries a cost entry", link_name(l)));
     end
+    // Compare the horizontal links in the same cycle and Up and Down one cycle earlier, because the
+    // router registers the entry toward a horizontal neighbor and the vertical link registers its own
     for (int l = 3; l < NUM_LINKS; l++) begin
-      if (mon_cost[l] !== mon_cost[2]) begin
+      if ((link_port(l) == PORT_UP || link_port(l) == PORT_DOWN) ? cost_vert_q[l] !== mon_cost[2]
+          : mon_cost[l] !== mon_cost[2]) begin
         report_error($sformatf("%s and E carry different cost entries", link_name(l)));
       end
     end
+    cost_vert_q = mon_cost;
   endtask
 
   // Once traffic and the count have died down, the router's table follows its copies
@@ -810,6 +815,7 @@ module tb_router;
     flits_in  = 0;
     flits_out = 0;
     in_router = 0;
+    cost_vert_q = '0;
   endtask
 
   // Per-cycle testbench work

@@ -68,11 +68,11 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 57.2 ps at the link outputs, which get 400 ps after the clock: the cost bits pass a mask decoded from the neighbor's `alive` flop, and each isolation copy drives about 300 clamps on a net that is not buffered before placement (-52.9 ps). +873.7 ps between registers. Tier logic timed with tile timing models: +13.9 ps. Timed alone against the port budgets, `bn_route`, `bn_ni_init`, `bn_ni_tgt`, `bn_cost`, `bn_pwr` and `bn_inport_vert` meet them, and `bn_xbar_out` (-10.6 ps), `bn_inport_local` (-12.0 ps), `bn_inport` (-35.5 ps), `bn_alloc` (-75.1 ps) and `bn_vlink` (-191.5 ps) miss; the last two are the vertical credit return (syn/README.rst) | `make synth` |
-| Tile size | about 60,000 cells (plan) | 251,102 cells, 36,819 flops, 196 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 16,104,280 cells, 2,361,844 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 90.9 ps, from the isolation copies of `bn_pwr` to the link outputs, which get 400 ps after the clock: each copy drives about 300 clamps on a net that is not buffered before placement. +896.5 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: +3.2 ps. Timed alone against the port budgets, every unit meets them but `bn_vlink` (-17.0 ps, from the link controller's session state to the credit toward the router) (syn/README.rst) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 254,996 cells, 38,094 flops, 201 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 16,353,872 cells, 2,443,448 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | four units pass on the present RTL: `bn_route` (+275.1 ps setup at WC), `bn_pwr` (+5.8 ps), `bn_csr` (+13.1 ps) and `bn_ni_tgt` (+3.0 ps, hold +8.8 ps at BC), each routed with no DRC violation. Routed with no DRC violation but failing setup: `bn_inport` (-13.3 ps), `bn_alloc` (-48.1 ps, vertical credit return), `bn_inport_vert` (-116.7 ps, and -64.0 ps hold) and `bn_vlink` (-505.8 ps, link reset to the bond). `bn_xbar_out` (-71.8 ps after global routing) and `bn_ni_init` (-489.6 ps after global routing, `rst_n` to `s_rvalid`) were stopped by the out-of-memory killer in detailed routing, `bn_inport_local` (-155.0 ps after global routing) was stopped in detailed routing for lack of time, and `bn_cost` was not laid out on the present RTL (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
-| Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` on the present RTL | `make gate` |
+| Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process, on the present RTL, the same as before the registers moved to the unit boundaries (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"`; `make test`, mesh/sat_uniform_target |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst) | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
 | Routing against selection, 4x4x4 | not a requirement | uniform: balanced routing 0.483/0.485 with cost selection and 0.546/0.541 with buffer-level selection, conventional routing 0.551/0.550 with buffer-level and 0.500/0.501 with cost selection, XYZ 0.638/0.640; transpose: adaptive modes 0.211 to 0.229, XYZ above 0.360; hotspot 0.302 to 0.376, with the order changing between seeds. Measured and ruled out as the cause of the uniform loss: the clamp, stale ranks (a rank lane per link left 0.501/0.483), the order of recomputation (0.477/0.487) and the arrival port (DR-16, 0.483/0.482); none of these changes is in the RTL | `SAT_SPLIT=1 make saturation`; the candidates in scratch copies with the same lists (doc/verification.rst) |
@@ -89,8 +89,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
-| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M07's line in the allocator was rewritten when the allocator took the vertical credit on a port of its own, so the row left the table and a draw added M37 in the allocator's arbiter, killed by alloc/alloc_random | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
-| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, a read's credit returned in the next cycle, no loss, duplication, reordering or interleaving within a VC), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles, and a VC that owns its output VC granted the switch within 100 cycles, `alloc_switch_prove`), the route function (legal, minimal, never empty, for every node, input port, destination and mode), the output stage's credit bound, credit use, VC ownership and whole packets (`xbar_out_prove`), and the vertical link pair's credit and flit conservation and FIFO bound of 5 entries at phase 0 and 4 at half a cycle (`vlink_prove_phase0`, `vlink_prove_half`). Per link and VC, conservation and no loss follow from these where the unit proofs discharge the assumptions listed in the Verification Plan (section Composition of the proofs). Bounded only: the router at any of the eight nodes to 14 steps (cycle 6), and at node 0 with responses only to 21 steps (cycle 10), short of a 9-flit packet (about 28 steps); the link pair's packet and progress rules to 64 steps (cycle 31); a late bond to 64 and 80 steps; the whole mesh to 17 steps (cycle 8) on the present RTL, before any flit crosses a tier. The response bound is missed: the router's 6-cycle bound fails in step 21 at node 0 (`router_rsp_only_node0`, listed as known failing), so the 33-cycle mesh figure is not a bound (doc/known_issues.rst). `make formal` holds 23 proofs | `make formal`, `make formal-full` |
+| Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M36's line in the link controller was rewritten when the bond flags moved to flops, so the row left the table and a draw added M38 in the link sender, killed by vlink/load_full | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
+| Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the vertical input's return of its whole depth after reset (`inport_vert_return_prove`), the S2 read of the granted flit with flop and register-file storage (`inport_*_read_prove`, `ram_*_prove`), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles, the switch within 100 cycles, and at most 2N - 1 other response VCs granted an output ahead of a waiting head, `router_turns_prove`), the route function, the output stage (`xbar_out_prove`), the target NI's sending of an open response packet whenever it holds the credit (`ni_tgt_prove`), and the vertical link pair's conservation and FIFO bound at phase 0 and half a cycle. Per link and VC, conservation and no loss follow where the unit proofs discharge each other's assumptions (Verification Plan, section Composition of the proofs). The response bound is derived, not proved whole: per router 3 + (D - 1) + (k + 1)((2N + 1)(P + 1) + L) cycles, 142 to 165 for 9-flit packets at 4x4x4 and 778 in the 2x2x2 harness; composed over the longest 2x2x2 path to 1,940 cycles under conditions that no proof discharges inside the mesh. Bounded only: `chosen_progress` to 14 steps (cycle 6) at any node and 22 steps (cycle 10) at node 0, where no flit can wait the bound; the link pair's packet rules and 9-cycle bound to 64 steps (cycle 31); the whole mesh to 17 steps (cycle 8), not re-run on the present RTL (doc/known_issues.rst). `make formal` holds 34 proofs | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME, on the tree before the `noc_elab` testbenches shared the tile libraries (298 test runs, 30 mutants, 21 proofs, lint and elab, every step passing), while other work shared the machine. Not re-run on the present tree, which was timed on two cores instead | `.ci/run` under `/usr/bin/time -v`; `make ci` |

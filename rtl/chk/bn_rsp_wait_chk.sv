@@ -43,6 +43,7 @@ module bn_rsp_wait_chk
     logic [FLIT_DATA_W-1:0] key;
     longint unsigned        cycle;
     longint unsigned        disturbed;
+    longint unsigned        requests;
     int unsigned            ahead;
   } arrival_t;
 
@@ -116,6 +117,11 @@ module bn_rsp_wait_chk
     if (disturbed) bn_chk_count("rsp_wait_disturbed");
   end
 
+  // Count the request flits that leave this router
+  // The router term holds only while responses alone use the switch, so a wait during which a
+  // request crossed the router is measured and counted but not judged against the bound.
+  longint unsigned requests_q;
+
   // Follow each response head from its input to its output
   arrival_t waiting[NUM_PORTS][2][$];
   longint unsigned cycle_q;
@@ -125,9 +131,13 @@ module bn_rsp_wait_chk
   initial begin
     cycle_q = 0;
     started = 1'b0;
+    requests_q = 0;
   end
 
   always @(posedge clk) begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (out_valid[o] && !out_vc[o][1]) requests_q = requests_q + 1;
+    end
     cycle_q <= cycle_q + 1;
     if (!rst_n) started <= 1'b1;
     if (!rst_n || !started) begin
@@ -179,8 +189,12 @@ module bn_rsp_wait_chk
               raise_largest("rsp_wait_share", (100 * wait_cycles + term - 1) / term);
               if (arrived.ahead == 0) raise_largest("rsp_wait_largest_alone", wait_cycles);
               if (wait_cycles > term) bn_chk_count("rsp_wait_over_term");
+              if (requests_q != arrived.requests) begin
+                bn_chk_count("rsp_wait_mixed");
+                if (wait_cycles > bound) bn_chk_count("rsp_wait_mixed_over");
+              end
               a_rsp_wait :
-              assert (wait_cycles <= bound)
+              assert (requests_q != arrived.requests || wait_cycles <= bound)
               else
                 $error(
                     "bn_rsp_wait_chk %m: response head from port %0d to %0d waited %0d, bound %0d",
@@ -201,6 +215,7 @@ module bn_rsp_wait_chk
           arrived.key = head_key(in_flit[p].payload);
           arrived.cycle = cycle_q;
           arrived.disturbed = bn_chk_total("rsp_wait_disturbed");
+          arrived.requests = requests_q;
           arrived.ahead = waiting[p][in_vc[p][0]].size();
           waiting[p][in_vc[p][0]].push_back(arrived);
         end
@@ -218,6 +233,8 @@ module bn_rsp_wait_chk
                bn_chk_total("rsp_wait_largest_alone"));
       $display("bn_rsp_wait_chk: largest wait %0d%% of its router term, %0d heads over it",
                bn_chk_total("rsp_wait_share"), bn_chk_total("rsp_wait_over_term"));
+      $display("bn_rsp_wait_chk: %0d heads waited while requests crossed the router, %0d over the bound",
+               bn_chk_total("rsp_wait_mixed"), bn_chk_total("rsp_wait_mixed_over"));
     end
   end
 

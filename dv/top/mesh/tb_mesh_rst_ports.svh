@@ -93,8 +93,24 @@
             b.credit_gray[0]};
   endfunction
 
+  // Each 4-bit field held, cleared or one gray step on
+  function automatic bit rp_stepped(logic [23:0] earlier, logic [23:0] later);
+    for (int f = 0; f < 6; f++) begin
+      logic [3:0] was;
+      logic [3:0] now;
+      logic [3:0] next;
+      was  = earlier[f*4+:4];
+      now  = later[f*4+:4];
+      next = 4'(was ^ (was >> 1) ^ (was >> 2) ^ (was >> 3)) + 4'd1;
+      next = next ^ (next >> 1);
+      if (now != was && now != '0 && now != next) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   for (genvar z = 0; z < MESH_Z; z++) begin : g_rst_ports
     logic link_q = 1'b0;
+    logic link_qq = 1'b0;
     logic rst_q = 1'b0;
     bit ran = 1'b0;
     logic any_q = 1'b0;
@@ -186,16 +202,21 @@
             rp_bond_errors++;
             rp_note($sformatf("tier %0d tile %0d in link reset drives alive on the bond", z, t));
           end
-          if (up_now != up_counts_q[t] && up_now != '0) begin
-            rp_bond_errors++;
-            rp_note($sformatf("tier %0d tile %0d up bond pointers or credits %h to %h in link reset",
-                              z, t, up_counts_q[t], up_now));
-          end
-          if (down_now != down_counts_q[t] && down_now != '0) begin
+          // The first edge of the link reset may still write, read and lend once, because the
+          // link stays up until alive falls at that edge. Later edges only hold or clear.
+          if (link_qq ? up_now != up_counts_q[t] && up_now != '0 :
+                        !rp_stepped(up_counts_q[t], up_now)) begin
             rp_bond_errors++;
             rp_note($sformatf(
-                    "tier %0d tile %0d down bond pointers or credits %h to %h in link reset", z, t,
-                    down_counts_q[t], down_now));
+                    "tier %0d tile %0d up bond pointers or credits %h to %h at %s edge of a link reset",
+                    z, t, up_counts_q[t], up_now, link_qq ? "a later" : "the first"));
+          end
+          if (link_qq ? down_now != down_counts_q[t] && down_now != '0 :
+                        !rp_stepped(down_counts_q[t], down_now)) begin
+            rp_bond_errors++;
+            rp_note($sformatf(
+                    "tier %0d tile %0d down bond pointers or credits %h to %h at %s edge of a link reset",
+                    z, t, down_counts_q[t], down_now, link_qq ? "a later" : "the first"));
           end
         end
       end
@@ -217,6 +238,7 @@
       end
       if (!in_rst) ran = 1'b1;
       link_q <= in_link;
+      link_qq <= link_q;
       rst_q  <= in_rst;
       core_q <= g_tier[z].u_tier.core_rst_n;
       any_q  <= any_out;

@@ -60,93 +60,71 @@ Missed targets
        shown.
    * - CI run time on two cores
      - 30 minutes
-     - 36 min 23 s
-     - ``.ci/run`` pinned to two cores (README, CI run time rows)
+     - Not measured on the present tree. A run of the same RTL pinned to
+       two cores took 58 min 32 s while layouts loaded the machine
+     - ``.ci/run`` pinned to two cores
      - Nearly all of it is CPU time in Verilator, the compiler and the test
        runs, and the mutants and the test step end last. CI does not run
        ``make coverage``, which has to be run on its own.
    * - Tile size
      - About 60,000 cells and 40 to 60 macros (plan)
-     - 251,102 cells, 36,819 flops, 196 clock gates, 63 register-file macros
+     - 254,996 cells, 38,094 flops, 201 clock gates, 63 register-file macros
      - ``make synth``
      - The 256-bit request queues of ``bn_ni_init``, the per-slot route
        fields of ``bn_inport`` and the cost tables of ``bn_cost`` are the
        largest flop groups. The tile cannot be laid out whole.
-   * - Tile timing after placement
+   * - Tile link outputs before placement
      - Setup met at 400 MHz, slow corner
-     - +873.7 ps between registers and -57.2 ps at the link outputs on the
-       flat tile before placement
+     - -90.9 ps on the flat tile, +896.5 ps between registers
      - ``make synth``
-     - Synthesis has no wire delay, and no placed timing of the whole tile
-       exists, because ``make pnr`` lays the tile out unit by unit
-       (syn/README.rst).
-   * - Tile link outputs
-     - Setup met at 400 MHz, slow corner
-     - -57.2 ps on the flat tile before placement
-     - ``make synth``
-     - The cost bits pass a mask decoded from the neighbor's ``alive``
-       flop, and an isolation copy drives about 300 clamps on a net that is
-       not buffered before placement (-52.9 ps). The link ``wake`` bits
-       settle about 70 ps past the port with the wire allowance
-       (syn/README.rst, section Constraints).
-   * - Unit port budgets
-     - Every unit within its budget
-     - ``bn_route``, ``bn_ni_init``, ``bn_ni_tgt``, ``bn_cost``, ``bn_pwr``
-       and ``bn_inport_vert`` meet it. ``bn_xbar_out`` (-10.6 ps),
-       ``bn_inport_local`` (-12.0 ps), ``bn_inport`` (-35.5 ps),
-       ``bn_alloc`` (-75.1 ps) and ``bn_vlink`` (-191.5 ps) miss.
-     - ``make synth``
-     - The vertical credit return is one path through three units, from
-       the ``vlink_rst_n_o`` flop of ``bn_pwr`` through ``bn_vlink``'s
-       credit and both allocator levels to the receiver side's credit
-       count. The reset gate must stay, because a powered-off router must
-       see no credit arrive, so the path needs a reset copy one cycle
-       earlier or a credit register that keeps the eight-cycle loop. A
-       register on the credit made the loop 9 cycles at exact alignment.
-   * - ``bn_alloc`` grant path under the tile budgets
+     - Every link and bond output leaves a flop or a clamp after a flop,
+       but each isolation copy of ``bn_pwr`` drives the clamps of about
+       300 link bits, and before placement that net is not buffered. No
+       placed timing of the whole tile exists, because ``make pnr`` lays
+       the tile out unit by unit (syn/README.rst).
+   * - ``bn_vlink`` under the tile budgets
      - Within budget
-     - -75.1 ps
+     - -17.0 ps, from the link controller's session state to the credit
+       toward the router
      - ``make synth``
-     - The arbiters already grant from a registered priority order with
-       AND-OR selects. The miss is the vertical credit return through the
-       unit (entry Unit port budgets).
-   * - ``bn_inport`` under the tile budgets
-     - Within budget
-     - -35.5 ps (``grant_i`` to the credit due count), ``bn_inport_local``
-       -12.0 ps
-     - ``make synth``
-     - No path passes through the input ports any longer, and the miss is
-       inside the unit. The link flit also goes straight to the macro write
-       pins, which need hold buffers.
+     - The vertical credit return starts and ends at flops of ``bn_vlink``
+       and crosses only the allocator, and every other unit meets its
+       budgets. The sender side still decides the credit toward the router
+       through gates that the session state shares with the synchronized
+       credit count.
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC
-     - Four units pass: ``bn_route``, ``bn_pwr``, ``bn_csr``, ``bn_ni_tgt``
+     - ``bn_route``, ``bn_pwr`` and ``bn_cost`` pass on the present RTL
      - ``make pnr``, ``make pnr PNR_RETIME=1``
-     - ``bn_inport``, ``bn_alloc``, ``bn_inport_vert`` and ``bn_vlink`` are
-       routed with no DRC violation and fail timing. ``bn_xbar_out`` and
-       ``bn_ni_init`` were stopped by the out-of-memory killer in detailed
-       routing, ``bn_inport_local`` was stopped for lack of time, and
-       ``bn_cost`` was not laid out on the present RTL. The README and
-       syn/README.rst give every figure and path.
-   * - Run time of ``make formal``
-     - Within the CI aim
-     - 10 min 25 s for the 23 proofs within the two-core ``.ci/run``, one
-       proof at a time
-     - ``make formal`` in ``.ci/run`` (README, CI run time rows)
-     - It ends well before the test step, so it does not set the CI run
-       time, but every proof limit is in wall time (entry Time limits in
-       wall time).
+     - Routed with no DRC violation and failing timing: ``bn_inport``
+       (-10.7 ps, a flop output through a hold buffer to ``req_out_o``),
+       ``bn_alloc`` (-28.0 ps, ``out_credit_new_i`` to ``in_grant_vc_o``),
+       ``bn_inport_vert`` (-67.3 ps setup and -8.5 ps hold, the late bond
+       entry into the landing flops), ``bn_xbar_out`` (-66.3 ps setup from
+       an output VC's busy flop to ``free_o``, -46.8 ps hold from
+       ``grant_in_i``) and ``bn_vlink`` (-218.7 ps, the router clock enable
+       into the link data path's clock gate, which is still fed from
+       another unit in the same cycle). ``bn_csr`` passes only on the RTL
+       before its APB close flop. ``bn_inport_local`` and ``bn_ni_init``
+       were not laid out on the present RTL, because each needs about 12 GB
+       and one to two hours of the machine alone. syn/README.rst gives
+       every figure and path.
    * - Response progress on the 2x2x2 mesh
      - A proved bound for the response class
-     - The router bound of 6 cycles fails in step 21 (cycle 10), so the
-       33-cycle mesh figure is not a bound
-     - ``make formal-full``, ``router_rsp_only_node0``
-     - Both response VCs of an output can be held by packets of up to 9
-       flits, so a head can wait longer than 6 cycles for a VC. The cause is
-       worked out from the design, because the trace of the lean model
-       could not be replayed. No mesh bound has been derived (Verification
-       Plan, section Response bound on the 2x2x2 mesh).
+     - A per-router bound derived from the RTL, 142 to 165 cycles for
+       9-flit packets at 4x4x4 and 778 cycles in the 2x2x2 router harness,
+       composed to 1,940 cycles over the longest 2x2x2 path under
+       conditions that no proof discharges inside the mesh
+     - ``make formal``, ``make formal-full``
+     - Only the count of response VCs granted ahead of a waiting head is
+       proved by induction (``router_turns_prove``). That the owners of an
+       output's response VCs send one flit a cycle between them is argued
+       only, ``chosen_progress`` is bounded (entry Depth of the formal
+       proofs), and the composition assumes at every router that the
+       receivers return credits within their loop, the senders are eager
+       and no request uses the switch. ``bn_rsp_wait_chk`` measures the
+       waits in simulation (README, Response wait at one router).
 
 Known failing tests
 -------------------
@@ -164,11 +142,6 @@ their target.
      - The vertical credit loop reaches 9 cycles while fast drift crosses
        exact clock alignment (target 8). The stream still runs at the
        slower clock's full rate.
-   * - ``formal/router_rsp_only_node0``
-     - ``chosen_progress`` fails in step 21 (cycle 10): a response head at
-       node 0 waits 6 cycles with responses only, where the 6-cycle router
-       bound meets whole packets of up to 9 flits holding both response VCs
-       of an output.
 
 Weaknesses found and not yet fixed
 ----------------------------------
@@ -205,7 +178,8 @@ Weaknesses found and not yet fixed
        late bond, which reaches the first flits after the link comes up in
        about cycle 20. With a late bond the bond conservation rules are also
        bounded at 64 steps, and ``fifo_fill`` at 80 steps (cycle 39). Drift
-       is run for the FIFO occupancy only. The whole mesh is at 17 steps.
+       is run for the FIFO occupancy only. The whole mesh is at 17 steps, on an
+       earlier RTL, and ``mesh_bmc`` was not re-run on the present one.
        A fault that needs fuller buffers, longer packets or more cycles in
        the router or the mesh is outside these depths.
    * - Switch allocation wait in the allocator proof
@@ -216,40 +190,47 @@ Weaknesses found and not yet fixed
        while the flit is offered and its output VC holds a credit.
    * - Scope of the input port proofs
      - They leave out the route fields that the port writes into a head and
-       its output choice, take a sender restart only while the VC is empty
-       and between packets, and prove the flop model behind
-       ``bn_ram_1r1w``, not the macros.
+       its output choice, and take a sender restart only while the VC is
+       empty and between packets. The S2 read is proved with the flop model
+       and, for the horizontal and vertical arrays, with formal models of
+       the register-file macros written for the proofs
+       (``dv/formal/bn_fv_regfile.sv``), not with the PDK's views.
    * - Response progress across the mesh
-     - The router's response bound (Verification Plan, section Response
-       bound of one router) is derived from the RTL and not proved as a
-       whole. It is 165 cycles for 9-flit packets in the 4x4x4 mesh, and
-       778 cycles in the 2x2x2 router harness when seven 1-flit packets
-       wait ahead of a flit. Only its count of output VC grants that a
-       waiting head can lose is proved by induction
-       (``router_turns_prove``). That the two owners of an output's
-       response VCs send one flit a cycle between them is argued only, and
-       the proved switch bound allows 100 cycles per flit instead.
-       ``chosen_progress`` with the bound of 778 cycles stays bounded, at
-       22 steps (cycle 10) at node 0 with responses only
-       (``router_rsp_only_node0``, ``make formal-full``) and 14 steps
-       (cycle 6) at any node (``router_rsp_any``), and no flit can wait
-       the bound within either depth. The earlier harness bound of 6 cycles
-       failed in step 21 of ``router_rsp_only_node0`` through contention
-       for Up's response VCs, read from a trace of that failure, and not
-       through a fault of the RTL. No mesh figure is derived from the router bound yet, the link
-       pair's 9-cycle bound is bounded only, and the target NI's eager
-       sending of an open packet and the credit return on Up and Down are
-       in no proof.
+     - The composed figure of 1,940 cycles holds only where every router's
+       receivers return credits within their loop, its senders are eager
+       and no request uses the switch. Inside the mesh the receivers are
+       routers, an upstream router sends within 100 cycles
+       (``alloc_switch_prove``) and requests share the switch. In the
+       ``mesh_small`` runs two response heads waited one cycle longer than
+       their own router's term, both leaving the target NI's router toward
+       another router in mixed traffic. ``bn_rsp_wait_chk`` fails a run
+       only on a wait over the remaining-path bound and counts these. The
+       link pair proofs' formal receiver returns a credit two cycles after
+       it drains a flit at the earliest, while ``bn_inport`` returns it in
+       the cycle of the read, and the allocator's tail flag to the output
+       stage (``sa_tail``) is plain wiring in no proof.
    * - Formal coverage of power, reset and modes
      - Every proof holds power management Active and resets both ends once.
        Sleep, power-off, wake, a link brought up again after a far reset,
        and the conventional and XYZ modes of the router are in no proof. The
        drifting link pair tasks ``rsp_drift`` and ``fill_drift`` in
        ``dv/formal/vlink.sby`` are in no list and have not been run. The
-       assumptions that a vertical router input returns its whole depth
-       after reset and that the S2 read returns the flit granted in S1 are
-       not discharged, and the tile's clamp between router and link is in
-       no proof.
+       tile's clamp between router and link is in no proof, and the router
+       domain's release after the link, on the power controller's step, is
+       timed by no proof.
+   * - Link flit write into a horizontal input array
+     - Every clock-gate enable of the input ports and the output stage is
+       decoded from the unit's own flops, except the write of an arriving
+       link flit into a horizontal or Local input array, which opens the
+       array's gate from the link's valid bit in the same cycle. That bit
+       leaves a flop of the neighbor tile, so it arrives early, but it
+       crosses a tile boundary. Opening the arrays from the unit's own
+       state instead would clock the macro wrappers' read copies on every
+       port and break the 15 % enable target.
+   * - Cold start of the reset sequencer
+     - When the sequencer's flops start random, hold an active lead and the
+       power-on pulse lasts 4 cycles or less, the link reset can last 12
+       cycles instead of 16. The core reset still lasts at least 10.
    * - Counterexample traces of ``abc bmc3``
      - When ``abc bmc3`` finds a failing trace on a harness with free
        inputs, SymbiYosys stops with a witness mismatch and writes no

@@ -71,29 +71,28 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 90.9 ps, from the isolation copies of `bn_pwr` to the link outputs, which get 400 ps after the clock: each copy drives about 300 clamps on a net that is not buffered before placement. +896.5 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: +3.2 ps. Timed alone against the port budgets, every unit meets them but `bn_vlink` (-17.0 ps, from the link controller's session state to the credit toward the router) (syn/README.rst) | `make synth` |
 | Tile size | about 60,000 cells (plan) | 254,996 cells, 38,094 flops, 201 clock gates, 63 register-file macros | `make synth` |
 | Mesh size | | 16,353,872 cells, 2,443,448 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | four units pass on the present RTL: `bn_route` (+275.1 ps setup at WC), `bn_pwr` (+5.8 ps), `bn_csr` (+13.1 ps) and `bn_ni_tgt` (+3.0 ps, hold +8.8 ps at BC), each routed with no DRC violation. Routed with no DRC violation but failing setup: `bn_inport` (-13.3 ps), `bn_alloc` (-48.1 ps, vertical credit return), `bn_inport_vert` (-116.7 ps, and -64.0 ps hold) and `bn_vlink` (-505.8 ps, link reset to the bond). `bn_xbar_out` (-71.8 ps after global routing) and `bn_ni_init` (-489.6 ps after global routing, `rst_n` to `s_rvalid`) were stopped by the out-of-memory killer in detailed routing, `bn_inport_local` (-155.0 ps after global routing) was stopped in detailed routing for lack of time, and `bn_cost` was not laid out on the present RTL (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | three units pass on the present RTL: `bn_route` (+174.1 ps setup at WC), `bn_pwr` (+6.3 ps) and `bn_cost` (+44.3 ps, hold +3.7 ps at BC). Routed with no DRC violation but failing: `bn_inport` (-10.7 ps, a flop output through a hold buffer to a port), `bn_alloc` (-28.0 ps), `bn_xbar_out` (-66.3 ps setup, -46.8 ps hold), `bn_inport_vert` (-67.3 ps setup, -8.5 ps hold, the late bond entry into the landing flops) and `bn_vlink` (-218.7 ps, the router clock enable into the link's data path clock gate). `bn_csr` passes (+18.1 ps) only on the RTL before its APB close flop. `bn_ni_tgt`, `bn_inport_local` and `bn_ni_init` have no finished layout on the present RTL (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` | `make gate` |
-| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.483 and 0.485 on two seeds, one mode per process, on the present RTL, the same as before the registers moved to the unit boundaries (0.653 on the 2x2x4 mesh) | `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"`; `make test`, mesh/sat_uniform_target |
-| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst) | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
-| Routing against selection, 4x4x4 | not a requirement | uniform: balanced routing 0.483/0.485 with cost selection and 0.546/0.541 with buffer-level selection, conventional routing 0.551/0.550 with buffer-level and 0.500/0.501 with cost selection, XYZ 0.638/0.640; transpose: adaptive modes 0.211 to 0.229, XYZ above 0.360; hotspot 0.302 to 0.376, with the order changing between seeds. Measured and ruled out as the cause of the uniform loss: the clamp, stale ranks (a rank lane per link left 0.501/0.483), the order of recomputation (0.477/0.487) and the arrival port (DR-16, 0.483/0.482); none of these changes is in the RTL | `SAT_SPLIT=1 make saturation`; the candidates in scratch copies with the same lists (doc/verification.rst) |
-| Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
-| Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 124 cycles on the 4x4x4 mesh, 38 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
-| Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 67 cycles on the 4x4x4 mesh (19 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
+| Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.300 or more: the 0.30 step of mesh/sat_uniform_target carries its load on the present RTL. The full sweep gave 0.483 and 0.485 on two seeds (0.653 on the 2x2x4 mesh). Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `make test`, mesh/sat_uniform_target; `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"` |
+| Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst). Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
+| Routing against selection, 4x4x4 | not a requirement | uniform: balanced routing 0.483/0.485 with cost selection and 0.546/0.541 with buffer-level selection, conventional routing 0.551/0.550 with buffer-level and 0.500/0.501 with cost selection, XYZ 0.638/0.640; transpose: adaptive modes 0.211 to 0.229, XYZ above 0.360; hotspot 0.302 to 0.376, with the order changing between seeds. Measured and ruled out as the cause of the uniform loss: the clamp, stale ranks (a rank lane per link left 0.501/0.483), the order of recomputation (0.477/0.487) and the arrival port (DR-16, 0.483/0.482); none of these changes is in the RTL. Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `SAT_SPLIT=1 make saturation`; the candidates in scratch copies with the same lists (doc/verification.rst) |
+| Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation. Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
+| Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 125 cycles on the 4x4x4 mesh, 41 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
+| Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 68 cycles on the 4x4x4 mesh (20 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 6.09% at 0.050 flits/cycle/node on the present RTL (19,229 of 19,245 router flops behind clock gates; 52.39% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh | `make enable-count` |
 | Tile power, slow corner, 5% load | reported | 60.5 mW for one tile on the present RTL (53.4 mW of it in the register-file macros), from the synthesized netlist with 5,370 pins annotated from the VCD of the `make enable-count` load run | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
-| Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle (36 to 51 with ramps of 3 to 20 cycles, 18 to an active tile); 668 cycles added to a read from node 0 to node 63 after a whole-mesh power-off | `make test`, tile_pwr/tile_off_fast and tile_off; `make test-full`, mesh/pwr_wake_off |
-| Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 239 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
+| Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle, 18 to an active tile; the 4x4x4 whole-mesh power-off run (`make test-full`, mesh/pwr_wake_off) was not re-run on the present RTL | `make test`, tile_pwr/tile_off_fast |
+| Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 243 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
-| Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | every request taken in a first open cycle answered OKAY with its data, at every release point of the twelve 2x2x4 `reset_skew` runs and the three 4x4x4 runs; every reset pin of every tier is also released alone in mid-traffic (mesh_small/reset_alone_rst_* and reset_alone_por_*) | `make test`, mesh_small/reset_skew_*, reset_alone_*, mesh/reset_skew_* |
-| Router power-off, idle mesh | every router reaches Off | all 16 routers of the 2x2x4 mesh Off 853 to 935 cycles after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4), also checked at 4x4x4 | `make test`, mesh_small/pwr_random_off, pwr_off_path; `make test-full`, mesh/pwr_off_path |
-| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on the tree of commit dc23653. CI no longer runs coverage, so these figures are from that `make coverage` run alone | `make coverage` |
-| Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
+| Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | every request taken in a first open cycle answered OKAY with its data, at every release point of the twelve 2x2x4 `reset_skew` runs and the three 4x4x4 runs; every reset pin of every tier is also released alone in mid-traffic (mesh_small/reset_alone_rst_* and reset_alone_por_*). Every AXI valid and ready of every node is 0 in every cycle of a link or core reset, first cycle included, the core reset follows the link reset by exactly 8 cycles for `rst_n` and `por_n`, the bond status flags read their reset values, and the bond pointers and credit counts take at most one step at the first edge of the link reset and then hold or clear (mesh_small/rst_ports_*, tile_pwr/tile_reset_ports) | `make test`, mesh_small/reset_skew_*, reset_alone_*, rst_ports_*, mesh/reset_skew_*, tile_pwr/tile_*_ports |
+| Router power-off, idle mesh | every router reaches Off | every router of the 2x2x4 mesh reaches Off after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4); the 4x4x4 run (`make test-full`, mesh/pwr_off_path) was not re-run on the present RTL | `make test`, mesh_small/pwr_random_off, pwr_off_path |
+| Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on an earlier RTL and not re-run on the present one (`make coverage` runs outside CI) | `make coverage` |
+| Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run, not re-run on the present RTL. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M36's line in the link controller was rewritten when the bond flags moved to flops, so the row left the table and a draw added M38 in the link sender, killed by vlink/load_full | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the vertical input's return of its whole depth after reset (`inport_vert_return_prove`), the S2 read of the granted flit with flop and register-file storage (`inport_*_read_prove`, `ram_*_prove`), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles, the switch within 100 cycles, and at most 2N - 1 other response VCs granted an output ahead of a waiting head, `router_turns_prove`), the route function, the output stage (`xbar_out_prove`), the target NI's sending of an open response packet whenever it holds the credit (`ni_tgt_prove`), and the vertical link pair's conservation and FIFO bound at phase 0 and half a cycle. Per link and VC, conservation and no loss follow where the unit proofs discharge each other's assumptions (Verification Plan, section Composition of the proofs). The response bound is derived, not proved whole: per router 3 + (D - 1) + (k + 1)((2N + 1)(P + 1) + L) cycles, 142 to 165 for 9-flit packets at 4x4x4 and 778 in the 2x2x2 harness; composed over the longest 2x2x2 path to 1,940 cycles under conditions that no proof discharges inside the mesh. Bounded only: `chosen_progress` to 14 steps (cycle 6) at any node and 22 steps (cycle 10) at node 0, where no flit can wait the bound; the link pair's packet rules and 9-cycle bound to 64 steps (cycle 31); the whole mesh to 17 steps (cycle 8), not re-run on the present RTL (doc/known_issues.rst). `make formal` holds 34 proofs | `make formal`, `make formal-full` |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 8 cores | aim of 30 minutes | 38 min 22 s for `.ci/run` on a clean clone with an empty HOME, on the tree before the `noc_elab` testbenches shared the tile libraries (298 test runs, 30 mutants, 21 proofs, lint and elab, every step passing), while other work shared the machine. Not re-run on the present tree, which was timed on two cores instead | `.ci/run` under `/usr/bin/time -v`; `make ci` |
 | CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | 36 min 23 s for `.ci/run` on a clean clone of the present tree with an empty HOME, every step passing: 310 test runs (309 passed, 1 known failing), 30 mutants, 23 proofs, lint and elab. 4,355 s of CPU time, 4.6 GB in the largest process. Formal ended after 10 min 25 s, elab after 11 min 2 s, lint after 13 min 13 s, the mutants after 36 min 9 s and the test step after 36 min 21 s, while layouts loaded the other cores (Verification Plan, section CI run time) | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
@@ -129,7 +128,7 @@ Other targets, outside CI:
 | `make power` | OpenSTA power of one tile from the 5% load run's VCD, synthesizing the tile first if `make synth` has not |
 | `make saturation` | Open-loop load sweeps over the uniform, transpose and hotspot patterns in balanced and conventional routing, each with cost and with buffer-level selection, and in XYZ, on the 4x4x4 mesh (dv/top/mesh/tests_sat.txt) and the 2x2x4 mesh (`TESTS=mesh_small`). It prints one table of the results and two from a monitor in every router: rank age, the share of heads with a choice, the routed-flit count against the clamp and the cost values, and link use per plane and axis. It prints the saturation load with one row per routing function and selection, one column per pattern and the spread between the two seeds, and fails on a missing or unparsed row. `SAT_SPLIT=1` runs each mode in a process of its own (`JOBS` at a time), `SAT_MODES` picks modes (`balanced/cost,conventional/buffer`), and `SAT_BUILD=0` uses the testbench already built |
 | `make mutants` | Runs every row of the mutant table |
-| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond, the router at node 0 to 18 and 22 steps and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the router at node 0 about 7 minutes; the mesh 19 steps in about 29 minutes, 7 of them building the model (smtbmc with Yices). |
+| `make formal-full` | The longer proofs of dv/formal/proofs_full.txt: the FIFO occupancy at more phases, the link pair with a late bond, the router at node 0 to 18 and 22 steps and the whole 2x2x2 mesh. Measured per proof on a loaded machine: FIFO occupancy tasks and their cover 145 to 239 s each; the router at node 0 with responses only 18 minutes on the present RTL; the mesh 19 steps in about 29 minutes, 7 of them building the model (smtbmc with Yices). |
 
 ## Layout
 

@@ -105,7 +105,8 @@ Missed targets
        an output VC's busy flop to ``free_o``, -46.8 ps hold from
        ``grant_in_i``) and ``bn_vlink`` (-218.7 ps, the router clock enable
        into the link data path's clock gate, which is still fed from
-       another unit in the same cycle). ``bn_csr`` passes only on the RTL
+       another unit in the same cycle), and ``bn_ni_tgt`` (-0.8 ps hold at
+       BC at a read-data macro write pin). ``bn_csr`` passes only on the RTL
        before its APB close flop. ``bn_inport_local`` and ``bn_ni_init``
        were not laid out on the present RTL, because each needs about 12 GB
        and one to two hours of the machine alone. syn/README.rst gives

@@ -204,8 +204,13 @@ Weaknesses found and not yet fixed
        (``alloc_switch_prove``) and requests share the switch. In the
        ``mesh_small`` runs two response heads waited one cycle longer than
        their own router's term, both leaving the target NI's router toward
-       another router in mixed traffic. ``bn_rsp_wait_chk`` fails a run
-       only on a wait over the remaining-path bound and counts these. The
+       another router in mixed traffic, and in the 4x4x4 runs 338 heads waited
+       longer than their router's term (up to 311 cycles, 278 % of it) and 5
+       longer than the whole remaining-path bound, every one while request
+       flits crossed the router. ``bn_rsp_wait_chk`` fails a run only on a
+       wait over the remaining-path bound during which no request crossed
+       the router, and counts the others, so in mixed traffic it measures
+       and does not judge. The
        link pair proofs' formal receiver returns a credit two cycles after
        it drains a flit at the earliest, while ``bn_inport`` returns it in
        the cycle of the read, and the allocator's tail flag to the output

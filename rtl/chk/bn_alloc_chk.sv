@@ -265,15 +265,8 @@ module bn_alloc_chk
     end
 
     // Count the cycles in a row that the input bids high and wins no output
-    // A held bid may still be withdrawn without a move when its output takes back its credits
-    // (ready falls at the edge after a link reset) or a sender restart empties its VC. The pick
-    // may then fall back to a VC behind it, so the run starts again from that cycle.
-    logic withdrawn;
-
-    assign withdrawn = (held_q & ~nonspec[i]) != '0;
-
     always_ff @(posedge clk) begin
-      if (!rst_n || !sa_nonspec[i] || sa_in_won[i] || withdrawn) begin
+      if (!rst_n || !sa_nonspec[i] || sa_in_won[i]) begin
         streak_q <= '0;
       end else if (streak_q != '1) begin
         streak_q <= streak_q + 1'b1;

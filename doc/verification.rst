@@ -1300,11 +1300,15 @@ bounds a head's wait at one router by its own term B(r) for that input,
 output and queue, plus the largest router term of the mesh for each router
 still ahead and L for each vertical hop still ahead. Heads whose wait passes
 their own router term are counted but do not fail, because inside the mesh
-that term's condition is not discharged. A head is judged only if no tile
+that term's condition is not discharged. ``a_rsp_wait`` is judged only
+for a head during whose wait no request flit left the router, because the
+term assumes responses alone on the switch. The other heads are measured
+and counted, with those over the bound. A head is judged only if no tile
 was in reset, asleep, waking, or beside a sleeping or holding neighbor or a
 link that is down between its arrival and its departure. At the end of a
 run the checker prints the heads judged, the largest wait, the largest
-share of a router term and the heads over their term. The figures of the
+share of a router term, the heads over their term and the heads that
+waited while requests crossed the router. The figures of the
 mesh runs are in the README.
 
 Cover points

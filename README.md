@@ -94,7 +94,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Response wait at one router, simulation | not a requirement; the simulation twin of the composed response bound | `bn_rsp_wait_chk` in every tile: a head whose wait had no request crossing its router stays within the remaining-path bound in every run. 2x2x4 list: 63,663 heads judged, largest wait 139 cycles (140% of its own router term, 4 heads over it, all with requests crossing). 4x4x4 list: 189,862 heads, largest wait 311 cycles (278% of its term, 338 heads over it), and 5 heads over the remaining-path bound, all while requests crossed the router, which the term leaves out | `make test`, mesh_small and mesh lists |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | 36 min 23 s for `.ci/run` on a clean clone of the present tree with an empty HOME, every step passing: 310 test runs (309 passed, 1 known failing), 30 mutants, 23 proofs, lint and elab. 4,355 s of CPU time, 4.6 GB in the largest process. Formal ended after 10 min 25 s, elab after 11 min 2 s, lint after 13 min 13 s, the mutants after 36 min 9 s and the test step after 36 min 21 s, while layouts loaded the other cores (Verification Plan, section CI run time) | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the 8-core machine (`taskset -c 6,7`); `make ci` |
+| CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | not measured on the final tree. A `.ci/run` of the same RTL pinned to two cores took 58 min 32 s while layouts loaded the other cores (formal 19 min, lint 19 min, elab 33 min, mutants 58 min); its test step failed on findings of checkers and monitors that were corrected afterwards, so it is no passing run. 4.6 GB in the largest process | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the 8-core machine (`taskset -c 6,7`); `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 

@@ -111,12 +111,6 @@ Missed targets
        were not laid out on the present RTL, because each needs about 12 GB
        and one to two hours of the machine alone. syn/README.rst gives
        every figure and path.
-   * - Tile power of the present RTL
-     - Reported
-     - Not re-measured: 60.5 mW on the RTL before the clock enables moved
-       to the units' own flops
-     - ``make power``
-     - The run on the present netlist did not finish in time.
    * - Response progress on the 2x2x2 mesh
      - A proved bound for the response class
      - A per-router bound derived from the RTL, 142 to 165 cycles for

@@ -125,3 +125,64 @@ foreach direction {input output} {
 # The bond ports keep these budgets without an exception. The far tier's read pointer
 # (up_bwd_i, down_bwd_i) selects the crossing FIFO entry that the far tier captures one of its
 # own cycles later, so that round trip is one period at any phase.
+
+# Drive every data input from a small buffer
+# A unit port is driven in the tile by a cell of another unit, whose size is not known here, so
+# each input sees the slew of a two-finger buffer rather than an ideal edge.
+set bn_driving_cell BUFx2_ASAP7_75t_R
+if {[llength $data_inputs] > 0} {
+  set_driving_cell -lib_cell $bn_driving_cell -pin Y $data_inputs
+}
+
+# Load every output with the tile's fanout of its net
+# Each row of loads.tsv gives the load in fF that a port group drives in the tile, and a row named
+# * takes the rest of the block's outputs. Rows for another block do not apply.
+if {[info exists ::env(BN_LOADS)]} {
+  set load_file $::env(BN_LOADS)
+} elseif {[info exists ::env(DESIGN_CONFIG)]} {
+  set load_file [file join [file dirname $::env(DESIGN_CONFIG)] loads.tsv]
+} else {
+  set load_file [file join [file dirname [info script]] loads.tsv]
+}
+set load_rows [list]
+set table [open $load_file r]
+foreach line [split [read $table] "\n"] {
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  set fields [split $line "\t"]
+  if {[lindex $fields 0] eq $block || [lindex $fields 0] eq "*"} {
+    lappend load_rows $fields
+  }
+}
+close $table
+set pending_loads [all_outputs]
+foreach pass {named block rest} {
+  foreach row $load_rows {
+    lassign $row unit group load
+    set row_pass [expr {$group ne "*" ? "named" : ($unit ne "*" ? "block" : "rest")}]
+    if {$row_pass ne $pass} {
+      continue
+    }
+    set ports [list]
+    set others [list]
+    foreach port $pending_loads {
+      if {[bn_port_in_group [get_full_name $port] $group]} {
+        lappend ports $port
+      } else {
+        lappend others $port
+      }
+    }
+    if {[llength $ports] == 0} {
+      if {$group ne "*"} {
+        error "load group $group matches no output of $block"
+      }
+      continue
+    }
+    set_load -pin_load $load $ports
+    set pending_loads $others
+  }
+}
+if {[llength $pending_loads] > 0} {
+  error "no load for $block output [get_full_name [lindex $pending_loads 0]]"
+}

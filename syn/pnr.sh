@@ -37,7 +37,7 @@ run_flow() {
 
 # Record one unit's result line, under the constraint files that timed it
 summary=$work/summary.txt
-budget_sums=$(cd "$root/syn" && md5sum bn_tile.sdc budgets.tsv | awk '{ printf "%s %s  ", $2, substr($1, 1, 12) }')
+budget_sums=$(cd "$root/syn" && md5sum bn_tile.sdc budgets.tsv loads.tsv | awk '{ printf "%s %s  ", $2, substr($1, 1, 12) }')
 echo "pnr    timed under $budget_sums"
 echo "# timed under $budget_sums" >"$summary"
 printf '%-16s %7s %6s %5s %-6s %4s %8s %8s %10s %8s %8s %7s %6s  %s\n' unit cells macros util routed drc \

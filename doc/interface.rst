@@ -1678,8 +1678,14 @@ Latency
      - Head flit into one router's input to the next router's input
      - 3 cycles
    * - Vertical hop
-     - As a horizontal hop, at any phase
-     - 6 cycles
+     - Head flit into one router's input to the input of the router in the
+       next tier, measured in time from the sending tier's edge to the
+       receiving tier's edge, at any phase
+     - 6 clock periods
+   * - Ejection
+     - Head flit into the destination router's input to its arrival at
+       the NI
+     - 3 cycles
 
 Registers
 ---------

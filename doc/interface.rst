@@ -843,16 +843,24 @@ Initiator port
 ~~~~~~~~~~~~~~
 
 Each initiator port accepts one AR, one AW and one W beat per cycle, and
-returns one R beat and one B response per cycle, sustained.
+returns up to one R beat and one B response per cycle. Responses reach the
+NI over the router's Local link at one flit per cycle, and a read response
+of len+1 beats is len+2 flits long. A sustained stream of reads of len+1
+beats therefore returns len+1 beats in len+2 cycles (8 beats in 9 cycles for
+eight-beat bursts, 1 in 2 for single beats), and write responses take their
+share of the same link. Beats already held in the NI can be returned in
+consecutive cycles.
 
 * A request takes a slot of its kind (32 for reads, 32 for writes) when it is
   accepted, including one that the NI answers itself. The slot is freed
-  when the last R beat or the B of the transaction is handshaked.
-  ``s_arready`` or ``s_awready`` is low while no slot of that kind is free,
-  so at most 32 reads and 32 writes are outstanding. ``s_awready`` can also
-  be low with a slot free while the NI's queue of 32 accepted bursts has not
-  drained.
-* ``s_wready`` is low until the AW of the burst has been accepted. W beats
+  when the last R beat or the B of the transaction is handshaked, and a new
+  request can take it from the next cycle, not in the cycle of that
+  handshake. ``s_arready`` or ``s_awready`` is low while no slot of that
+  kind is free, so at most 32 reads and 32 writes are outstanding.
+  ``s_awready`` can also be low with a slot free while the NI's queue of 32
+  accepted bursts has not drained.
+* ``s_wready`` is low until the cycle after the AW of the burst has been
+  accepted. W beats
   belong to accepted AWs in AW order, and the NI counts them from AWLEN
   (AWLEN + 1 beats) and ignores WLAST. A write packet is injected once its
   whole burst is in the NI's write staging buffer, which holds two bursts,

@@ -1213,11 +1213,11 @@ Selection happens when a head flit is written into its input VC.
 * In buffer-level selection (``SEL_BUFFER``) a read request or response
   takes the admissible port whose downstream VCs usable by the packet hold
   the most free credits in total (REQ1 for read requests, RSP0 and RSP1 for
-  responses).
+  responses). The packet takes the fixed pick when it is one of the ports
+  tied for the most credits, and otherwise the lowest-numbered of them.
 * In cost selection (``SEL_COST``) it takes the admissible port whose
   neighbor reports the least cost-to-go toward ``dst``, by the rank rule
   below.
-* Ties go to the fixed pick.
 
 Cost selection compares the three axes (x, y and z). Toward ``dst`` each
 axis has at most one minimal direction, and the axis costs the copy

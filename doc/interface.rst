@@ -1335,15 +1335,18 @@ from the register block, so it keeps none of its own across power-off.
    * - Clock-gated
      - 1
      - Clock stopped, all state kept
-     - After ``GATE_THRESHOLD`` idle cycles (default 16)
+     - After ``GATE_THRESHOLD`` idle cycles (default 16), and for the drain
+       that starts after ``OFF_THRESHOLD`` idle cycles (default 65,536)
    * - Off
      - 2
-     - Power removed, isolated
-     - After ``OFF_THRESHOLD`` idle cycles (default 65,536)
+     - Isolated, then power removed
+     - In the cycle after the commit (section Power-off and abort), with
+       isolation on and before ``pctl_off_req`` rises. An abort in that
+       cycle returns the router to Active.
    * - Waking
      - 3
      - Powering up, in reset, or bringing links up
-     - On a wake request in the Off state
+     - On a wake request in the Off state, and after any tile reset
 
 A router is idle when its buffers, pipeline and cost work are empty, every
 output credit is home (toward both NIs too), and both NIs have nothing to
@@ -1814,7 +1817,8 @@ Register map
      - ``ROUTED_FLITS[t]``
      - RW1C-any
      - 0
-     - Flits routed by router t (t = 0 to 15)
+     - Flits that crossed router t's crossbar, including those it took
+       from its NIs and delivered to them (t = 0 to 15)
    * - 0x180 + 4t
      - ``SLEEP_CYCLES[t]``
      - RW1C-any
@@ -1876,7 +1880,9 @@ value clears it.
    * - ``GATE_THRESHOLD``
      - ``CYCLES``
      - 15:0
-     - 0 disables clock gating
+     - 0 disables clock gating. A router that is clock-gated when 0 is
+       written stays gated until a wake or an arrival, or until its tile
+       stops being idle, and can still go on to power-off.
    * - ``OFF_THRESHOLD``
      - ``CYCLES``
      - 23:0

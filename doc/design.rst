@@ -49,9 +49,30 @@ Module         Contents
 
 Units talk through SystemVerilog interfaces with modports (``bn_link_if``
 between routers and NIs, ``bn_axi_if`` at the NIs). Every RAM, clock gate,
-synchronizer and isolation clamp is a wrapper under ``rtl/lib``, and bound
-checker modules under ``rtl/chk`` carry the concurrent assertions. Logic that
-several units share is written once:
+synchronizer and isolation clamp is a wrapper under ``rtl/lib``:
+
+================  ===========================================================================================
+Wrapper           Behavior
+================  ===========================================================================================
+``bn_ram_1p``     One port (``en``, ``we``, ``addr``, ``wr_data``, ``rd_data``). A read (``en`` with ``we``
+                  low) gives its word on ``rd_data`` in the next cycle, and ``rd_data`` holds it until the
+                  next read. Used for the NI staging buffers.
+``bn_ram_1r1w``   One write port (``wr_en``, ``wr_addr``, ``wr_data``) and one read port (``rd_en``,
+                  ``rd_addr``, ``rd_data``). Read data appear in the cycle after the read and hold until the
+                  next read. A written word can be read from the next cycle. What a read of the entry written
+                  in the same cycle returns is free (the flop build returns the old word, the macros either),
+                  and the bound checker flags it. Used for the input buffers and the NI read-data array.
+``bn_clk_gate``   Latch-based clock gate, or the ASAP7 ICG cell when ``BN_ASAP7`` is defined. ``gclk`` runs
+                  while ``en`` or ``test_en`` is high.
+``bn_sync2``      Two-flop synchronizer with a synchronous reset to ``RESET_VALUE``.
+``bn_rst_sync``   Synchronizer of the tier's reset pins, in ``bn_rst_seq``.
+``bn_iso_clamp``  Drives ``CLAMP_VALUE`` while ``iso_en`` is high.
+================  ===========================================================================================
+
+Neither RAM wrapper resets its contents, which survive every reset. The
+``rst_n`` port of each is the reset of the logic that drives it, and only
+its bound checker uses it. Bound checker modules under ``rtl/chk`` carry the
+concurrent assertions. Logic that several units share is written once:
 
 ========================  ==================================================================================
 Module                    Used for

@@ -1067,10 +1067,15 @@ and every tier leaves recovery only when the whole network is quiet.
 1. A tier enters RECOVER when it comes out of its own reset or when it sees
    a reset event from another tier over the bond. A tier already in RECOVER
    that sees a further event stays there and does not advance its epoch
-   again, because it has injected nothing since it entered. Every tier sees
-   the event before the reset tier leaves reset, because the link reset,
-   which also resets the tier's recovery controller, is held for at least
-   2 x ``RST_LEAD`` cycles and the status crosses each tier in about three.
+   again, because it has injected nothing since it entered. The reset tier
+   enters RECOVER one cycle after the edge at which its ports close
+   (section Reset inputs), and a tier d tiers away from it within 3d + 1
+   clock periods of that edge. A transaction that an initiator port
+   accepted before its tier entered RECOVER, and that has not completed,
+   may be aborted. One that it accepts from then on waits behind the hold
+   and is not aborted. Every tier sees the event before the reset tier
+   leaves reset, because the link reset, which also resets the tier's
+   recovery controller, is held for at least 2 x ``RST_LEAD`` cycles.
 2. In RECOVER every initiator port holds injection at packet boundaries (a
    packet already partly sent completes). It keeps accepting AXI requests
    into free slots.
@@ -1096,6 +1101,14 @@ and every tier leaves recovery only when the whole network is quiet.
    it has left RECOVER, so that no tier misses the window.
 5. On leaving RECOVER each initiator port answers every aborted transaction
    with SLVERR in ID order and resumes injection.
+
+Every tier leaves RECOVER within ``QUIET_CYCLES`` + 3 x (``MESH_Z`` - 1) + 2
+clock periods (27 in the default stack) of the first cycle in which the
+network is quiet, that is, in which ``STATUS.HELD`` and ``STATUS.IDLE`` are
+both 1 in every tier. With no new request at any port, the network becomes
+quiet once every response of an aborted transaction has reached its
+initiator port with its credits home, every routed-flit count has decayed to
+zero and every cost table has settled (section Cost network).
 
 A write answered SLVERR in this way may have been performed in whole, in
 part or not at all, but it is never performed after its response. An

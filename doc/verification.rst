@@ -453,6 +453,12 @@ R, A4   ``rst_ports_pwr_random_off``, ``rst_ports_pwr_commit_off``,         Rout
         ``rst_ports_pwr_reset_off`` (2x2x4)                                 tier reset while off. Nothing reaches a router from its commit
                                                                             to the end of its power-up reset, and no bond pointer or credit
                                                                             count moves toward it.
+R       ``reset_pin_ports`` (2x2x4)                                         Both reset pins of each tier fall at five offsets across a clock  See README
+                                                                            period, at offset tier phases and in mid-traffic. Counted at the
+                                                                            tier's clock from the first edge after the fall, every AXI valid
+                                                                            and ready of the tier is 0 and no transfer completes, until
+                                                                            2 x ``RST_LEAD`` edges and the second edge after the release
+                                                                            have passed.
 R       ``reset_write_order`` (2x2x4)                                       A write held across the reset of a tier on its path is answered   See README
                                                                             SLVERR, and a later write to the address wins (``EARLY_SLVERR``)
 R       ``reset_stale_read_src``, ``reset_stale_read_dst`` (2x2x4)          An old slice answer never reaches a newer read, for a reset of    See README
@@ -818,6 +824,18 @@ C1      ``drain_abort_writes`` (2x2x4)                                      DR-2
                                                                             its ``sleep`` edge complete and read back
 R       ``reset_beside_off`` (2x2x4)                                        DR-22: tier 2 reset while tier 1 is Off. Every tier leaves        See README
                                                                             recovery.
+R, A4   ``off_link_recovery`` (2x2x4)                                       With every router Off, ``rst_n`` of tier 0, then ``por_n`` of     See README
+                                                                            tier 1, whose routers stay awake beside Off ones. Every tier
+                                                                            leaves recovery, reads ``STATUS`` with IDLE alone, and a write
+                                                                            and read from tier 0 to the top tier are answered.
+R, A4   ``off_reset_mode`` (2x2x4)                                          Tier resets placed at random points of a router's power-off       See README
+                                                                            sequence, each followed by recovery and a read, then
+                                                                            ``OFF_THRESHOLD`` 0 everywhere, IDLE in every tier, a mode
+                                                                            change and one more reset that recovers
+A4, I2  ``off_home_traffic_fast``, ``off_home_traffic_slow``,               Random traffic from random initiators with every router Off in    See README
+        ``off_home_traffic_mode`` (2x2x4)                                   between, ``OFF_THRESHOLD`` 100, a controller that answers at
+                                                                            once or in 30 to 150 cycles, every checker on, then a mode
+                                                                            change
 C1      ``reset_while_draining`` (2x2x4)                                    Tier 1 reset on each of 24 cycles around node 4's drain, with     See README
                                                                             its neighbors kept awake
 I1      ``dr17_woken_pick`` (both)                                          DR-17: a read leaves on a fixed pick that is being woken, and     See README

@@ -136,7 +136,8 @@ if {[llength $data_inputs] > 0} {
 
 # Load every output with the tile's fanout of its net
 # Each row of loads.tsv gives the load in fF that a port group drives in the tile, and a row named
-# * takes the rest of the block's outputs. Rows for another block do not apply.
+# * takes the rest of the block's outputs. Rows for another block do not apply. The unit timing
+# that reads this file keeps the applied loads in bn_output_loads.
 if {[info exists ::env(BN_LOADS)]} {
   set load_file $::env(BN_LOADS)
 } elseif {[info exists ::env(DESIGN_CONFIG)]} {
@@ -157,6 +158,7 @@ foreach line [split [read $table] "\n"] {
 }
 close $table
 set pending_loads [all_outputs]
+set bn_output_loads [dict create]
 foreach pass {named block rest} {
   foreach row $load_rows {
     lassign $row unit group load
@@ -180,6 +182,9 @@ foreach pass {named block rest} {
       continue
     }
     set_load -pin_load $load $ports
+    foreach port $ports {
+      dict set bn_output_loads [get_full_name $port] $load
+    }
     set pending_loads $others
   }
 }

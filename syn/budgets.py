@@ -20,6 +20,13 @@ SPREAD = 25.0
 # budgets overlap by it.
 CROSSING = PERIOD + UNCERTAINTY
 
+# Output loads in fF: the wire allowance for every load pin that an output drives in the tile
+# (about 6 um of signal wire at the platform's 0.17 fF/um), and the least load of any output, which
+# is the default row of loads.tsv
+WIRE_LOAD = 1.0
+LOAD_FLOOR = 6.0
+LOAD_DEFAULT_REASON = "least load of any output, about four gate inputs with their wire"
+
 # Earliest settle time of an output that only the unit's own registers drive
 # It holds the 50 ps uncertainty, a slow-corner clock-to-output of about 100 ps and 50 ps to drive
 # the pin. Where a path is too long for the period, sharing its slack would leave such an output
@@ -151,6 +158,16 @@ def top_rows(fastest):
     return rows
 
 
+def write_loads(path, rows, title):
+    """Write a load table that bn_tile.sdc reads."""
+    with open(path, "w") as table:
+        table.write(f"# {title}\n")
+        table.write("# unit\tport\tload\treason\n")
+        table.write(f"*\t*\t{LOAD_FLOOR:.0f}\t{LOAD_DEFAULT_REASON}\n")
+        for row in rows:
+            table.write("\t".join(row) + "\n")
+
+
 def write_table(path, rows):
     """Write a budget table that bn_tile.sdc reads."""
     with open(path, "w") as table:
@@ -205,8 +222,8 @@ def owner(pin, instances, top):
 
 
 def read_pins(path, kept_module):
-    """Read the top name, unit, pin and hold lines that budgets.tcl writes."""
-    top, pins, holds, vias, exits = "", [], [], [], []
+    """Read the top name, unit, pin, load and hold lines that budgets.tcl writes."""
+    top, pins, holds, vias, exits, loads = "", [], [], [], [], []
     for line in Path(path).read_text().splitlines():
         field = line.split()
         if field[:1] == ["top"] and len(field) == 2:
@@ -221,11 +238,13 @@ def read_pins(path, kept_module):
             vias.append(field[1:])
         elif field[:1] == ["exit"] and len(field) == 5:
             exits.append(field[1:])
+        elif field[:1] == ["load"] and len(field) == 6:
+            loads.append(field[1:])
         else:
             sys.exit(f"ERROR: unparsed line in {path}: {line}")
     if not top:
         sys.exit(f"ERROR: no top named in {path}")
-    return top, pins, holds, vias, exits
+    return top, pins, holds, vias, exits, loads
 
 
 def instance_of(pin):
@@ -263,7 +282,8 @@ def main():
     parser.add_argument("output", nargs="?", help="budget table to write")
     parser.add_argument("timing", nargs="*", help="setup and hold files of budgets.tcl, in pairs per top")
     parser.add_argument("--report", help="per-group detail to write")
-    parser.add_argument("--kept", help="folder for the table with the port names of the kept unit modules")
+    parser.add_argument("--kept", help="folder for the tables with the port names of the kept unit modules")
+    parser.add_argument("--loads", help="output load table to write")
     parser.add_argument("--tops", help="write only the rows of the tops timed whole, and check their links")
     parser.add_argument("--ports", help="check the unit module ports of a front-end RTLIL file against the layout tops")
     args = parser.parse_args()
@@ -294,8 +314,8 @@ def main():
             sys.exit(f"ERROR: {len(link_failures)} links between tiles and tiers sum past the period")
         return
 
-    if not args.output or not args.timing or len(args.timing) % 2:
-        sys.exit("ERROR: give the table to write and a setup and a hold file for each top")
+    if not args.output or not args.loads or not args.timing or len(args.timing) % 2:
+        sys.exit("ERROR: give the budget and load tables to write and a setup and a hold file for each top")
 
     bits = defaultdict(list)
     clock_to_output = defaultdict(list)
@@ -305,9 +325,10 @@ def main():
     nets = []
     pin_key = {}
     floored = set()
+    bit_loads = {}
     for setup_file, hold_file in zip(args.timing[0::2], args.timing[1::2]):
-        top, pins, _, vias, exits = read_pins(setup_file, kept_module)
-        hold_top, _, holds, _, _ = read_pins(hold_file, kept_module)
+        top, pins, _, vias, exits, loads = read_pins(setup_file, kept_module)
+        hold_top, _, holds, _, _, _ = read_pins(hold_file, kept_module)
         if not pins or not holds or hold_top != top:
             sys.exit(f"ERROR: no pin timing of {top} in {setup_file} and {hold_file}")
         modules = {pin[0]: pin[1] for pin in pins}
@@ -341,6 +362,14 @@ def main():
                     floored.add(f"{path}/{name}")
                     value = REGISTER_SETTLE
             bits[key].append((other, value, f"{path}/{name}", float(arrival), float(required)))
+
+        # Keep the largest load of every output bit over the instances of its unit
+        for path, module, name, count, capacitance in loads:
+            index = re.search(r"\[(\d+)\\?\]$", name)
+            key = (unit_of(path, module), layout_name(module, name), "output", int(index.group(1)) if index else None)
+            load = float(capacitance) + WIRE_LOAD * int(count)
+            if key not in bit_loads or load > bit_loads[key][0]:
+                bit_loads[key] = (load, int(count), float(capacitance), f"{path}/{name}")
 
         # Register clock-to-output at the fast corner, per port over every instance
         for path, module, name, value, source in holds:
@@ -585,8 +614,27 @@ def main():
                       f"min {delay_min:6.1f} margin {'-' if margin is None else f'{margin:.1f}':>8} "
                       f"{' '.join(sources) or '-'}")
 
+    # Load every output group with the largest tile load of its bits, and at least LOAD_FLOOR
+    load_rows = []
+    for unit, port, name, direction, sources, records, indices in groups:
+        if direction != "output":
+            continue
+        found = [bit_loads[(unit, port, direction, index)] for index in indices
+                 if (unit, port, direction, index) in bit_loads]
+        if not found:
+            sys.exit(f"ERROR: no tile load measured for {unit} {name}")
+        load, count, capacitance, pin = max(found)
+        value = max(LOAD_FLOOR, math.ceil(load * 10) / 10)
+        reason = (f"{count} load{'' if count == 1 else 's'} in the tile, {capacitance:.1f} fF of pins and "
+                  f"{WIRE_LOAD * count:.0f} fF of wire ({pin})")
+        if load < LOAD_FLOOR:
+            reason += ", raised to the least load"
+        load_rows.append((unit, name, f"{value:.1f}", reason))
+
     rows += top_rows(fastest)
     write_table(args.output, rows)
+    write_loads(args.loads, load_rows, "Output loads of the tile units in fF, written by syn/budgets.py during "
+                "make synth from the tile and tier netlists")
     # Write the table again with the port names of the kept modules, and the unit of each module
     if args.kept:
         kept = Path(args.kept)
@@ -597,6 +645,13 @@ def main():
                 port = re.sub(r"\[[0-9:]+\]$", "", row[1])
                 name = kept_names.get((row[0], port), port)
                 table.write("\t".join((row[0], name + row[1][len(port):]) + row[2:]) + "\n")
+        kept_loads = []
+        for row in load_rows:
+            port = re.sub(r"\[[0-9:]+\]$", "", row[1])
+            name = kept_names.get((row[0], port), port)
+            kept_loads.append((row[0], name + row[1][len(port):]) + row[2:])
+        write_loads(kept / "loads.tsv", kept_loads,
+                    "Output loads of the tile units with the port names of their kept modules")
         (kept / "units.txt").write_text("".join(f"{module} {unit}\n" for module, unit in sorted(kept_modules)))
     links_checked, link_failures = check_links(rows)
     for exit_pin, entry, excess in fitted:
@@ -612,6 +667,11 @@ def main():
     static = sum(1 for row in rows if row[3] == "static")
     print(f"budgets {len(rows)} port groups ({static} static), {over} under the synthesized delay, "
           f"table in {args.output}")
+    heavy = sorted(load_rows, key=lambda row: -float(row[2]))
+    print(f"budgets {len(load_rows)} output groups loaded, {sum(float(row[2]) > LOAD_FLOOR for row in load_rows)} "
+          f"above {LOAD_FLOOR:.0f} fF, table in {args.loads}")
+    for row in heavy[:5]:
+        print(f"budgets load {row[0]} {row[1]} {row[2]} fF: {row[3]}")
     print(f"budgets {checked['straight']} crossings between units straight and {checked['through logic']} "
           f"through logic checked ({untimed} with an untimed pin), {len(fitted)} through logic fitted "
           f"by tightening {len(tightened)} groups, "

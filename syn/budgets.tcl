@@ -192,6 +192,63 @@ foreach unit $units {
   dict set instance_names $path $module
 }
 
+# List the loads of a net outside a unit, looking through the buffers and inverters between the
+# units, which synthesis adds for the fanout of the net and layout builds again
+proc net_loads {net path} {
+  set loads [list]
+  foreach load [sta::net_load_pins $net] {
+    set load_name [get_full_name $load]
+    if {[string equal -length [string length $path/] $path/ $load_name]} {
+      continue
+    }
+    set cell [expr {[get_property $load is_port] ? "NULL" : [[$load instance] liberty_cell]}]
+    if {$cell ne "NULL" && ([$cell is_buffer] || [$cell is_inverter])
+        && [llength [pin_owners $load_name]] == 0} {
+      set pins [[$load instance] pin_iterator]
+      while {[$pins has_next]} {
+        set pin [$pins next]
+        if {[get_property $pin direction] eq "output" && [$pin net] ne "NULL"} {
+          lappend loads {*}[net_loads [$pin net] $path]
+        }
+      }
+      $pins finish
+    } else {
+      lappend loads $load
+    }
+  }
+  return $loads
+}
+
+# Measure the load that every unit output drives outside its unit: the count of leaf loads and the sum of their pin capacitances in fF
+# A load on an output port of the top counts with the port's own load from the SDC.
+set output_loads [dict create]
+if {$::env(KIND) eq "max"} {
+  foreach unit $units {
+    set path [lindex $unit 0]
+    foreach pin [get_pins $path/*] {
+      if {[get_property $pin direction] ne "output"} {
+        continue
+      }
+      set count 0
+      set capacitance 0.0
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net ne ""} {
+        foreach load [net_loads $net $path] {
+          incr count
+          if {[get_property $load is_port]} {
+            set capacitance [expr {$capacitance + [dict get $bn_output_loads [get_full_name $load]]}]
+          } elseif {[$load liberty_port] ne "NULL"} {
+            set capacitance [expr {$capacitance + [get_property [$load liberty_port] capacitance]}]
+          }
+        }
+      }
+      dict set output_loads [get_full_name $pin] [list $count $capacitance]
+    }
+  }
+  puts "unit output loads [dict size $output_loads]"
+  flush stdout
+}
+
 # Charge the wire allowance on every net arc that joins a unit to another unit or to the logic
 # around the units
 # A port of the top keeps the top's own budget, so no wire is charged next to one. A unit held
@@ -439,6 +496,10 @@ foreach unit $units {
     set launch "-"
     if {$direction eq "output" && $time ne "" && $time < $launch_check} {
       set launch [expr {[pin_is_launched $pin $path] ? "register" : "logic"}]
+    }
+    if {$direction eq "output"} {
+      lassign [dict get $output_loads [get_full_name $pin]] count capacitance
+      puts $out [format "load %s %s %s %d %.2f" $path $module $name $count $capacitance]
     }
     puts $out [format "pin %s %s %s %s %s %s %s %s %s %s %s" $path $module $name $direction \
       [expr {$arrival eq "" ? "-" : [format %.1f $arrival]}] \

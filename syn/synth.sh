@@ -153,20 +153,20 @@ hold_job=$!
 wait $setup_job || exit 1
 wait $hold_job || exit 1
 
-# Split the paths between units into port budgets
-# The table is committed as syn/budgets.tsv, so a change shows here first.
+# Split the paths between units into port budgets and load every unit output with its tile fanout
+# The tables are committed as syn/budgets.tsv and syn/loads.tsv, so a change shows here first.
 alone_dir=$work/units_alone
 if ! "$root/syn/budgets.py" "$work/budgets.tsv" "$units_dir/pins_setup.txt" "$units_dir/pins_hold.txt" \
     "$tier_dir/pins_setup.txt" "$tier_dir/pins_hold.txt" --report "$work/budgets.txt" \
-    --kept "$alone_dir" | tee "$work/budgets.log"; then
+    --loads "$work/loads.tsv" --kept "$alone_dir" | tee "$work/budgets.log"; then
   echo "budgets FAILED"
   exit 1
 fi
 
-# Time every unit instance of bn_tile_units alone against the new budgets of its unit
+# Time every unit instance of bn_tile_units alone against the new budgets and loads of its unit
 # Each kept module is cut out of the tile netlist with the bn_route modules it holds, and the reset
 # ports are left out as in the tile timing.
-echo "sta    every tile unit instance alone against the new budgets (logs in $alone_dir)"
+echo "sta    every tile unit instance alone against the new budgets and loads (logs in $alone_dir)"
 number=0
 : >"$alone_dir/slack.txt"
 while read -r module unit; do
@@ -181,7 +181,7 @@ while read -r module unit; do
     keep { print }
     /^endmodule/ { keep = 0 }' "$units_netlist" >"$alone_dir/$number.v"
   FLOW_HOME=$flow TOP=bn_alone DESIGN_NICKNAME=$unit NETLIST=$alone_dir/$number.v \
-    SDC=$root/syn/bn_tile.sdc BN_BUDGETS=$alone_dir/budgets.tsv \
+    SDC=$root/syn/bn_tile.sdc BN_BUDGETS=$alone_dir/budgets.tsv BN_LOADS=$alone_dir/loads.tsv \
     sta -no_init -exit "$root/syn/sta.tcl" >"$alone_dir/$number.log" 2>&1
   slack=$(awk '/^worst slack/ { print $NF }' "$alone_dir/$number.log")
   tns=$(awk '/^tns/ { print $NF }' "$alone_dir/$number.log")
@@ -198,6 +198,11 @@ if cmp -s "$work/budgets.tsv" "$root/syn/budgets.tsv"; then
   budget_state="the same as syn/budgets.tsv"
 else
   budget_state="different from syn/budgets.tsv (compare $work/budgets.tsv)"
+fi
+if cmp -s "$work/loads.tsv" "$root/syn/loads.tsv"; then
+  load_state="the same as syn/loads.tsv"
+else
+  load_state="different from syn/loads.tsv (compare $work/loads.tsv)"
 fi
 
 # Synthesize the tier and stack logic around a boxed tile
@@ -277,7 +282,8 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   sed -n '/^ten worst register to register paths/,/^$/p' "$tier_dir/sta.log"
   cat "$work/budgets.log"
   echo "budget table $budget_state"
-  echo "units alone against the budgets: unit, worst slack and TNS (ps), worst instance"
+  echo "load table $load_state"
+  echo "units alone against the budgets and loads: unit, worst slack and TNS (ps), worst instance"
   echo "$units_alone"
 } | tee "$work/summary.txt"
 echo "synth  done, summary in $work/summary.txt"

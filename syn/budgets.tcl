@@ -18,9 +18,6 @@ read_verilog $::env(NETLIST)
 link_design $top
 read_sdc $::env(SDC)
 
-# Leave out the reset nets, which are not buffered until placement
-set_false_path -from [get_ports -quiet {por_n rst_link_n rst_n}]
-
 # Find the unit instances kept in the hierarchy
 set units [list]
 foreach cell [get_cells -hierarchical *] {
@@ -219,7 +216,8 @@ proc net_loads {net path} {
   return $loads
 }
 
-# Measure the load that every unit output drives outside its unit: the count of leaf loads and the sum of their pin capacitances in fF
+# Measure the load that every unit output drives outside its unit, before the reset trees move any
+# load: the count of leaf loads and the sum of their pin capacitances in fF
 # A load on an output port of the top counts with the port's own load from the SDC.
 set output_loads [dict create]
 if {$::env(KIND) eq "max"} {
@@ -248,6 +246,10 @@ if {$::env(KIND) eq "max"} {
   puts "unit output loads [dict size $output_loads]"
   flush stdout
 }
+
+# Put buffer trees into the reset nets
+source [file join [file dirname [info script]] reset_tree.tcl]
+bn_reset_trees
 
 # Charge the wire allowance on every net arc that joins a unit to another unit or to the logic
 # around the units

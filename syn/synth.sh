@@ -164,8 +164,7 @@ if ! "$root/syn/budgets.py" "$work/budgets.tsv" "$units_dir/pins_setup.txt" "$un
 fi
 
 # Time every unit instance of bn_tile_units alone against the new budgets and loads of its unit
-# Each kept module is cut out of the tile netlist with the bn_route modules it holds, and the reset
-# ports are left out as in the tile timing.
+# Each kept module is cut out of the tile netlist with the bn_route modules it holds.
 echo "sta    every tile unit instance alone against the new budgets and loads (logs in $alone_dir)"
 number=0
 : >"$alone_dir/slack.txt"
@@ -185,15 +184,17 @@ while read -r module unit; do
     sta -no_init -exit "$root/syn/sta.tcl" >"$alone_dir/$number.log" 2>&1
   slack=$(awk '/^worst slack/ { print $NF }' "$alone_dir/$number.log")
   tns=$(awk '/^tns/ { print $NF }' "$alone_dir/$number.log")
+  reset=$(awk '/^worst reset paths/ { on = 1; next } on && $NF ~ /^-?[0-9.]+$/ { print $NF; exit }' \
+    "$alone_dir/$number.log")
   if ! grep -q "^BN_STA_DONE" "$alone_dir/$number.log" || [ -z "$slack" ] || [ -z "$tns" ]; then
     tail -20 "$alone_dir/$number.log"
     echo "sta    FAILED $module alone (log $alone_dir/$number.log)"
     exit 1
   fi
-  echo "$unit $slack $tns $instance" >>"$alone_dir/slack.txt"
+  echo "$unit $slack $tns ${reset:--} $instance" >>"$alone_dir/slack.txt"
 done <"$alone_dir/units.txt"
 units_alone=$(sort -k1,1 -k2,2g "$alone_dir/slack.txt" | awk '!seen[$1]++ {
-  printf "%-28s %10s %12s  %s\n", $1, $2, $3, $4 }')
+  printf "%-28s %10s %12s %10s  %s\n", $1, $2, $3, $4, $5 }')
 if cmp -s "$work/budgets.tsv" "$root/syn/budgets.tsv"; then
   budget_state="the same as syn/budgets.tsv"
 else
@@ -252,6 +253,11 @@ if ! yosys -q -l "$mesh_dir/mesh.log" -p "$libs \
 fi
 tile_instances=$(grep -cE "^ *bn_tile( |$)" "$mesh_netlist")
 
+# List the worst paths through the reset nets from a timing log
+reset_path() {
+  sed -n '/^worst reset paths/,/^$/p' "$1"
+}
+
 # Summarize
 tile_stat=$tile_dir/reports/asap7/bn_tile/base/synth_stat.txt
 glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
@@ -266,7 +272,8 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   printf '%-28s %s\n' "mesh cells" "$(count_cells "$mesh_dir/mesh_stat.txt" all)"
   printf '%-28s %s\n' "mesh flops" "$(count_cells "$mesh_dir/mesh_stat.txt" flop)"
   printf '%-28s %s\n' "mesh macros" "$(count_cells "$mesh_dir/mesh_stat.txt" macro)"
-  grep -E "^(worst slack|wns|tns)" "$tile_dir/sta.log"
+  grep -E "^(worst slack|wns|tns|reset trees)" "$tile_dir/sta.log"
+  reset_path "$tile_dir/sta.log"
   unchecked=$(awk '/unconstrained endpoint|no clock|combinational loop/ { n = 1; print; next }
     n && /^  / { print; next } { n = 0 }' "$tile_dir/sta.log")
   echo "${unchecked:-every endpoint constrained, no combinational loop}"
@@ -274,7 +281,8 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   sed -n '/^ten worst register to register paths/,/^$/p' "$tile_dir/sta.log"
   echo "tier logic with tile timing models"
   printf '%-28s %s\n' "tier cells outside tiles" "$(count_cells "$tier_dir/reports/asap7/bn_tier/base/synth_stat.txt" all)"
-  grep -E "^(worst slack|wns|tns)" "$tier_dir/sta.log"
+  grep -E "^(worst slack|wns|tns|reset trees|reset arrival)" "$tier_dir/sta.log"
+  reset_path "$tier_dir/sta.log"
   unchecked=$(awk '/unconstrained endpoint|no clock|combinational loop/ { n = 1; print; next }
     n && /^  / { print; next } { n = 0 }' "$tier_dir/sta.log")
   echo "${unchecked:-every endpoint constrained, no combinational loop}"
@@ -283,7 +291,7 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   cat "$work/budgets.log"
   echo "budget table $budget_state"
   echo "load table $load_state"
-  echo "units alone against the budgets and loads: unit, worst slack and TNS (ps), worst instance"
+  echo "units alone against the budgets and loads: unit, worst slack, TNS and worst reset path slack (ps), worst instance"
   echo "$units_alone"
 } | tee "$work/summary.txt"
 echo "synth  done, summary in $work/summary.txt"

@@ -75,23 +75,40 @@ Missed targets
        largest flop groups. The tile cannot be laid out whole.
    * - Tile link outputs before placement
      - Setup met at 400 MHz, slow corner
-     - -90.9 ps on the flat tile, +896.5 ps between registers
+     - -112.9 ps on the flat tile (TNS -40,174.5 ps), +884.6 ps between
+       registers
      - ``make synth``
      - Every link and bond output leaves a flop or a clamp after a flop,
        but each isolation copy of ``bn_pwr`` drives the clamps of about
-       300 link bits, and before placement that net is not buffered. No
-       placed timing of the whole tile exists, because ``make pnr`` lays
-       the tile out unit by unit (syn/README.rst).
-   * - ``bn_vlink`` under the tile budgets
-     - Within budget
-     - -17.0 ps, from the link controller's session state to the credit
-       toward the router
+       300 link bits. Synthesis buffers that net as a chain of six cells,
+       and the last clamp then drives the port's 6 fF. No placed timing of
+       the whole tile exists, because ``make pnr`` lays the tile out unit
+       by unit (syn/README.rst).
+   * - Bond entry read in the tier
+     - Setup met at 400 MHz, slow corner
+     - -46.7 ps with tile models (TNS -267,024.0 ps), from the far read
+       pointer (``bond_up_bwd_i``) to the bond entry (``bond_up_fwd_o``)
      - ``make synth``
-     - The vertical credit return starts and ends at flops of ``bn_vlink``
-       and crosses only the allocator, and every other unit meets its
-       budgets. The sender side still decides the credit toward the router
-       through gates that the session state shares with the synchronized
-       credit count.
+     - The select of the entry in the sending tile has 400 ps between the
+       pointer's input delay and the entry's settle time, and with the
+       input drive and the 6 fF load on the tile's ports it no longer fits.
+   * - Tile units under the tile budgets and loads
+     - Within budget
+     - ``bn_pwr`` -1,323.8 ps, ``bn_inport`` -97.4 ps, ``bn_xbar_out``
+       -70.8 ps, ``bn_vlink`` -46.8 ps, ``bn_alloc`` -17.6 ps, each unit
+       timed alone before placement
+     - ``make synth``
+     - The unit netlists come from the tile synthesis, which buffers no
+       unit port for the drive and loads that ``make synth`` now applies
+       to it. ``bn_pwr`` drives the 430 to 455 fF of
+       each isolation copy (``iso_copy_o``) from one flop. ``bn_inport``
+       misses from ``grant_i`` to the credit due count, ``bn_xbar_out``
+       from a VC's credit count to ``credit_nz_o``, ``bn_vlink`` on the
+       bond entry read of the Up link (``bwd_i`` to ``fwd_o``) and from the
+       link controller's session state to the credit toward the router,
+       and ``bn_alloc`` from ``out_credit_new_i`` to ``in_grant_o``. Every
+       reset path of every unit meets its budget. No unit has been laid
+       out under these loads yet.
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC
@@ -335,10 +352,17 @@ Weaknesses found and not yet fixed
        stimulus and passes, and so do the other first-cycle runs at every
        size and the ``reset_skew`` sweeps. No cause is claimed.
    * - Tier timing
-     - The tier logic meets 400 MHz with the tiles as timing models
+     - The tier logic is timed with the tiles as timing models
        (``make synth``), but those models do not time the tile outputs, and
        the tier's ``m_arid``, ``m_awid``, ``m_arlock`` and ``m_awlock``
        outputs have no arc and are not checked (syn/README.rst).
+   * - Reset trees timed before placement only
+     - The reset paths meet with an estimated buffer tree (+916.3 ps in the
+       flat tile, +1,447.3 ps from the sequencer to the tile models), but
+       no run times the placed tree of the tile or tier, or hold on their
+       reset paths, and the tier's asynchronous reset pins are timed with
+       an input delay that bounds nothing (syn/README.rst, section Reset
+       nets).
    * - Gate-level run from X
      - ``make gate`` covers one flat tile with no delays, no link or bond
        traffic and no power-off, and no routed unit netlist was run.

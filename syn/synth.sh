@@ -153,20 +153,19 @@ hold_job=$!
 wait $setup_job || exit 1
 wait $hold_job || exit 1
 
-# Split the paths between units into port budgets
-# The table is committed as syn/budgets.tsv, so a change shows here first.
+# Split the paths between units into port budgets and load every unit output with its tile fanout
+# The tables are committed as syn/budgets.tsv and syn/loads.tsv, so a change shows here first.
 alone_dir=$work/units_alone
 if ! "$root/syn/budgets.py" "$work/budgets.tsv" "$units_dir/pins_setup.txt" "$units_dir/pins_hold.txt" \
     "$tier_dir/pins_setup.txt" "$tier_dir/pins_hold.txt" --report "$work/budgets.txt" \
-    --kept "$alone_dir" | tee "$work/budgets.log"; then
+    --loads "$work/loads.tsv" --kept "$alone_dir" | tee "$work/budgets.log"; then
   echo "budgets FAILED"
   exit 1
 fi
 
-# Time every unit instance of bn_tile_units alone against the new budgets of its unit
-# Each kept module is cut out of the tile netlist with the bn_route modules it holds, and the reset
-# ports are left out as in the tile timing.
-echo "sta    every tile unit instance alone against the new budgets (logs in $alone_dir)"
+# Time every unit instance of bn_tile_units alone against the new budgets and loads of its unit
+# Each kept module is cut out of the tile netlist with the bn_route modules it holds.
+echo "sta    every tile unit instance alone against the new budgets and loads (logs in $alone_dir)"
 number=0
 : >"$alone_dir/slack.txt"
 while read -r module unit; do
@@ -181,23 +180,30 @@ while read -r module unit; do
     keep { print }
     /^endmodule/ { keep = 0 }' "$units_netlist" >"$alone_dir/$number.v"
   FLOW_HOME=$flow TOP=bn_alone DESIGN_NICKNAME=$unit NETLIST=$alone_dir/$number.v \
-    SDC=$root/syn/bn_tile.sdc BN_BUDGETS=$alone_dir/budgets.tsv \
+    SDC=$root/syn/bn_tile.sdc BN_BUDGETS=$alone_dir/budgets.tsv BN_LOADS=$alone_dir/loads.tsv \
     sta -no_init -exit "$root/syn/sta.tcl" >"$alone_dir/$number.log" 2>&1
   slack=$(awk '/^worst slack/ { print $NF }' "$alone_dir/$number.log")
   tns=$(awk '/^tns/ { print $NF }' "$alone_dir/$number.log")
+  reset=$(awk '/^worst reset paths/ { on = 1; next } on && $NF ~ /^-?[0-9.]+$/ { print $NF; exit }' \
+    "$alone_dir/$number.log")
   if ! grep -q "^BN_STA_DONE" "$alone_dir/$number.log" || [ -z "$slack" ] || [ -z "$tns" ]; then
     tail -20 "$alone_dir/$number.log"
     echo "sta    FAILED $module alone (log $alone_dir/$number.log)"
     exit 1
   fi
-  echo "$unit $slack $tns $instance" >>"$alone_dir/slack.txt"
+  echo "$unit $slack $tns ${reset:--} $instance" >>"$alone_dir/slack.txt"
 done <"$alone_dir/units.txt"
 units_alone=$(sort -k1,1 -k2,2g "$alone_dir/slack.txt" | awk '!seen[$1]++ {
-  printf "%-28s %10s %12s  %s\n", $1, $2, $3, $4 }')
+  printf "%-28s %10s %12s %10s  %s\n", $1, $2, $3, $4, $5 }')
 if cmp -s "$work/budgets.tsv" "$root/syn/budgets.tsv"; then
   budget_state="the same as syn/budgets.tsv"
 else
   budget_state="different from syn/budgets.tsv (compare $work/budgets.tsv)"
+fi
+if cmp -s "$work/loads.tsv" "$root/syn/loads.tsv"; then
+  load_state="the same as syn/loads.tsv"
+else
+  load_state="different from syn/loads.tsv (compare $work/loads.tsv)"
 fi
 
 # Synthesize the tier and stack logic around a boxed tile
@@ -247,6 +253,11 @@ if ! yosys -q -l "$mesh_dir/mesh.log" -p "$libs \
 fi
 tile_instances=$(grep -cE "^ *bn_tile( |$)" "$mesh_netlist")
 
+# List the worst paths through the reset nets from a timing log
+reset_path() {
+  sed -n '/^worst reset paths/,/^$/p' "$1"
+}
+
 # Summarize
 tile_stat=$tile_dir/reports/asap7/bn_tile/base/synth_stat.txt
 glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
@@ -261,7 +272,8 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   printf '%-28s %s\n' "mesh cells" "$(count_cells "$mesh_dir/mesh_stat.txt" all)"
   printf '%-28s %s\n' "mesh flops" "$(count_cells "$mesh_dir/mesh_stat.txt" flop)"
   printf '%-28s %s\n' "mesh macros" "$(count_cells "$mesh_dir/mesh_stat.txt" macro)"
-  grep -E "^(worst slack|wns|tns)" "$tile_dir/sta.log"
+  grep -E "^(worst slack|wns|tns|reset trees)" "$tile_dir/sta.log"
+  reset_path "$tile_dir/sta.log"
   unchecked=$(awk '/unconstrained endpoint|no clock|combinational loop/ { n = 1; print; next }
     n && /^  / { print; next } { n = 0 }' "$tile_dir/sta.log")
   echo "${unchecked:-every endpoint constrained, no combinational loop}"
@@ -269,7 +281,8 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   sed -n '/^ten worst register to register paths/,/^$/p' "$tile_dir/sta.log"
   echo "tier logic with tile timing models"
   printf '%-28s %s\n' "tier cells outside tiles" "$(count_cells "$tier_dir/reports/asap7/bn_tier/base/synth_stat.txt" all)"
-  grep -E "^(worst slack|wns|tns)" "$tier_dir/sta.log"
+  grep -E "^(worst slack|wns|tns|reset trees|reset arrival)" "$tier_dir/sta.log"
+  reset_path "$tier_dir/sta.log"
   unchecked=$(awk '/unconstrained endpoint|no clock|combinational loop/ { n = 1; print; next }
     n && /^  / { print; next } { n = 0 }' "$tier_dir/sta.log")
   echo "${unchecked:-every endpoint constrained, no combinational loop}"
@@ -277,7 +290,8 @@ glue_stat=$mesh_dir/reports/asap7/bn_noc/base/synth_stat.txt
   sed -n '/^ten worst register to register paths/,/^$/p' "$tier_dir/sta.log"
   cat "$work/budgets.log"
   echo "budget table $budget_state"
-  echo "units alone against the budgets: unit, worst slack and TNS (ps), worst instance"
+  echo "load table $load_state"
+  echo "units alone against the budgets and loads: unit, worst slack, TNS and worst reset path slack (ps), worst instance"
   echo "$units_alone"
 } | tee "$work/summary.txt"
 echo "synth  done, summary in $work/summary.txt"

@@ -422,6 +422,12 @@ The slice's OKAY                              While every tier was in recovery (
 The slice's own error                         After a newer write of the same ID, as above
 ============================================  ================================================================================
 
+When a tier is reset again before an aborted write is answered, the write is
+judged by the latest reset event before it was performed, and it is not
+judged at all if another event falls between its performance and its answer.
+A write held in its NI through one event is injected once recovery ends and
+can be aborted by the next event, so only the latest event bounds it.
+
 Every run also fails if an initiator has more than 32 reads or writes open.
 A test name below is followed by the meshes it runs on.
 

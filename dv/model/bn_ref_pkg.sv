@@ -65,6 +65,8 @@ package bn_ref_pkg;
     int unsigned       issue_gen;
     int unsigned       pre_reset_gen;
     bit                landed_late;
+    int unsigned       abort_gen;
+    bit                landed_after_abort;
     time               t_done;
     time               t_performed;
     bn_ref_rec         overtaken_by;
@@ -209,10 +211,12 @@ package bn_ref_pkg;
       end
       if (r.exposed && resp == RESP_SLVERR) begin
         aborted_seen++;
-        if (r.landed_late)
+        if (r.landed_after_abort && !event_between(r.t_performed, $time))
           error($sformatf(
-                "%s: aborted, but performed after a write issued once its reset ended",
-                r.txn.describe()
+                "%s: aborted, but performed at cycle %0d after a write issued once reset event %0d ended",
+                r.txn.describe(),
+                cycle_of(r.t_performed),
+                r.abort_gen
                 ));
         return;
       end
@@ -439,6 +443,11 @@ package bn_ref_pkg;
                 r.pre_reset_gen
                 ));
       end
+      // An aborted write was injected before the latest event at the latest, so it lands before
+      // every write issued once that event ended
+      r.abort_gen = reset_events;
+      r.landed_after_abort = check_late_writes && reset_events != 0 &&
+          newest_gen_done[s.node] >= reset_events;
       if (!r.exposed && r.issue_gen > newest_gen_done[s.node])
         newest_gen_done[s.node] = r.issue_gen;
 
@@ -479,6 +488,10 @@ package bn_ref_pkg;
           if (wr_candidates[n][k].pre_reset_gen == 0) begin
             wr_candidates[n][k].pre_reset_gen = reset_events;
             exposed_writes.push_back(wr_candidates[n][k]);
+          end else if (exit_after(event_time[wr_candidates[n][k].pre_reset_gen]) != 0) begin
+            // Judge it by this event, because it may have been held through the earlier one and
+            // injected once recovery ended
+            wr_candidates[n][k].pre_reset_gen = reset_events;
           end
         end
       end
@@ -515,6 +528,14 @@ package bn_ref_pkg;
       if (exit_times.size() == 0 || exit_times[$] < event_time[reset_events])
         $display("%0t cycle %0d: first exit from recovery reported on the bond", t, cycle_of(t));
       exit_times.push_back(t);
+    endfunction
+
+    // A write held in its NI through one event is injected once recovery ends and can be aborted
+    // by a later event. Its abort is then judged by that event, which fell between the write's
+    // performance and its answer.
+    function bit event_between(time from, time to);
+      foreach (event_time[g]) if (g != 0 && event_time[g] > from && event_time[g] < to) return 1'b1;
+      return 1'b0;
     endfunction
 
     function time exit_after(time t);
@@ -571,8 +592,15 @@ package bn_ref_pkg;
             late_fault({what, ": dropped by its own tier's reset but performed after recovery ",
                         "ended, when the network must have been quiet (Recovery, step 4)"});
         end else if (aborted) begin
-          if (after_exit)
-            late_fault({what, ": answered SLVERR as aborted but performed after recovery ended, ",
+          time abort_release;
+          time abort_exit;
+          abort_release = event_release.exists(r.abort_gen) ? event_release[r.abort_gen] : 0;
+          abort_exit = exit_after(abort_release != 0 ? abort_release : event_time[r.abort_gen]);
+          if (abort_exit != 0 && r.t_performed > abort_exit &&
+              !event_between(r.t_performed, r.t_done))
+            late_fault({what, $sformatf(
+                        ": answered SLVERR as aborted but performed after recovery from reset event %0d ended at cycle %0d, ",
+                        r.abort_gen, cycle_of(abort_exit)),
                         "when the network must have been quiet (Recovery, step 4)"});
         end else if (passed && r.txn.resp[0] != RESP_OKAY) begin
           if (after_exit || r.landed_late)

@@ -155,6 +155,29 @@ their target.
        link and reset sequencer changes. No data corruption or hang is seen
        in the run.
 
+   * - ``mesh_small/reset_pulse_stream_rst_0``
+     - ``vert_off_out_closed`` in ``bn_flow_chk`` fires at the Down output
+       of a tier-1 router (output link 6, VC 2) while tier 0 is reset every
+       20 to 50 cycles under 8-beat reads from tier 0 to tier 1. Tier 0 came
+       up with ``sleep`` high, as it does while it wakes, and was reset again
+       a few cycles later, which the checker takes for a power-off. The
+       scoreboard finds every transaction right.
+
+   * - ``mesh_small/reset_pulse_por_3_phase``
+     - The ports of tier 3 open 21 edges after its ``por_n`` is released,
+       while ``rst_n`` opens them by edge 18. The Interface Specification
+       ends the core reset at most 2 x ``RST_LEAD`` cycles after the pin is
+       released, and the test allows two more edges for the synchronizer.
+       The scoreboard finds every transaction right.
+
+   * - ``mesh_small/reset_pulse_pair_rst_2``
+     - A second ``rst_n`` pulse that falls 4 to 8 cycles after the first,
+       inside the link reset's lead, does not restart the hold, so the
+       ports open 12 to 16 edges after the second fall instead of after
+       2 x ``RST_LEAD`` cycles. A second pulse that falls 3 or 9 to 18
+       cycles after the first restarts it. The scoreboard finds every
+       transaction right.
+
 Weaknesses found and not yet fixed
 ----------------------------------
 

@@ -1073,6 +1073,7 @@ module tb_mesh
 `include "tb_mesh_scn_reset.svh"
 `include "tb_mesh_scn_corner.svh"
 `include "tb_mesh_rst_ports.svh"
+`include "tb_mesh_scn_pulse.svh"
 
   // Hold assertions until power-on reset
   // From random initial state the reset synchronizers start random too, so every assertion stays
@@ -1159,6 +1160,7 @@ module tb_mesh
         if (!found) run_flow_scenario(scenario, found);
         if (!found) run_reset_scenario(scenario, found);
         if (!found) run_corner_scenario(scenario, found);
+        if (!found) run_pulse_scenario(scenario, found);
         if (!found) fail($sformatf("unknown scenario %s", scenario));
       end
     endcase

@@ -1,0 +1,342 @@
+// Mesh scenarios: repeated resets of one tier
+
+  // Port bounds of the Interface Specification, sections Reset inputs and Neighbor handshake.
+  // Edges are counted on the tier's own clock from the first one that samples a pin change.
+  // Closing from the third edge after a fall to edge 2 x RST_LEAD holds whether the link reset
+  // follows the pin at once or through the two synchronizer edges. The core reset ends at most
+  // 2 x RST_LEAD cycles after the release, and two edges are allowed for the synchronizer.
+  localparam int unsigned PULSE_RST_LEAD = 8;
+  localparam int unsigned PULSE_CLOSED_FROM = 3;
+  localparam int unsigned PULSE_CLOSED_AFTER_RELEASE = 3;
+  localparam int unsigned PULSE_OPEN_BOUND = 2 * PULSE_RST_LEAD + 2;
+  localparam int unsigned PULSE_REPORT_LIMIT = 20;
+
+  bit pulse_watch;
+  int unsigned pulse_open_bound;
+  bit pulse_streaming;
+  bit pulse_opened[MESH_Z];
+  int unsigned pulse_falls[MESH_Z];
+  int unsigned pulse_releases[MESH_Z];
+  int unsigned pulse_cut_before_open[MESH_Z];
+  int unsigned pulse_closed_errors;
+  int unsigned pulse_late_opens;
+  int unsigned pulse_reported;
+  int unsigned pulse_edge_min;
+  int unsigned pulse_edge_max;
+  int unsigned pulse_fall_edge_min;
+  int unsigned pulse_fall_edge_max;
+  bit pulse_open_at[N][time];
+  time pulse_last_release[MESH_Z];
+
+  initial begin
+    pulse_watch = 1'b0;
+    pulse_open_bound = plusarg_uint("open_bound", PULSE_OPEN_BOUND);
+    pulse_streaming = 1'b0;
+    pulse_closed_errors = 0;
+    pulse_late_opens = 0;
+    pulse_reported = 0;
+    pulse_edge_min = '1;
+    pulse_edge_max = 0;
+    pulse_fall_edge_min = '1;
+    pulse_fall_edge_max = 0;
+  end
+
+  function automatic void pulse_note(string what);
+    if (pulse_reported < PULSE_REPORT_LIMIT)
+      $display("%0t cycle %0d: RESET PULSE: %s", $time, cycle, what);
+    pulse_reported++;
+  endfunction
+
+  // Watch the ports of each tier through its falls and releases
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_pulse_watch
+    int unsigned since_fall = 0;
+    int unsigned since_release = 0;
+    logic pin_q = 1'b1;
+    bit waiting = 1'b0;
+    bit node_waiting[T];
+
+    always @(posedge clk[z]) begin
+      bit closed;
+      if (pulse_watch) begin
+        // Count edges from the pin changes
+        if (!dev_rst_n[z]) begin
+          if (pin_q) begin
+            since_fall = 0;
+            if (waiting) pulse_cut_before_open[z]++;
+            pulse_falls[z]++;
+            pulse_opened[z] = 1'b0;
+            for (int t = 0; t < int'(T); t++) node_waiting[t] = 1'b1;
+          end
+          since_fall++;
+          since_release = 0;
+          waiting = 1'b1;
+        end else begin
+          if (since_fall != 0) since_fall++;
+          if (!pin_q) pulse_releases[z]++;
+          if (waiting) since_release++;
+        end
+        pin_q = dev_rst_n[z];
+
+        // Ports closed inside the bounds
+        closed = (waiting && since_fall >= PULSE_CLOSED_FROM && since_fall <= 2 * PULSE_RST_LEAD) ||
+            (!dev_rst_n[z] && since_fall >= PULSE_CLOSED_FROM) ||
+            (since_release >= 1 && since_release <= PULSE_CLOSED_AFTER_RELEASE);
+        if (closed) begin
+          for (int n = z * T; n < (z + 1) * T; n++) begin
+            if (rp_outputs(n) != '0) begin
+              pulse_closed_errors++;
+              pulse_note($sformatf(
+                         "node %0d:%s high at edge %0d after the fall and %0d after the release of tier %0d",
+                         node_id(n), rp_high(rp_outputs(n)), since_fall, since_release, z));
+            end
+          end
+        end
+
+        // First open cycle of each node after a release
+        if (since_release >= 1) begin
+          bit any_waiting;
+          any_waiting = 1'b0;
+          for (int t = 0; t < int'(T); t++) begin
+            int unsigned n;
+            n = z * T + t;
+            if (!node_waiting[t]) continue;
+            if (s_arready[n] || s_awready[n]) begin
+              node_waiting[t] = 1'b0;
+              pulse_open_at[n][$time] = 1'b1;
+              pulse_opened[z] = 1'b1;
+              if (since_release < pulse_edge_min) pulse_edge_min = since_release;
+              if (since_release > pulse_edge_max) pulse_edge_max = since_release;
+              if (since_fall < pulse_fall_edge_min) pulse_fall_edge_min = since_fall;
+              if (since_fall > pulse_fall_edge_max) pulse_fall_edge_max = since_fall;
+            end else if (pulse_open_bound != 0 && since_release == pulse_open_bound) begin
+              pulse_late_opens++;
+              pulse_note($sformatf("node %0d still closed %0d edges after the release of tier %0d",
+                                   node_id(n), since_release, z));
+            end
+            if (node_waiting[t]) any_waiting = 1'b1;
+          end
+          if (!any_waiting) begin
+            waiting = 1'b0;
+            since_release = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // Keep every selected initiator's directed queue one read ahead, so that it holds max_reads
+  // reads of len + 1 beats open to slices of the target tier
+  task automatic pulse_stream(logic [N-1:0] from, int unsigned to_tier, int unsigned len);
+    while (pulse_streaming) begin
+      @(posedge clk[0]);
+      for (int n = 0; n < N; n++) begin
+        int unsigned dst;
+        if (!from[n] || directed_q[node_id(n)].size() != 0) continue;
+        dst = node_id(to_tier * T + test_rng.range(0, T - 1));
+        directed_q[node_id(n)].push_back(make_read(
+            node_addr(dst, addr_t'(test_rng.range(0, 63)) * 256), test_rng.range(0, 3), len));
+      end
+    end
+  endtask
+
+  // Queue one request at every initiator of the tier, so that each presents one in its first
+  // open cycle whatever the random traffic has left
+  task automatic pulse_first_access(int unsigned tier);
+    for (int n = tier * T; n < (tier + 1) * T; n++) begin
+      int unsigned dst;
+      addr_t offset;
+      dst = node_id(test_rng.range(0, N - 1));
+      offset = addr_t'(test_rng.range(0, 63)) * 64;
+      if (test_rng.range(0, 1) == 0)
+        directed_q[node_id(n)].push_back(make_write(node_addr(dst, offset), test_rng.range(0, 3),
+                                                    test_rng.range(0, 1)));
+      else
+        directed_q[node_id(n)].push_back(make_read(node_addr(dst, offset), test_rng.range(0, 3),
+                                                   test_rng.range(0, 1)));
+    end
+  endtask
+
+  // Pulse a tier pin once and wait until the next fall is due. A reset
+  // whose ports never opened ends for the scoreboard at the next fall.
+  bit pulse_pending;
+
+  task automatic pulse_once(int unsigned tier, bit use_por, int unsigned length,
+                            int unsigned every);
+    #(test_rng.range(1, PERIOD - 1));
+    sb.reset_begin(tier * TIER_IDS, TIER_IDS);
+    if (pulse_pending) sb.reset_end();
+    pulse_pending = 1'b0;
+    if (use_por) por_n[tier] = 1'b0;
+    else rst_n[tier] = 1'b0;
+    $display("%0t cycle %0d: %s of tier %0d asserted for %0d cycles, next in %0d, %0d open",
+             $time, cycle, use_por ? "por_n" : "rst_n", tier, length, every, sb.open_count());
+    wait_cycles(length);
+
+    // Release, and end the event once the ports open
+    #(test_rng.range(1, PERIOD - 1));
+    por_n[tier] = 1'b1;
+    rst_n[tier] = 1'b1;
+    pulse_last_release[tier] = $time;
+    sb.tier_released(tier * TIER_IDS);
+    if (plusarg_uint("first_access", 1) != 0) pulse_first_access(tier);
+    pulse_pending = 1'b1;
+    for (int c = int'(length); c < int'(every); c++) begin
+      @(posedge clk[0]);
+      if (pulse_pending && pulse_opened[tier]) begin
+        sb.reset_end();
+        pulse_pending = 1'b0;
+      end
+    end
+  endtask
+
+  // Judge the requests taken in each first open cycle. No request of these runs draws an
+  // error, so every one answered must be OKAY, and one not answered must have been dropped
+  // by a later reset of its own tier.
+  task automatic pulse_judge(int unsigned tier);
+    int unsigned taken;
+    int unsigned okay;
+    int unsigned dropped;
+    int unsigned bad;
+    int unsigned last_okay;
+    taken = 0;
+    okay = 0;
+    dropped = 0;
+    bad = 0;
+    last_okay = 0;
+    foreach (sb.accepted[i]) begin
+      bn_ref_rec r;
+      int unsigned n;
+      bit good;
+      r = sb.accepted[i];
+      n = port_of(r.txn.node);
+      if (n >= N || !pulse_open_at[n].exists(r.txn.t_start)) continue;
+      taken++;
+      if (r.completed) begin
+        good = 1'b1;
+        foreach (r.txn.resp[b]) if (r.txn.resp[b] != RESP_OKAY) good = 1'b0;
+        if (good) begin
+          okay++;
+          if (r.txn.t_start >= pulse_last_release[tier]) last_okay++;
+          continue;
+        end
+        bad++;
+        $display("first open cycle: %s taken at cycle %0d, answered %p, expected OKAY",
+                 r.txn.describe(), sb.cycle_of(r.txn.t_start), r.txn.resp);
+      end else if (r.dropped) begin
+        dropped++;
+      end else begin
+        bad++;
+        $display("first open cycle: %s taken at cycle %0d, never answered", r.txn.describe(),
+                 sb.cycle_of(r.txn.t_start));
+      end
+    end
+
+    $display(
+        "reset pulses: tier %0d fell %0d times, released %0d times, %0d resets cut before the ports opened",
+        tier, pulse_falls[tier], pulse_releases[tier], pulse_cut_before_open[tier]);
+    $display(
+        "reset pulses: ports opened at edges %0d to %0d after a release, %0d to %0d after the last fall",
+        pulse_edge_max == 0 ? 0 : pulse_edge_min, pulse_edge_max,
+        pulse_fall_edge_max == 0 ? 0 : pulse_fall_edge_min, pulse_fall_edge_max);
+    $display(
+        "reset pulses: %0d requests taken in a first open cycle, %0d OKAY (%0d after the last reset), %0d dropped by a later reset, %0d wrong",
+        taken, okay, last_okay, dropped, bad);
+    check(pulse_closed_errors == 0, $sformatf(
+          "every AXI valid and ready of the tier 0 while its reset is held (%0d cycles failed)",
+          pulse_closed_errors));
+    if (pulse_open_bound != 0)
+      check(pulse_late_opens == 0, $sformatf(
+          "every port opened within %0d edges of its release (%0d did not)", pulse_open_bound,
+          pulse_late_opens));
+    check(taken != 0 && last_okay != 0, $sformatf(
+          "requests taken in first open cycles, one after the last reset answered OKAY (%0d, %0d)",
+          taken, last_okay));
+    check(bad == 0, $sformatf(
+          "every request taken in a first open cycle answered OKAY or dropped by its tier's next reset (%0d not)",
+          bad));
+  endtask
+
+  // Pulse one tier's rst_n or por_n again and again in traffic. A pair places a second pulse
+  // inside the first one's reset sequence, at a fall-to-fall distance swept over the rounds.
+  task automatic run_reset_pulses();
+    int unsigned tier;
+    int unsigned pulses;
+    int unsigned quota;
+    int unsigned pair_from;
+    int unsigned pair_to;
+    bit use_por;
+    bit pairs;
+    logic [N-1:0] nodes;
+    tier = plusarg_uint("reset_tier", 0);
+    use_por = plusarg_uint("use_por", 0) != 0;
+    pulses = plusarg_uint("pulses", 10);
+    quota = plusarg_uint("quota", 4);
+    pairs = plusarg_uint("pair_from", 0) != 0;
+    pair_from = plusarg_uint("pair_from", 0);
+    pair_to = plusarg_uint("pair_to", pair_from);
+    if (pairs) pulses = pair_to - pair_from + 1;
+    nodes = plusarg_uint("random_traffic", 1) != 0 ? '1 : '0;
+    pulse_pending = 1'b0;
+    sb.keep_accepted = 1'b1;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pulse_watch = 1'b1;
+
+    // Start the traffic
+    start_traffic(quota, nodes);
+    if (plusarg_uint("stream", 0) != 0) begin
+      int unsigned from_tier;
+      int unsigned to_tier;
+      int unsigned len;
+      from_tier = plusarg_uint("stream_from", 0);
+      to_tier = plusarg_uint("stream_to", 1);
+      len = plusarg_uint("stream_len", 7);
+      pulse_streaming = 1'b1;
+      fork
+        pulse_stream(tier_nodes(from_tier), to_tier, len);
+      join_none
+      $display("%0t cycle %0d: tier %0d initiators keep %0d reads of %0d beats open to tier %0d",
+               $time, cycle, from_tier, plusarg_uint("max_reads", 8), len + 1, to_tier);
+    end
+    wait_cycles(plusarg_uint("reset_at", 300));
+
+    // Pulse, topping up the traffic before each
+    for (int k = 0; k < int'(pulses); k++) begin
+      int unsigned length;
+      int unsigned every;
+      length = test_rng.range(plusarg_uint("len_min", 2), plusarg_uint("len_max", 6));
+      every = test_rng.range(plusarg_uint("every_min", 20), plusarg_uint("every_max", 50));
+      start_traffic(quota, nodes);
+      if (pairs) begin
+        int unsigned lead;
+        lead = pair_from + k;
+        if (length >= lead) length = lead - 1;
+        pulse_once(tier, use_por, length, lead);
+        length = test_rng.range(plusarg_uint("len_min", 2), plusarg_uint("len_max", 6));
+      end
+      if (every <= length) every = length + 1;
+      pulse_once(tier, use_por, length, every);
+    end
+
+    // Stop and drain
+    pulse_streaming = 1'b0;
+    if (pulse_pending) begin
+      while (!pulse_opened[tier]) @(posedge clk[0]);
+      sb.reset_end();
+      pulse_pending = 1'b0;
+    end
+    $display("%0t cycle %0d: last reset of tier %0d done, draining %0d transactions", $time, cycle,
+             tier, sb.open_count());
+    wait_done();
+    wait_cycles(50);
+    pulse_watch = 1'b0;
+    pulse_judge(tier);
+  endtask
+
+  // Run a scenario of this group, if the name is one of them
+  task automatic run_pulse_scenario(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "reset_pulses": run_reset_pulses();
+      default: found = 1'b0;
+    endcase
+  endtask

@@ -477,14 +477,14 @@ R       ``reset_skew_poweron_por_rst``, ``reset_skew_poweron_tier``,        Rese
 R       ``reset_alone_rst_0``, ``reset_alone_rst_2``,                       One reset pin of one tier alone in mid-traffic, with the checks   See README
         ``reset_alone_rst_3``, ``reset_alone_por_0``,                       of ``reset_skew``
         ``reset_alone_por_1``, ``reset_alone_por_3`` (2x2x4)
-R       ``reset_pulse_light_rst_0``, ``reset_pulse_stream_rst_0``,          One tier's ``rst_n`` or ``por_n`` pulsed 8 to 200 times at        See README
+R       ``reset_pulse_light_rst_0``, ``reset_pulse_stream_rst_0``,          One tier's ``rst_n`` or ``por_n`` pulsed 3 to 200 times at        See README
         ``reset_pulse_heavy_rst_1``, ``reset_pulse_pair_rst_2``             random spacing and length, in light and heavy random traffic, in
         (2x2x4), ``reset_pulse_por_3_phase`` (both)                         8-beat reads held 8 deep across the bond, at offset and drifting
                                                                             phases, and in pairs whose second pulse falls inside the first
                                                                             one's sequence. Every AXI valid and ready of the tier is 0 from
                                                                             the third edge after a fall to edge 16 and to the third edge
                                                                             after the release, every port opens within 18 edges of the
-                                                                            release, and a request taken in each first open cycle is
+                                                                            release (2x2x4), and a request taken in each first open cycle is
                                                                             answered OKAY unless the tier's next reset drops it.
 R       ``rinit_random_errors`` (both, full at 4x4x4), ``rinit_phase``,     From random initial state: traffic with errors, tiers at fixed    See README
         ``rinit_poweron_first`` (2x2x4)                                     and drifting phases, an access in the first cycle after power-on

@@ -242,7 +242,7 @@
         "reset pulses: %0d requests taken in a first open cycle, %0d OKAY (%0d after the last reset), %0d dropped by a later reset, %0d wrong",
         taken, okay, last_okay, dropped, bad);
     check(pulse_closed_errors == 0, $sformatf(
-          "every AXI valid and ready of the tier 0 while its reset is held (%0d cycles failed)",
+          "every AXI valid and ready of the tier is 0 while its reset is held (%0d cycles failed)",
           pulse_closed_errors));
     if (pulse_open_bound != 0)
       check(pulse_late_opens == 0, $sformatf(
@@ -275,7 +275,21 @@
     pair_from = plusarg_uint("pair_from", 0);
     pair_to = plusarg_uint("pair_to", pair_from);
     if (pairs) pulses = pair_to - pair_from + 1;
-    nodes = plusarg_uint("random_traffic", 1) != 0 ? '1 : '0;
+    nodes = '0;
+    if (plusarg_uint("random_traffic", 1) != 0) begin
+      int unsigned tiers;
+      logic [NUM_NODES-1:0] targets;
+
+      // Keep the random traffic among the tiers in traffic_tiers
+      tiers = plusarg_uint("traffic_tiers", (1 << MESH_Z) - 1);
+      targets = '0;
+      for (int z = 0; z < int'(MESH_Z); z++) begin
+        if (!tiers[z]) continue;
+        nodes |= tier_nodes(z);
+        targets |= tier_ids(z);
+      end
+      for (int n = 0; n < N; n++) gen_target[n] = targets;
+    end
     pulse_pending = 1'b0;
     sb.keep_accepted = 1'b1;
     wait_cycles(plusarg_uint("start_delay", 200));

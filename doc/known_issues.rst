@@ -267,11 +267,14 @@ Weaknesses found and not yet fixed
    * - Flow checker at the top level
      - ``bn_flow_chk`` judges a horizontal link that falls while its router
        runs as a neighbor's power-off, and on Up and Down a session end as
-       the far router's power-off only after 5 cycles of ``sleep``, so some
-       far-tier resets seen by an idle router count as ``vert_off`` too. A
-       tier reset that catches a draining router is counted with no claim
-       on the credits. The checker runs on the router's gated clock. The
-       4x4x4 lists were not run with the vertical rules.
+       the far router's power-off only after it read ``sleep`` = 0 in that
+       session and then ``sleep`` = 1 for 5 cycles, or while the router is
+       idle, so some far-tier resets seen by an idle router count as
+       ``vert_off`` too. A far-tier reset during the far router's drain is
+       also taken for a power-off. A tier reset that catches a draining
+       router is counted with no claim on the credits. The checker runs on
+       the router's gated clock. The 4x4x4 lists were not run with the
+       vertical rules.
    * - Horizontal handshake at the top level
      - ``bn_tier_link_chk`` checks rule P3 link by link, which covers every
        ``hold`` only because one ``sleep`` drives every link of a router,

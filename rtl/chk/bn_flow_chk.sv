@@ -278,11 +278,14 @@ module bn_flow_chk
   // router keeps its output count across the session end and sends nothing toward the neighbor
   // until it reads sleep = 0 with the session up again.
   //
-  // A reset of the far tier also ends the session, and a power-on reset there can raise the far
-  // sleep before the end of the session reaches the router. Judge a session end only when the
-  // neighbor read sleep = 1 with its session up for OFF_SLEEP_RUN router cycles first, which the
-  // drain handshake across the bond always takes, or when the router was idle, which makes every
-  // claim hold. A busy router is never clock-gated, so its count is in tier cycles.
+  // A reset of the far tier also ends the session. The far router leaves every reset and
+  // power-up with sleep = 1 and lowers it only once it is up, so a session in which it never read
+  // sleep = 0 ends by a reset, and the router may still be finishing a packet that the link cuts.
+  // A power-on reset there can also raise the far sleep shortly before the end of the session
+  // reaches the router. Judge a session end only when the neighbor read sleep = 0 earlier in the
+  // session and then sleep = 1 for OFF_SLEEP_RUN router cycles, which the drain handshake across
+  // the bond always takes, or when the router was idle, which makes every claim hold. A busy
+  // router is never clock-gated, so its count is in tier cycles.
   localparam int unsigned OFF_SLEEP_RUN = 5;
   localparam int unsigned RUN_W = $clog2(OFF_SLEEP_RUN + 1);
 
@@ -297,10 +300,18 @@ module bn_flow_chk
     logic session_end;
     logic vert_off;
     logic far_off_q;
+    logic far_awake_q;
     logic [RUN_W-1:0] sleep_run_q;
 
+    // Note a neighbor seen awake in this session
     always_ff @(posedge clk) begin
-      if (!rst_n || !(in_alive[l] && in_sleep[l])) sleep_run_q <= '0;
+      if (!rst_n || !in_alive[l]) far_awake_q <= 1'b0;
+      else if (!in_sleep[l]) far_awake_q <= 1'b1;
+    end
+
+    // Count the cycles of its sleep since then
+    always_ff @(posedge clk) begin
+      if (!rst_n || !(in_alive[l] && in_sleep[l] && far_awake_q)) sleep_run_q <= '0;
       else if (sleep_run_q != RUN_W'(OFF_SLEEP_RUN)) sleep_run_q <= sleep_run_q + 1;
     end
 

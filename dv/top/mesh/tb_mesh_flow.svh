@@ -135,11 +135,59 @@
     pwr_handshake_summary();
   endtask
 
+  // Eight-beat reads from one tier to the tier above while the source tier's rst_n pulses. The
+  // source router comes out of each reset waking, with sleep = 1, and is often reset again
+  // before it lowers it, so the tier above sees its bond sessions end without a power-off.
+  task automatic run_reset_pulse_reads();
+    int unsigned src_tier;
+    int unsigned dst_tier;
+    int unsigned pulses;
+    bit pulsing;
+    src_tier = plusarg_uint("reset_tier", 0);
+    dst_tier = plusarg_uint("read_tier", 1);
+    pulses = plusarg_uint("pulses", 40);
+    wait_cycles(plusarg_uint("start_delay", 200));
+    $display("%0t cycle %0d: reads from tier %0d to tier %0d, %0d rst_n pulses of tier %0d", $time,
+             cycle, src_tier, dst_tier, pulses, src_tier);
+
+    // Keep the read slots of the source initiators full while the pulses run
+    pulsing = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < int'(pulses); k++) begin
+          wait_cycles(test_rng.range(plusarg_uint("pulse_gap_min", 20),
+                                     plusarg_uint("pulse_gap_max", 50)));
+          pulse_reset(MESH_Z'(1) << src_tier, 1'b0, test_rng.range(1, 4));
+        end
+        pulsing = 1'b0;
+      end
+      while (pulsing) begin
+        for (int t = 0; t < int'(T); t++) begin
+          int unsigned src;
+          int unsigned dst;
+          src = node_id(src_tier * T + t);
+          dst = node_id(dst_tier * T + test_rng.range(0, T - 1));
+          if (directed_q[src].size() < 2)
+            directed_q[src].push_back(make_read(node_addr(dst, addr_t'(test_rng.range(0, 63) * 256)),
+                                                test_rng.range(0, 3), 7));
+        end
+        wait_cycles(1);
+      end
+    join
+
+    // Let the last reads finish, then read once more across the bond
+    wait_done();
+    start_traffic(plusarg_uint("quota", 4), tier_nodes(src_tier) | tier_nodes(dst_tier));
+    wait_done();
+    check(1'b1, "traffic completed after the reset pulses");
+  endtask
+
   // Run a scenario of this group, if the name is one of them
   task automatic run_flow_scenario(string name, output bit found);
     found = 1'b1;
     case (name)
       "reset_while_draining": run_reset_while_draining();
+      "reset_pulse_reads": run_reset_pulse_reads();
       default: found = 1'b0;
     endcase
   endtask

@@ -1547,8 +1547,14 @@ nothing to inject and nothing outstanding at the slice.
    link sessions end as for a reset of that end.
 4. A neighbor that sees ``ready`` fall clears its credit counters for that
    output, and one that sees ``alive`` fall marks every slot of that input
-   as not yet advertised. Both are at their full values at this point. A
-   clock-gated neighbor ungates for this without restarting its idle count.
+   as not yet advertised. On every link that was up in the commit cycle,
+   both are at their full values at this point. A neighbor whose router
+   domain leaves reset as this router commits sees ``alive`` and ``ready``
+   rise and fall again with ``sleep`` = 1. No credit or flit crosses that
+   link in either direction, because the neighbor lends nothing to a
+   router that reads ``sleep`` = 1 and the isolated router lends nothing,
+   so both counts are 0. A clock-gated neighbor ungates for this without
+   restarting its idle count.
 
 A wake or arrival in the commit cycle, or a wake in the cycle after it,
 aborts the sequence. The router returns to Active at once and keeps

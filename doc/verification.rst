@@ -674,11 +674,13 @@ that powers off finds every credit home both ways (``down_by_off``,
 ``off_out_home``, ``off_in_home``, ``vert_off_in_home``,
 ``vert_off_out_closed``) and gets nothing until it is up again with
 ``sleep`` = 0 (``vert_off_quiet``), and a tier reset that begins while a
-neighbor drains is counted (``reset_while_draining``). On Up and Down the
-end of a bond session is taken for a power-off only when the far router
-read ``sleep`` = 0 in that session and then ``sleep`` = 1 for 5 cycles, or
-when the router is idle, so a far tier that is reset while it wakes is not
-taken for one. ``rsp_progress``
+neighbor drains is counted (``reset_while_draining``). A horizontal link
+that came up as its neighbor committed has carried no credit either way
+and counts as home (``off_unlent``). On Up and Down the end of a bond
+session is taken for a power-off only when the far router read
+``sleep`` = 0 in that session and then ``sleep`` = 1 for 5 cycles, or
+when the router is idle, so a far tier that is reset while it wakes is
+not taken for one. ``rsp_progress``
 requires a response flit to leave within 16 cycles while every output holds
 credit on both response VCs. Every mesh run prints how often each rule was
 reached (``dv/common/bn_chk_count.cpp``), and a run fails for each rule
@@ -827,6 +829,8 @@ C1      ``reset_while_draining`` (2x2x4)                                    Tier
 R       ``flow_vert_reset_pulses`` (2x2x4)                                  ``rst_n`` of tier 0 pulsed 300 times 20 to 50 cycles apart under  Pass
                                                                             eight-beat reads to tier 1. No far reset is taken for a
                                                                             power-off.
+C1      ``flow_off_neighbor_wake`` (2x2x4)                                  Node 5 leaves Off on each of 16 cycles around node 4's commit.    Pass
+                                                                            Its links come up and go down unused (``off_unlent``).
 I1      ``dr17_woken_pick`` (both)                                          DR-17: a read leaves on a fixed pick that is being woken, and     See README
                                                                             toward the awake router above when the pick is not woken
 ======  ==================================================================  ================================================================  ==========

@@ -111,6 +111,8 @@ module bn_flow_chk
   logic [LINKS-1:0][NUM_VCS-1:0][LEDGER_W-1:0] out_ledger_q;
   logic [LINKS-1:0][NUM_VCS-1:0]               in_open_q;
   logic [LINKS-1:0][NUM_VCS-1:0]               out_open_q;
+  logic [LINKS-1:0][NUM_VCS-1:0]               in_lent_q;
+  logic [LINKS-1:0][NUM_VCS-1:0]               out_lent_q;
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -135,22 +137,28 @@ module bn_flow_chk
           out_ledger_q[l][v] <= '0;
           in_open_q[l][v]    <= 1'b0;
           out_open_q[l][v]   <= 1'b0;
+          in_lent_q[l][v]    <= 1'b0;
+          out_lent_q[l][v]   <= 1'b0;
         end else begin
           if (in_restart) begin
             in_ledger_q[l][v] <= '0;
             in_open_q[l][v]   <= 1'b0;
+            in_lent_q[l][v]   <= 1'b0;
           end else begin
             in_ledger_q[l][v] <= in_ledger_q[l][v] + LEDGER_W'(in_credit[l][v])
                 - LEDGER_W'(in_sent);
             if (in_sent) in_open_q[l][v] <= !in_tail[l];
+            if (in_credit[l][v] || in_sent) in_lent_q[l][v] <= 1'b1;
           end
           if (out_restart) begin
             out_ledger_q[l][v] <= '0;
             out_open_q[l][v]   <= 1'b0;
+            out_lent_q[l][v]   <= 1'b0;
           end else begin
             out_ledger_q[l][v] <= out_ledger_q[l][v] + LEDGER_W'(out_credit[l][v])
                 - LEDGER_W'(out_sent);
             if (out_sent) out_open_q[l][v] <= !out_tail[l];
+            if (out_credit[l][v] || out_sent) out_lent_q[l][v] <= 1'b1;
           end
         end
       end
@@ -213,6 +221,10 @@ module bn_flow_chk
   // before the router's reset. One that begins while a neighbor drains is counted, and the
   // ledgers restart with the router with no claim on the credits. A router that drains itself is
   // left out, because the neighbor's hold then answers its sleep.
+  //
+  // A router that leaves reset as its neighbor commits sees the link come up and go down again
+  // with sleep = 1. The neighbor lends nothing while isolated and is lent nothing while it reads
+  // sleep = 1, so such a link has carried no credit and no flit either way, and counts as home.
   logic tier_reset_begins;
 
   always_comb begin
@@ -236,9 +248,16 @@ module bn_flow_chk
     assert property (@(posedge clk) disable iff (!rst_n) out_fell[l] || in_fell[l] |-> in_sleep[l])
     else $error("bn_flow_chk %m: link %0d went down in a running tier without a sleep", l);
 
+    logic [NUM_VCS-1:0] out_unlent;
+    logic [NUM_VCS-1:0] in_unlent;
+
+    assign out_unlent = ~out_lent_q[l];
+    assign in_unlent  = ~in_lent_q[l];
+
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       off_out_home :
-      assert property (@(posedge clk) disable iff (!rst_n) out_off |-> out_home[l][v])
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_off |-> out_home[l][v] || out_unlent[v])
       else
         $error(
             "bn_flow_chk %m: output link %0d VC %0d held %0d credits when the neighbor went off",
@@ -248,7 +267,8 @@ module bn_flow_chk
         );
 
       off_in_home :
-      assert property (@(posedge clk) disable iff (!rst_n) in_off |-> in_home[l][v])
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_off |-> in_home[l][v] || in_unlent[v])
       else
         $error(
             "bn_flow_chk %m: input link %0d VC %0d had %0d credits out when the neighbor went off",
@@ -264,11 +284,13 @@ module bn_flow_chk
     c_off_in_home :
     cover property (@(posedge clk) disable iff (!rst_n) in_off);
 
-    // Count power-offs, and resets that cut a neighbor's drain short
+    // Count power-offs, links that went down unused, and resets that cut a neighbor's drain short
     always @(posedge clk) begin
       if (rst_n && out_off) bn_chk_count("off_out_home");
       if (rst_n && in_off) bn_chk_count("off_in_home");
       if (rst_n && reset_drain) bn_chk_count("reset_while_draining");
+      if (rst_n && ((out_off && out_unlent == '1) || (in_off && in_unlent == '1)))
+        bn_chk_count("off_unlent");
     end
   end
 

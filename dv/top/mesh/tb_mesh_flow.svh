@@ -14,6 +14,7 @@
         "no_credit_down",
         "off_out_home",
         "off_in_home",
+        "off_unlent",
         "reset_while_draining",
         "vert_off"
     };
@@ -182,12 +183,84 @@
     check(1'b1, "traffic completed after the reset pulses");
   endtask
 
+  // Stamp the cycle each tile raises alive toward its West neighbor
+  time flow_alive_rose[N];
+
+  for (genvar n = 0; n < N; n++) begin : g_flow_alive
+    localparam int unsigned Z = n / T;
+    localparam int unsigned Tile = n % T;
+    logic alive_before;
+
+    always @(posedge clk[Z]) begin
+      alive_before <= g_tier[Z].u_tier.west_fwd_out[Tile].alive;
+      if (g_tier[Z].u_tier.west_fwd_out[Tile].alive && !alive_before) flow_alive_rose[n] = $time;
+    end
+  end
+
+  // A router that leaves Off while its West neighbor commits to power-off. The neighbor reads its
+  // own slice and idles into the drain, and the router reads its own slice a swept number of
+  // cycles later, so that its alive and ready rise on each cycle around the neighbor's commit.
+  task automatic run_off_neighbor_wake();
+    int unsigned tier;
+    int unsigned node;
+    int unsigned east;
+    int unsigned span;
+    int mark;
+    int lag;
+    int first;
+    time done_at;
+    time pushed;
+    tier = plusarg_uint("wake_tier", 1);
+    node = tier * T;
+    east = node + 1;
+    span = plusarg_uint("span", 16);
+    handshake_check = 1'b1;
+    wait_cycles(plusarg_uint("start_delay", 200));
+    pwr_set_thresholds();
+
+    // Time the neighbor's power-off request from the end of its read
+    pwr_wait_all_off("before the calibration");
+    drain_read(node, 32'h0000_c400);
+    done_at = $time;
+    for (int c = 0; c < int'(pwr_off_wait()) && pwr_req_rose[node] <= done_at; c++) wait_cycles(1);
+    if (pwr_req_rose[node] <= done_at)
+      fail($sformatf("node %0d never requested power-off after its read", node));
+    mark = pwr_cycles(done_at, pwr_req_rose[node]);
+
+    // Time the router's alive from its queued read
+    pwr_wait_all_off("before the wake calibration");
+    pushed = $time;
+    drain_read(east, 32'h0000_c800);
+    lag = pwr_cycles(pushed, flow_alive_rose[east]);
+    first = mark - lag - int'(span) / 2;
+    if (first < 0) first = 0;
+    $display("wake method: node %0d requests power-off %0d cycles after its read ends,", node, mark);
+    $display("wake method: node %0d raises alive %0d cycles after its read is queued,", east, lag);
+    $display("wake method: delays %0d to %0d are swept", first, first + int'(span) - 1);
+
+    // Sweep the router's read over the neighbor's commit
+    for (int delay = first; delay < first + int'(span); delay++) begin
+      pwr_wait_all_off($sformatf("before delay %0d", delay));
+      drain_read(node, 32'h0000_c400);
+      done_at = $time;
+      wait_cycles(delay);
+      drain_read(east, 32'h0000_c800);
+      $display("%0t cycle %0d: delay %0d, node %0d alive %0d cycles after the read of node %0d",
+               $time, cycle, delay, east, pwr_cycles(done_at, flow_alive_rose[east]), node);
+    end
+    start_traffic(plusarg_uint("quota", 4), '1);
+    wait_done();
+    check(1'b1, "traffic completed after the sweep");
+    pwr_handshake_summary();
+  endtask
+
   // Run a scenario of this group, if the name is one of them
   task automatic run_flow_scenario(string name, output bit found);
     found = 1'b1;
     case (name)
       "reset_while_draining": run_reset_while_draining();
       "reset_pulse_reads": run_reset_pulse_reads();
+      "off_neighbor_wake": run_off_neighbor_wake();
       default: found = 1'b0;
     endcase
   endtask

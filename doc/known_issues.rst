@@ -184,13 +184,8 @@ their target.
        ``OFF_THRESHOLD`` written 0 in every tier, tier 0 never reads
        ``STATUS.IDLE`` (``STATUS`` 0x00 0x02 0x02 0x02), so
        ``ALL_HELD_IDLE`` never rises and no mode change can be made.
-   * - ``mesh_small/off_home_traffic_fast``,
-       ``mesh_small/off_home_traffic_slow``
-     - ``off_out_home`` in ``bn_flow_chk`` fires under random traffic with
-       ``OFF_THRESHOLD`` 100: a neighbor powers off while the router's
-       output still holds 0 credits toward it. The cause is not known.
    * - ``mesh_small/off_home_traffic_mode``
-     - After the same traffic, a ``MODE`` write answers PSLVERR in tier 1
+     - After random traffic with ``OFF_THRESHOLD`` 100, a ``MODE`` write answers PSLVERR in tier 1
        once every tier has read ``STATUS.ALL_HELD_IDLE`` and tier 0 has
        taken its write, while routers power off in the held network. The
        mode change of section Registers then cannot be completed.
@@ -199,14 +194,6 @@ their target.
        of the reset tier still show ready and accept transfers at the first
        clock edge after ``rst_n`` or ``por_n`` falls. From the second edge
        on they are closed.
-   * - ``mesh_small/reset_pulse_stream_rst_0``
-     - ``vert_off_out_closed`` in ``bn_flow_chk`` fires at the Down output
-       of a tier-1 router (output link 6, VC 2) while tier 0 is reset every
-       20 to 50 cycles under 8-beat reads from tier 0 to tier 1. Tier 0 came
-       up with ``sleep`` high, as it does while it wakes, and was reset again
-       a few cycles later, which the checker takes for a power-off. The
-       scoreboard finds every transaction right.
-
    * - ``mesh_small/reset_pulse_por_3_phase``
      - The ports of tier 3 open 21 edges after its ``por_n`` is released,
        while ``rst_n`` opens them by edge 18. The Interface Specification

@@ -1384,8 +1384,10 @@ A tile is idle when all of these hold:
 * Each vertical link is up with its crossing FIFO read to the end and every
   credit home, or it is down while either end asks to sleep with every
   credit of its router home, or the tile is at the stack end on that side.
-  The link keeps the credits of a router that is Off, and they count as
-  home.
+  While the session is down nothing is in flight, so the credits that the
+  router holds, or that the link keeps for it while it is Off, count as
+  home however few they are (none if no session came up since its tier's
+  reset), and the next session backs that count.
 
 Waking
 ~~~~~~

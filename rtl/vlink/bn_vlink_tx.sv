@@ -287,20 +287,18 @@ module bn_vlink_tx
     end
   end
 
-  // A session held down by a sleeping end is idle once the router's credits are home
-  // While the router domain is off its credits are parked in the refund count, and they count as
-  // home there. Otherwise an Off router beside an awake tier would never read as idle.
+  // A session held down by a sleeping end is idle once no credit is left to give the router
+  // While the session is down nothing the router sent is in flight, and the first credits of the
+  // next session back whatever count the router holds or the refund count keeps for it while its
+  // domain is off. That count is home however small it is; a router that had no session since
+  // its tier's reset holds none. Only a packet being dropped and a refund still being repaid to
+  // a running router are work.
   logic down_home;
 
   always_comb begin
     down_home = asleep_i && !up_i;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (router_live_i) begin
-        if ((held[v] != count_t'(DEPTH_VERT)) || refund_nz[v]) down_home = 1'b0;
-      end else if (refund[v] != count_t'(DEPTH_VERT)) begin
-        down_home = 1'b0;
-      end
-      if (discard[v]) down_home = 1'b0;
+      if (discard[v] || (router_live_i && refund_nz[v])) down_home = 1'b0;
     end
   end
 

@@ -39,6 +39,17 @@ module tb_tile_pair #(
   logic recover;
   bond_tier_t below_tier = '0;
 
+  // A reset of one tile alone, as the sequencer of its own tier drives it (tile_stack only)
+  logic [1:0] solo_link_next_n = '1;
+  logic [1:0] solo_link_n = '1;
+  logic [1:0] solo_core_next_n = '1;
+  logic [1:0] solo_core_n = '1;
+
+  always @(posedge clk) begin
+    solo_link_n <= solo_link_next_n;
+    solo_core_n <= solo_core_next_n;
+  end
+
   node_t node_i[2];
   cfg_t cfg_i[2];
   link_fwd_t east_fwd_i[2];
@@ -141,13 +152,13 @@ module tb_tile_pair #(
     ) u_bench (
         .clk(clk),
         .por_n(por_n),
-        .rst_link_n(rst_link_n),
-        .rst_n(rst_n),
-        .rst_next_n(rst_next_n),
+        .rst_link_n(rst_link_n && solo_link_n[i]),
+        .rst_n(rst_n && solo_core_n[i]),
+        .rst_next_n(rst_next_n && solo_core_next_n[i]),
         .node_i(node_i[i]),
         .cfg_i(cfg_i[i]),
         .recover_i(recover_i),
-        .port_open_next_i(port_open_next),
+        .port_open_next_i(port_open_next && solo_link_next_n[i] && solo_core_next_n[i]),
         .up_absent_i(up_absent_i),
         .down_absent_i(down_absent_i),
         .index_i(i),
@@ -656,6 +667,138 @@ module tb_tile_pair #(
     first_access("after the bond reset", round, epoch0, epoch1);
   endtask
 
+  // Reset one tile alone: the link reset first, the core reset RST_LEAD cycles later, both
+  // released after a few cycles more
+  task automatic solo_reset(int tile);
+    @(negedge clk);
+    solo_link_next_n[tile] = 1'b0;
+    repeat (8) @(negedge clk);
+    solo_core_next_n[tile] = 1'b0;
+    repeat (6) @(negedge clk);
+    solo_link_next_n[tile] = 1'b1;
+    solo_core_next_n[tile] = 1'b1;
+  endtask
+
+  // Start a recovery as a reset of a tier further down does, and wait for it to end
+  task automatic pulse_recovery(string what);
+    @(negedge clk);
+    below_tier.in_reset = 1'b1;
+    below_tier.busy = 1'b1;
+    wait_cycles(6);
+    @(negedge clk);
+    below_tier.in_reset = 1'b0;
+    below_tier.busy = 1'b0;
+    wait_cycles(4);
+    if (!recover) begin
+      errors++;
+      $display("[%0d] ERROR %s: no recovery started", cycles, what);
+    end
+    wait_run(what);
+  endtask
+
+  function automatic logic tile_idle(int tile);
+    return (tile == 0) ? g_tile[0].u_bench.u_tile.idle_o : g_tile[1].u_bench.u_tile.idle_o;
+  endfunction
+
+  // Credits of one VC that a tile's vertical link toward the other tile keeps for its Off
+  // router, and the router's count as the link sees it
+  function automatic int unsigned parked_credits(int tile, int v);
+    return (tile == 0) ? int'(g_tile[0].u_bench.u_tile.u_vlink_up.u_tx.refund[v]) :
+        int'(g_tile[1].u_bench.u_tile.u_vlink_down.u_tx.refund[v]);
+  endfunction
+
+  function automatic int unsigned held_credits(int tile, int v);
+    return (tile == 0) ? int'(g_tile[0].u_bench.u_tile.u_vlink_up.u_tx.held[v]) :
+        int'(g_tile[1].u_bench.u_tile.u_vlink_down.u_tx.held[v]);
+  endfunction
+
+  // A tile is reset alone while the other is Off, so its router comes up with no credit toward
+  // the other and goes Off again holding none. The other then wakes and stays awake. The Off
+  // router's link must count as idle, a recovery must end, and traffic must cross both ways.
+  task automatic reset_beside_off(int tile, int round);
+    int other;
+    int lat;
+    int waited;
+    int unsigned parked;
+    string what;
+    other = 1 - tile;
+    what  = $sformatf("tile %0d reset beside Off tile %0d", tile, other);
+    set_thresholds(0, 8, 40);
+    set_thresholds(1, 8, 40);
+    wait_state(0, PWR_OFF, 5000, "tile 0 to off");
+    wait_state(1, PWR_OFF, 5000, "tile 1 to off");
+    solo_reset(tile);
+    wait_state(tile, PWR_ACTIVE, 2000, "reset tile to active");
+    pulse_recovery(what);
+    wait_state(tile, PWR_OFF, 2000, "reset tile to off again");
+    wait_cycles(4);
+    parked = 0;
+    for (int v = 0; v < NUM_VCS; v++) parked += parked_credits(tile, v);
+    $display("[%0d] %s: Off again with %0d vertical credits parked", cycles, what, parked);
+    if (pwr_state_o[other] != PWR_OFF || parked >= NUM_VCS * DEPTH_VERT) begin
+      errors++;
+      $display("[%0d] ERROR %s: other tile in state %0d, %0d credits parked", cycles, what,
+               pwr_state_o[other], parked);
+    end
+
+    // Wake the other tile with a read of its own slice and keep it awake
+    set_thresholds(other, 8, 0);
+    do_read(other, slice_addr(other, 32768 + round * 64), {8{slice_addr(other, 32768 + round * 64)}
+            }, lat);
+    waited = 0;
+    while (!tile_idle(tile) && waited < 200) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!tile_idle(tile) || pwr_state_o[tile] != PWR_OFF || pwr_state_o[other] == PWR_OFF) begin
+      errors++;
+      $display("[%0d] ERROR %s: Off tile idle %b after %0d cycles, states %0d %0d", cycles, what,
+               tile_idle(tile), waited, pwr_state_o[0], pwr_state_o[1]);
+    end else begin
+      $display("[%0d] %s: Off tile idle %0d cycles after the other woke", cycles, what, waited);
+    end
+    pulse_recovery({what, ", other awake"});
+
+    // Traffic wakes the Off router and crosses the link that had no session
+    do_read(other, slice_addr(tile, 36864 + round * 64), {8{slice_addr(tile, 36864 + round * 64)}},
+            lat);
+    do_write(tile, slice_addr(other, 40960 + round * 64), {8{32'h0ff0_0000 + 32'(round)}});
+    do_read(tile, slice_addr(other, 40960 + round * 64), {8{32'h0ff0_0000 + 32'(round)}}, lat);
+    $display("[%0d] %s: traffic done both ways", cycles, what);
+
+    // Once both tiles are idle again, each router's vertical credits toward the other are at the
+    // receiver's depth, held by the router or kept for it while it is Off
+    waited = 0;
+    while (!(tile_idle(0) && tile_idle(1)) && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    for (int t = 0; t < 2; t++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (!tile_idle(t) || held_credits(t, v) + parked_credits(t, v) != DEPTH_VERT) begin
+          errors++;
+          $display("[%0d] ERROR %s: tile %0d idle %b, VC %0d credits %0d held %0d kept", cycles,
+                   what, t, tile_idle(t), v, held_credits(t, v), parked_credits(t, v));
+        end
+      end
+    end
+  endtask
+
+  task automatic run_reset_beside_off();
+    use_recover = 1'b1;
+    set_thresholds(0, 8, 40);
+    set_thresholds(1, 8, 40);
+    reset_pair();
+    wait_run("power-on");
+    if (!VERTICAL) begin
+      errors++;
+      $display("ERROR pair_reset_beside_off needs the tiles stacked");
+    end
+    reset_beside_off(0, 0);
+    reset_beside_off(1, 1);
+    reset_beside_off(0, 2);
+  endtask
+
   // Requests in the first cycle after every kind of reset, with the tier's recovery controller
   task automatic run_reset_first();
     int round = 0;
@@ -689,6 +832,7 @@ module tb_tile_pair #(
       "pair_gated_neighbor": run_gated_neighbor();
       "pair_both_off": run_both_off();
       "pair_reset_first": run_reset_first();
+      "pair_reset_beside_off": run_reset_beside_off();
       default: run_abort_both();
     endcase
     pctl_total = g_tile[0].pctl_errors + g_tile[1].pctl_errors;

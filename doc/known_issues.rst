@@ -172,18 +172,6 @@ their target.
        link and reset sequencer changes. No data corruption or hang is seen
        in the run.
 
-   * - ``mesh_small/off_link_recovery``
-     - With every router Off, ``rst_n`` of tier 0 recovers, but after
-       ``por_n`` of tier 1, whose routers then stay awake, no tier leaves
-       recovery for 8,115 cycles. ``STATUS`` reads 0x09 in tier 0 and 0x0B
-       in the others, and a write and a read from tier 0 are each not
-       answered within 3,000 cycles. The Off routers' vertical links beside
-       the awake tier do not count as idle.
-   * - ``mesh_small/off_reset_mode``
-     - After tier resets placed in a router's power-off sequence and
-       ``OFF_THRESHOLD`` written 0 in every tier, tier 0 never reads
-       ``STATUS.IDLE`` (``STATUS`` 0x00 0x02 0x02 0x02), so
-       ``ALL_HELD_IDLE`` never rises and no mode change can be made.
    * - ``mesh_small/off_home_traffic_mode``
      - After random traffic with ``OFF_THRESHOLD`` 100, a ``MODE`` write answers PSLVERR in tier 1
        once every tier has read ``STATUS.ALL_HELD_IDLE`` and tier 0 has

@@ -144,17 +144,6 @@ their target.
        exact clock alignment (target 8). The stream still runs at the
        slower clock's full rate.
 
-   * - ``mesh_small/reset_skew_rst_all_busy``
-     - ``a_sa_streak_ranked`` in ``bn_alloc_chk`` fires on the Down input of
-       one router four edges into a reset of every tier: a VC that bid high
-       stops bidding without a move, so the switch arbitration ranks no
-       longer bound the losing run. The most likely cause is that the
-       output took back its credits as its receiver went down at the link
-       reset, which the checker's premise does not allow for. The cause is
-       not confirmed, and the test passed on the RTL before the vertical
-       link and reset sequencer changes. No data corruption or hang is seen
-       in the run.
-
 Weaknesses found and not yet fixed
 ----------------------------------
 

@@ -148,15 +148,18 @@ I1, C4  ``route_corner``        Named cases where the remaining column or row fo
 Allocator (dv/unit/alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====  ==================  =====================================================================================  ======
-Items  Test                Checks                                                                                 Result
-=====  ==================  =====================================================================================  ======
-I2     ``alloc_random``    Grants cycle by cycle against a model of the separable allocator, class isolation,     Pass
-                           one grant per input and output
-I2     ``alloc_fairness``  Round robin at both levels under full load                                             Pass
-I2     ``alloc_starve``    A request head that keeps failing VC allocation does not starve the response half of   Pass
-                           the Local port
-=====  ==================  =====================================================================================  ======
+=====  ======================  =====================================================================================  ======
+Items  Test                    Checks                                                                                 Result
+=====  ======================  =====================================================================================  ======
+I2     ``alloc_random``        Grants cycle by cycle against a model of the separable allocator, class isolation,     Pass
+                               one grant per input and output
+I2     ``alloc_fairness``      Round robin at both levels under full load                                             Pass
+I2     ``alloc_starve``        A request head that keeps failing VC allocation does not starve the response half of   Pass
+                               the Local port
+I2     ``alloc_credit_clear``  Random traffic while Up and Down take back every credit for 1 to 8 cycles at a time,   Pass
+                               as at a link reset, then lend their whole depth again, with the bound checker's
+                               switch wait bounds on
+=====  ======================  =====================================================================================  ======
 
 Router (dv/unit/router)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,7 +1094,14 @@ Assumed by                  Assumption                                          
 ``alloc_switch_prove``      An input VC granted its output VC, or bidding       ``bn_inport``,        Input port proof and ``xbar_out_prove``. In simulation,
                             high, keeps its flit and credit until it moves      ``bn_xbar_out``       ``a_sa_held_bids``, checked only while the flit is offered and its
                             (``alloc_sa_granted_bids``)                                               output VC holds a credit, because a link restart takes credits
-                                                                                                      back.
+                                                                                                      back. When the input's pick loses its credit that way, the
+                                                                                                      pick may fall to a VC behind it, so ``bn_alloc_chk`` counts the
+                                                                                                      losing run again from that cycle (``a_sa_streak_ranked``) and
+                                                                                                      allows 24 cycles more for each such withdrawal in a wait
+                                                                                                      (``a_sa_wait_ranked``, ``a_sa_wait_bound``). The withdrawal is
+                                                                                                      told apart by a credit of the pick's own output VC that is gone
+                                                                                                      while the pick lost and still holds its flit, because only the
+                                                                                                      owner spends that VC's credits.
 ``alloc_switch_prove``      A head's chosen output is one of the seven ports    ``bn_inport``,        Route proof. In simulation, ``a_sa_owned_port``.
                                                                                 ``bn_route``
 ==========================  ==================================================  ====================  ==================================================================

@@ -218,6 +218,10 @@ module bn_alloc_chk
   // winner ahead of it, and the pick changes only to a VC ahead of it, so the losing run plus
   // the pick's output rank plus six times its input rank stays within 24. Each win by another
   // VC of the input moves the input arbiter past it, so a bidding VC moves within 99 cycles.
+  // The one exception is an output whose receiver goes down at a link reset, which takes back
+  // its credits. A pick that loses its credit that way without moving stops bidding, and the
+  // pick may fall to a VC behind it, so the run is counted again from that cycle. Each such
+  // withdrawal during a VC's wait adds at most one run of 24 lost cycles to its bound.
   localparam int unsigned SA_IN_RANK_MAX = NUM_VCS - 1;
   localparam int unsigned SA_OUT_RANK_MAX = NUM_PORTS - 1;
   localparam int unsigned STREAK_MAX = SA_OUT_RANK_MAX * NUM_VCS;
@@ -238,8 +242,14 @@ module bn_alloc_chk
     logic  [   SA_W-1:0] pick_in_rank;
     logic  [   SA_W-1:0] pick_out_rank;
     logic  [   SA_W-1:0] streak_q;
+    logic  [   SA_W-1:0] streak;
     logic  [NUM_VCS-1:0] moves;
     logic  [NUM_VCS-1:0] held_q;
+    logic  [NUM_VCS-1:0] owned_credit;
+    logic  [NUM_VCS-1:0] owned_credit_q;
+    logic  [NUM_VCS-1:0] pick_q;
+    logic                lost_q;
+    logic                withdrawn;
 
     // Rank the pick among the input's VCs and the input at the pick's output
     always_comb begin
@@ -264,18 +274,40 @@ module bn_alloc_chk
       end
     end
 
+    // Find a pick whose output took back its credit
+    // Only the owner of an output VC spends its credits, so a credit that is gone while the owner
+    // lost and still holds its flit was taken back by the output stage at a link reset.
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign moves[v] = in_grant_o[i] && in_grant_vc_o[i] == VC_W'(v);
+      assign owned_credit[v] = active_q[i][v] && (32'(out_port_q[i][v]) < NUM_PORTS)
+          && out_credit_i[out_port_q[i][v]][out_vc_q[i][v]];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owned_credit_q <= '0;
+        pick_q <= '0;
+        lost_q <= 1'b0;
+      end else begin
+        owned_credit_q <= owned_credit;
+        pick_q <= sa_pick[i];
+        lost_q <= sa_nonspec[i] && !sa_in_won[i];
+      end
+    end
+
+    assign withdrawn = lost_q
+        && ((pick_q & owned_credit_q & ~owned_credit & active_q[i] & req_valid_i[i]) != '0);
+
     // Count the cycles in a row that the input bids high and wins no output
     always_ff @(posedge clk) begin
       if (!rst_n || !sa_nonspec[i] || sa_in_won[i]) begin
         streak_q <= '0;
-      end else if (streak_q != '1) begin
-        streak_q <= streak_q + 1'b1;
+      end else if (streak != '1) begin
+        streak_q <= streak + 1'b1;
       end
     end
 
-    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      assign moves[v] = in_grant_o[i] && in_grant_vc_o[i] == VC_W'(v);
-    end
+    assign streak = withdrawn ? '0 : streak_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) held_q <= '0;
@@ -292,13 +324,15 @@ module bn_alloc_chk
     a_sa_streak_ranked :
     assert property (@(posedge clk) disable iff (!rst_n)
         sa_nonspec[i] |->
-        ((32'(streak_q) + 32'(pick_out_rank) + SA_OUT_RANK_MAX * 32'(pick_in_rank)) <= STREAK_MAX))
-    else $error("bn_alloc_chk %m: input %0d lost switch allocation %0d cycles", i, streak_q);
+        ((32'(streak) + 32'(pick_out_rank) + SA_OUT_RANK_MAX * 32'(pick_in_rank)) <= STREAK_MAX))
+    else $error("bn_alloc_chk %m: input %0d lost switch allocation %0d cycles", i, streak);
 
     for (genvar c = 0; c < NUM_VCS; c++) begin : g_vc_wait
       logic [SA_W-1:0] rank;
       logic [SA_W-1:0] wait_q;
       logic [SA_W-1:0] other_wins_q;
+      logic [SA_W-1:0] withdrawals_q;
+      logic [SA_W-1:0] withdrawals;
 
       always_comb begin
         rank = '0;
@@ -314,11 +348,17 @@ module bn_alloc_chk
         if (!rst_n || !nonspec[i][c] || moves[c]) begin
           wait_q <= '0;
           other_wins_q <= '0;
+          withdrawals_q <= '0;
         end else begin
           if (wait_q != '1) wait_q <= wait_q + 1'b1;
           if (sa_in_won[i] && other_wins_q != '1) other_wins_q <= other_wins_q + 1'b1;
+          withdrawals_q <= withdrawals;
         end
       end
+
+      // Count the withdrawals during the wait, this cycle's included
+      assign withdrawals = (withdrawn && (wait_q != '0) && (withdrawals_q != '1))
+          ? withdrawals_q + 1'b1 : withdrawals_q;
 
       // A VC granted its output VC, or bidding high, keeps bidding until it moves
       // A sender restart may empty the VC and a link restart may take back the output's credits,
@@ -337,12 +377,21 @@ module bn_alloc_chk
 
       a_sa_wait_ranked :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (wait_q != '0) |-> (32'(wait_q) <= ((STREAK_MAX + 1) * 32'(other_wins_q) + 32'(streak_q))))
+          (wait_q != '0) |-> (32'(wait_q) <= ((STREAK_MAX + 1) * 32'(other_wins_q)
+          + STREAK_MAX * 32'(withdrawals) + 32'(streak))))
       else $error("bn_alloc_chk %m: input %0d VC %0d waited %0d cycles", i, c, wait_q);
 
       a_sa_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= SWITCH_WAIT_MAX)
-      else $error("bn_alloc_chk %m: input %0d VC %0d waited %0d cycles", i, c, wait_q);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          32'(wait_q) <= SWITCH_WAIT_MAX + STREAK_MAX * 32'(withdrawals))
+      else
+        $error(
+            "bn_alloc_chk %m: input %0d VC %0d waited %0d cycles after %0d withdrawals",
+            i,
+            c,
+            wait_q,
+            withdrawals
+        );
     end
   end
 

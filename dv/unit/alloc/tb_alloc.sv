@@ -74,6 +74,9 @@ module tb_alloc;
   int          owner_vc         [NUM_PORTS] [NUM_VCS];
   bit          stuck            [NUM_PORTS] [NUM_VCS];
   int unsigned return_max;
+  bit          link_down        [NUM_PORTS];
+  int unsigned link_timer       [NUM_PORTS];
+  int unsigned clears;
 
   // Reference model state
   bit          m_active         [NUM_PORTS] [NUM_VCS];
@@ -367,6 +370,7 @@ module tb_alloc;
         if (i == PORT_LOCAL && v >= VC_RSP0) rsp_grants_local++;
       end
     end
+    if (scenario == "credit_clear") link_resets();
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int k = credit_due[o][v].size() - 1; k >= 0; k--) begin
@@ -386,6 +390,30 @@ module tb_alloc;
           if (bid_wait[i][v] > max_bid_wait) max_bid_wait = bid_wait[i][v];
         end else begin
           bid_wait[i][v] = 0;
+        end
+      end
+    end
+  endfunction
+
+  // Take back the credits of a vertical output as its receiver goes down at a link reset, and
+  // lend the whole depth again when it comes back up. Packets keep their output VCs meanwhile.
+  function automatic void link_resets();
+    for (int o = PORT_UP; o <= PORT_DOWN; o++) begin
+      if (link_timer[o] != 0) begin
+        link_timer[o]--;
+      end else if (link_down[o]) begin
+        link_down[o]  = 1'b0;
+        link_timer[o] = rng.range(5, 40);
+        for (int v = 0; v < NUM_VCS; v++) credit[o][v] = OUT_DEPTH;
+      end else begin
+        link_down[o]  = 1'b1;
+        link_timer[o] = rng.range(1, 8);
+        clears++;
+      end
+      if (link_down[o]) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          credit[o][v] = 0;
+          credit_due[o][v].delete();
         end
       end
     end
@@ -411,6 +439,14 @@ module tb_alloc;
             "fairness": push_packet(i, v, PORT_EAST, (v == VC_REQ1) ? 1 : 3);
             "starve": begin
               if (i == PORT_LOCAL) push_packet(i, v, PORT_NORTH, (v == VC_REQ1) ? 1 : 2);
+            end
+            "credit_clear": begin
+              if (rng.percent(40)) begin
+                int out;
+                out = rng.percent(50) ? int'(rng.range(PORT_UP, PORT_DOWN)) :
+                    int'(rng.range(0, NUM_PORTS - 1));
+                push_packet(i, v, out, (v == VC_REQ1) ? 1 : int'(rng.range(1, 5)));
+              end
             end
             default: begin
               if (rng.percent(30)) begin
@@ -458,6 +494,8 @@ module tb_alloc;
       m_ptr_in[i] = 0;
       m_ptr_out[i] = 0;
       port_grants[i] = 0;
+      link_down[i] = 1'b0;
+      link_timer[i] = 20;
       for (int v = 0; v < NUM_VCS; v++) begin
         queue[i][v].delete();
         credit_due[i][v].delete();
@@ -507,6 +545,7 @@ module tb_alloc;
     rng = new(seed);
     cycle = 0;
     errors = 0;
+    clears = 0;
     $display("[0] %s: scenario %s seed %0d", test_name, scenario, seed);
     rst_n = 1'b0;
     reset_env();
@@ -547,6 +586,11 @@ module tb_alloc;
         if (rsp_grants_local < cycles / 4) begin
           report_error($sformatf("Local responses starved: %0d grants", rsp_grants_local));
         end
+      end
+      "credit_clear": begin
+        $display("[%0d] %0d link resets took back the credits of a vertical output", cycle, clears);
+        if (clears < cycles / 50) report_error($sformatf("only %0d link resets", clears));
+        if (class_grants[0] == 0 || class_grants[1] == 0) report_error("a class never moved");
       end
       default: begin
         if (spec_fails == 0) report_error("no speculation failure seen");

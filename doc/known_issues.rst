@@ -210,7 +210,10 @@ Weaknesses found and not yet fixed
        flits crossed the router. ``bn_rsp_wait_chk`` fails a run only on a
        wait over the remaining-path bound during which no request crossed
        the router, and counts the others, so in mixed traffic it measures
-       and does not judge. The
+       and does not judge. Because the upstream router or link pair is not
+       an eager sender, the checker also adds to each head's bound the
+       cycles in which an output VC of its output waited for late flits of
+       its packet. The
        link pair proofs' formal receiver returns a credit two cycles after
        it drains a flit at the earliest, while ``bn_inport`` returns it in
        the cycle of the read, and the allocator's tail flag to the output

@@ -1308,9 +1308,18 @@ head that leaves an output to the oldest waiting head with the same header.
 A head that leaves without having arrived fails the run. ``a_rsp_wait``
 bounds a head's wait at one router by its own term B(r) for that input,
 output and queue, plus the largest router term of the mesh for each router
-still ahead and L for each vertical hop still ahead. Heads whose wait passes
-their own router term are counted but do not fail, because inside the mesh
-that term's condition is not discharged. ``a_rsp_wait`` is judged only
+still ahead and L for each vertical hop still ahead. The term takes every
+sender of an open packet to be eager, while inside the mesh the sender is an
+upstream router or a link pair, whose flits can arrive with gaps (a link pair
+under drift, an upstream output shared by two VCs or short of credits). The
+checker therefore follows the packet that owns each response VC of every
+output and counts the cycles in which every flit of it that has arrived has
+also left, up to the departure of its next flit. These cycles are the
+sender's, and those of the head's output during its wait are added to its
+bound. At the last router, whose receiver is the initiator and returns every
+credit at once, the bound is then the term with only the sender's delay
+added. Heads whose wait passes their own router term are counted but do not
+fail, because inside the mesh that term's condition is not discharged. ``a_rsp_wait`` is judged only
 for a head during whose wait no request flit left the router, because the
 term assumes responses alone on the switch. The other heads are measured
 and counted, with those over the bound. A head is judged only if no tile
@@ -1318,7 +1327,8 @@ was in reset, asleep, waking, or beside a sleeping or holding neighbor or a
 link that is down between its arrival and its departure. At the end of a
 run the checker prints the heads judged, the largest wait, the largest
 share of a router term, the heads over their term and the heads that
-waited while requests crossed the router. The figures of the
+waited while requests crossed the router, and the heads whose output waited
+for late flits with the largest such delay. The figures of the
 mesh runs are in the README.
 
 Cover points

@@ -45,6 +45,7 @@ module bn_rsp_wait_chk
     longint unsigned        disturbed;
     longint unsigned        requests;
     int unsigned            ahead;
+    longint unsigned        late[NUM_PORTS];
   } arrival_t;
 
   // Compare heads without the route fields, which each router rewrites
@@ -122,6 +123,18 @@ module bn_rsp_wait_chk
   // request crossed the router is measured and counted but not judged against the bound.
   longint unsigned requests_q;
 
+  // Count the cycles each output's response VCs wait for flits that arrive late
+  // The router term takes every sender of an open packet to be eager, which an upstream router
+  // or a drifting link pair is not. An output VC waits on its sender once every flit of its
+  // packet that has arrived has also left, and it keeps waiting until the next one leaves. Those
+  // cycles are the sender's, so they are added to the bound of a head that waits on the output.
+  int unsigned held[NUM_PORTS][2];
+  logic owned[NUM_PORTS][2];
+  int unsigned owner_port[NUM_PORTS][2];
+  int unsigned owner_vc[NUM_PORTS][2];
+  logic starved[NUM_PORTS][2];
+  longint unsigned late_q[NUM_PORTS];
+
   // Follow each response head from its input to its output
   arrival_t waiting[NUM_PORTS][2][$];
   longint unsigned cycle_q;
@@ -132,6 +145,7 @@ module bn_rsp_wait_chk
     cycle_q = 0;
     started = 1'b0;
     requests_q = 0;
+    for (int p = 0; p < NUM_PORTS; p++) late_q[p] = 0;
   end
 
   always @(posedge clk) begin
@@ -144,8 +158,26 @@ module bn_rsp_wait_chk
       for (int p = 0; p < NUM_PORTS; p++) begin
         waiting[p][0].delete();
         waiting[p][1].delete();
+        for (int c = 0; c < 2; c++) begin
+          held[p][c] = 0;
+          owned[p][c] = 1'b0;
+          starved[p][c] = 1'b0;
+        end
       end
     end else begin
+      // Follow the body flits of the packets that own an output VC
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (out_valid[o] && out_vc[o][1] && !out_flit[o].head) begin
+          logic w;
+          w = out_vc[o][0];
+          if (owned[o][w] && held[owner_port[o][w]][owner_vc[o][w]] != 0) begin
+            held[owner_port[o][w]][owner_vc[o][w]]--;
+          end
+          if (out_flit[o].tail) owned[o][w] = 1'b0;
+          starved[o][w] = 1'b0;
+        end
+      end
+
       // Match each leaving head to the oldest head of its kind at the front of an input VC
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (out_valid[o] && out_vc[o][1] && out_flit[o].head) begin
@@ -166,21 +198,33 @@ module bn_rsp_wait_chk
               end
             end
           end
+          starved[o][out_vc[o][0]] = 1'b0;
+          owned[o][out_vc[o][0]]   = 1'b0;
           if (found_port < 0) begin : g_unmatched
             $error("bn_rsp_wait_chk %m: response head left on port %0d without arriving", o);
           end else begin : g_matched
             arrival_t arrived;
             hdr_t hdr;
             int unsigned wait_cycles;
+            int unsigned late;
             int unsigned term;
             int unsigned bound;
             arrived = waiting[found_port][found_vc].pop_front();
             hdr = hdr_t'(out_flit[o].payload);
             wait_cycles = int'(cycle_q - arrived.cycle);
+            late = int'(late_q[o] - arrived.late[o]);
+
+            // Take the packet's flits off its input VC while it owns the output VC
+            if (held[found_port][found_vc] != 0) held[found_port][found_vc]--;
+            if (!out_flit[o].tail) begin
+              owned[o][out_vc[o][0]] = 1'b1;
+              owner_port[o][out_vc[o][0]] = 32'(found_port);
+              owner_vc[o][out_vc[o][0]] = 32'(found_vc);
+            end
 
             // Give this router its own term and every later router and link pair its largest
             term = router_bound(found_port, o, arrived.ahead, $countones(present));
-            bound = term + LINK_BOUND * distance(hdr.dst.z, node.z) +
+            bound = term + late + LINK_BOUND * distance(hdr.dst.z, node.z) +
                 LATER_BOUND * (distance(hdr.dst.x, node.x) + distance(hdr.dst.y, node.y) +
                                distance(hdr.dst.z, node.z));
             if (bn_chk_total("rsp_wait_disturbed") == arrived.disturbed) begin
@@ -189,6 +233,10 @@ module bn_rsp_wait_chk
               raise_largest("rsp_wait_share", (100 * wait_cycles + term - 1) / term);
               if (arrived.ahead == 0) raise_largest("rsp_wait_largest_alone", wait_cycles);
               if (wait_cycles > term) bn_chk_count("rsp_wait_over_term");
+              if (late != 0) begin
+                bn_chk_count("rsp_wait_late");
+                raise_largest("rsp_wait_late_largest", late);
+              end
               if (requests_q != arrived.requests) begin
                 bn_chk_count("rsp_wait_mixed");
                 if (wait_cycles > bound) bn_chk_count("rsp_wait_mixed_over");
@@ -208,6 +256,13 @@ module bn_rsp_wait_chk
         end
       end
 
+      // Count the cycles in which an owned output VC waits on its sender
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int w = 0; w < 2; w++) begin
+          if (starved[o][w]) late_q[o] = late_q[o] + 1;
+        end
+      end
+
       // Record arriving heads
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (in_valid[p] && in_vc[p][1] && in_flit[p].head) begin
@@ -217,7 +272,24 @@ module bn_rsp_wait_chk
           arrived.disturbed = bn_chk_total("rsp_wait_disturbed");
           arrived.requests = requests_q;
           arrived.ahead = waiting[p][in_vc[p][0]].size();
+          arrived.late = late_q;
           waiting[p][in_vc[p][0]].push_back(arrived);
+        end
+      end
+
+      // Count the arriving flits, and drop those of an input whose link is down
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (in_valid[p] && in_vc[p][1]) held[p][in_vc[p][0]]++;
+        if (p != int'(PORT_LOCAL) && present[p] && !link_up[p]) begin
+          held[p][0] = 0;
+          held[p][1] = 0;
+        end
+      end
+
+      // Mark the owned output VCs none of whose arrived flits is still inside
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int w = 0; w < 2; w++) begin
+          if (owned[o][w] && held[owner_port[o][w]][owner_vc[o][w]] == 0) starved[o][w] = 1'b1;
         end
       end
     end
@@ -233,8 +305,12 @@ module bn_rsp_wait_chk
                bn_chk_total("rsp_wait_largest_alone"));
       $display("bn_rsp_wait_chk: largest wait %0d%% of its router term, %0d heads over it",
                bn_chk_total("rsp_wait_share"), bn_chk_total("rsp_wait_over_term"));
-      $display("bn_rsp_wait_chk: %0d heads waited while requests crossed the router, %0d over the bound",
-               bn_chk_total("rsp_wait_mixed"), bn_chk_total("rsp_wait_mixed_over"));
+      $display(
+          "bn_rsp_wait_chk: %0d heads waited while requests crossed the router, %0d over the bound",
+          bn_chk_total("rsp_wait_mixed"), bn_chk_total("rsp_wait_mixed_over"));
+      $display(
+          "bn_rsp_wait_chk: %0d heads waited on an output that waited for late flits, up to %0d cycles",
+          bn_chk_total("rsp_wait_late"), bn_chk_total("rsp_wait_late_largest"));
     end
   end
 

@@ -91,7 +91,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run, not re-run on the present RTL. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |
 | Mutants | 30 over ten units | 30 rows over the ten units: 27 killed, 1 proved equivalent (M24), 2 waived (M03, M14). All 30 run in CI. M36's line in the link controller was rewritten when the bond flags moved to flops, so the row left the table and a draw added M38 in the link sender, killed by vlink/load_full | `make mutants-ci` (`scripts/mutants_run.sh --ci` with `MUTANTS` set for the rerun) |
 | Formal proofs | credit conservation, no loss or duplication and a response progress bound on a 2x2x2 mesh | Proved by induction, every cycle after reset: the input port in its three tile forms (slot accounting, credits, no loss, duplication, reordering or interleaving within a VC), the vertical input's return of its whole depth after reset (`inport_vert_return_prove`), the S2 read of the granted flit with flop and register-file storage (`inport_*_read_prove`, `ram_*_prove`), the allocator (one-hot grants, class isolation, a response VC granted an output VC within 14 cycles, the switch within 100 cycles, and at most 2N - 1 other response VCs granted an output ahead of a waiting head, `router_turns_prove`), the route function, the output stage (`xbar_out_prove`), the target NI's sending of an open response packet whenever it holds the credit (`ni_tgt_prove`), and the vertical link pair's conservation and FIFO bound at phase 0 and half a cycle. Per link and VC, conservation and no loss follow where the unit proofs discharge each other's assumptions (Verification Plan, section Composition of the proofs). The response bound is derived, not proved whole: per router 3 + (D - 1) + (k + 1)((2N + 1)(P + 1) + L) cycles, 142 to 165 for 9-flit packets at 4x4x4 and 778 in the 2x2x2 harness; composed over the longest 2x2x2 path to 1,940 cycles under conditions that no proof discharges inside the mesh. Bounded only: `chosen_progress` to 14 steps (cycle 6) at any node and 22 steps (cycle 10) at node 0, where no flit can wait the bound; the link pair's packet rules and 9-cycle bound to 64 steps (cycle 31); the whole mesh to 17 steps (cycle 8), not re-run on the present RTL (doc/known_issues.rst). `make formal` holds 34 proofs | `make formal`, `make formal-full` |
-| Response wait at one router, simulation | not a requirement; the simulation twin of the composed response bound | `bn_rsp_wait_chk` in every tile: a head whose wait had no request crossing its router stays within the remaining-path bound in every run. 2x2x4 list: 63,663 heads judged, largest wait 139 cycles (140% of its own router term, 4 heads over it, all with requests crossing). 4x4x4 list: 189,862 heads, largest wait 311 cycles (278% of its term, 338 heads over it), and 5 heads over the remaining-path bound, all while requests crossed the router, which the term leaves out | `make test`, mesh_small and mesh lists |
+| Response wait at one router, simulation | not a requirement; the simulation twin of the composed response bound | `bn_rsp_wait_chk` in every tile: a head whose wait had no request crossing its router stays within the remaining-path bound, plus the cycles in which its output waited for late flits of an upstream sender, in every run. 2x2x4 list: 63,663 heads judged, largest wait 139 cycles (140% of its own router term, 4 heads over it, all with requests crossing). 4x4x4 list: 189,862 heads, largest wait 311 cycles (278% of its term, 338 heads over it), and 5 heads over the remaining-path bound, all while requests crossed the router, which the term leaves out | `make test`, mesh_small and mesh lists |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,256,936 states, no error; all 14 fault variants caught | `make model` |
 | CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | not measured on the final tree. A `.ci/run` of the same RTL pinned to two cores took 58 min 32 s while layouts loaded the other cores (formal 19 min, lint 19 min, elab 33 min, mutants 58 min); its test step failed on findings of checkers and monitors that were corrected afterwards, so it is no passing run. 4.6 GB in the largest process | `.ci/run` under `/usr/bin/time -v`, pinned to two cores of the 8-core machine (`taskset -c 6,7`); `make ci` |

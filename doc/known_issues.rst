@@ -161,17 +161,6 @@ their target.
        exact clock alignment (target 8). The stream still runs at the
        slower clock's full rate.
 
-   * - ``mesh_small/reset_skew_rst_all_busy``
-     - ``a_sa_streak_ranked`` in ``bn_alloc_chk`` fires on the Down input of
-       one router four edges into a reset of every tier: a VC that bid high
-       stops bidding without a move, so the switch arbitration ranks no
-       longer bound the losing run. The most likely cause is that the
-       output took back its credits as its receiver went down at the link
-       reset, which the checker's premise does not allow for. The cause is
-       not confirmed, and the test passed on the RTL before the vertical
-       link and reset sequencer changes. No data corruption or hang is seen
-       in the run.
-
    * - ``mesh_small/off_home_traffic_mode``
      - After random traffic with ``OFF_THRESHOLD`` 100, a ``MODE`` write answers PSLVERR in tier 1
        once every tier has read ``STATUS.ALL_HELD_IDLE`` and tier 0 has
@@ -263,7 +252,10 @@ Weaknesses found and not yet fixed
        flits crossed the router. ``bn_rsp_wait_chk`` fails a run only on a
        wait over the remaining-path bound during which no request crossed
        the router, and counts the others, so in mixed traffic it measures
-       and does not judge. The
+       and does not judge. Because the upstream router or link pair is not
+       an eager sender, the checker also adds to each head's bound the
+       cycles in which an output VC of its output waited for late flits of
+       its packet. The
        link pair proofs' formal receiver returns a credit two cycles after
        it drains a flit at the earliest, while ``bn_inport`` returns it in
        the cycle of the read, and the allocator's tail flag to the output

@@ -148,15 +148,18 @@ I1, C4  ``route_corner``        Named cases where the remaining column or row fo
 Allocator (dv/unit/alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====  ==================  =====================================================================================  ======
-Items  Test                Checks                                                                                 Result
-=====  ==================  =====================================================================================  ======
-I2     ``alloc_random``    Grants cycle by cycle against a model of the separable allocator, class isolation,     Pass
-                           one grant per input and output
-I2     ``alloc_fairness``  Round robin at both levels under full load                                             Pass
-I2     ``alloc_starve``    A request head that keeps failing VC allocation does not starve the response half of   Pass
-                           the Local port
-=====  ==================  =====================================================================================  ======
+=====  ======================  =====================================================================================  ======
+Items  Test                    Checks                                                                                 Result
+=====  ======================  =====================================================================================  ======
+I2     ``alloc_random``        Grants cycle by cycle against a model of the separable allocator, class isolation,     Pass
+                               one grant per input and output
+I2     ``alloc_fairness``      Round robin at both levels under full load                                             Pass
+I2     ``alloc_starve``        A request head that keeps failing VC allocation does not starve the response half of   Pass
+                               the Local port
+I2     ``alloc_credit_clear``  Random traffic while Up and Down take back every credit for 1 to 8 cycles at a time,   Pass
+                               as at a link reset, then lend their whole depth again, with the bound checker's
+                               switch wait bounds on
+=====  ======================  =====================================================================================  ======
 
 Router (dv/unit/router)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1135,7 +1138,14 @@ Assumed by                  Assumption                                          
 ``alloc_switch_prove``      An input VC granted its output VC, or bidding       ``bn_inport``,        Input port proof and ``xbar_out_prove``. In simulation,
                             high, keeps its flit and credit until it moves      ``bn_xbar_out``       ``a_sa_held_bids``, checked only while the flit is offered and its
                             (``alloc_sa_granted_bids``)                                               output VC holds a credit, because a link restart takes credits
-                                                                                                      back.
+                                                                                                      back. When the input's pick loses its credit that way, the
+                                                                                                      pick may fall to a VC behind it, so ``bn_alloc_chk`` counts the
+                                                                                                      losing run again from that cycle (``a_sa_streak_ranked``) and
+                                                                                                      allows 24 cycles more for each such withdrawal in a wait
+                                                                                                      (``a_sa_wait_ranked``, ``a_sa_wait_bound``). The withdrawal is
+                                                                                                      told apart by a credit of the pick's own output VC that is gone
+                                                                                                      while the pick lost and still holds its flit, because only the
+                                                                                                      owner spends that VC's credits.
 ``alloc_switch_prove``      A head's chosen output is one of the seven ports    ``bn_inport``,        Route proof. In simulation, ``a_sa_owned_port``.
                                                                                 ``bn_route``
 ==========================  ==================================================  ====================  ==================================================================
@@ -1342,9 +1352,18 @@ head that leaves an output to the oldest waiting head with the same header.
 A head that leaves without having arrived fails the run. ``a_rsp_wait``
 bounds a head's wait at one router by its own term B(r) for that input,
 output and queue, plus the largest router term of the mesh for each router
-still ahead and L for each vertical hop still ahead. Heads whose wait passes
-their own router term are counted but do not fail, because inside the mesh
-that term's condition is not discharged. ``a_rsp_wait`` is judged only
+still ahead and L for each vertical hop still ahead. The term takes every
+sender of an open packet to be eager, while inside the mesh the sender is an
+upstream router or a link pair, whose flits can arrive with gaps (a link pair
+under drift, an upstream output shared by two VCs or short of credits). The
+checker therefore follows the packet that owns each response VC of every
+output and counts the cycles in which every flit of it that has arrived has
+also left, up to the departure of its next flit. These cycles are the
+sender's, and those of the head's output during its wait are added to its
+bound. At the last router, whose receiver is the initiator and returns every
+credit at once, the bound is then the term with only the sender's delay
+added. Heads whose wait passes their own router term are counted but do not
+fail, because inside the mesh that term's condition is not discharged. ``a_rsp_wait`` is judged only
 for a head during whose wait no request flit left the router, because the
 term assumes responses alone on the switch. The other heads are measured
 and counted, with those over the bound. A head is judged only if no tile
@@ -1352,7 +1371,8 @@ was in reset, asleep, waking, or beside a sleeping or holding neighbor or a
 link that is down between its arrival and its departure. At the end of a
 run the checker prints the heads judged, the largest wait, the largest
 share of a router term, the heads over their term and the heads that
-waited while requests crossed the router. The figures of the
+waited while requests crossed the router, and the heads whose output waited
+for late flits with the largest such delay. The figures of the
 mesh runs are in the README.
 
 Cover points

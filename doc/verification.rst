@@ -412,15 +412,22 @@ of recovery:
 ============================================  ================================================================================
 Answer                                        Fault when the write is performed at its slice
 ============================================  ================================================================================
-None, because its own tier was reset          After recovery ended, or after a write issued once the reset ended (Recovery,
-                                              step 4)
-SLVERR that the slice did not give (aborted)  After recovery ended, after a write issued once the reset ended, or after its
-                                              response (Recovery, step 4 and the rule below the steps)
+None, because its own tier was reset          After the recovery of that reset ended, or after a write issued once that
+                                              reset ended (Recovery, step 4)
+SLVERR that the slice did not give (aborted)  After the last end of recovery before its response, after a write issued once
+                                              the last reset before its response ended, or after its response (Recovery,
+                                              step 4 and the rule below the steps)
 The slice's OKAY                              While every tier was in recovery (Recovery, steps 2 and 3), or after a newer
                                               write of the same ID from the same initiator that the slice also answered
                                               (Ordering)
 The slice's own error                         After a newer write of the same ID, as above
 ============================================  ================================================================================
+
+A write accepted before a reset event but not yet injected waits in its NI
+and is injected after that recovery, so a later reset event can abort or drop
+it. The rules therefore judge a dropped write by the reset that dropped it,
+and an aborted write by the last reset and the last end of recovery before
+its response, not by the first reset that found it unperformed.
 
 Every run also fails if an initiator has more than 32 reads or writes open.
 A test name below is followed by the meshes it runs on.

@@ -64,6 +64,8 @@ package bn_ref_pkg;
     bit                partial;
     int unsigned       issue_gen;
     int unsigned       pre_reset_gen;
+    int unsigned       drop_gen;
+    int unsigned       landed_after_gen;
     bit                landed_late;
     time               t_done;
     time               t_performed;
@@ -207,12 +209,16 @@ package bn_ref_pkg;
         if (resp != RESP_OKAY) slice_err_seen++;
         return;
       end
+      // Judge an aborted write against the newest reset event, because the event that aborted it
+      // began before this answer. A write that waited in its NI through an earlier event and was
+      // aborted by a later one may land after writes issued between the two.
       if (r.exposed && resp == RESP_SLVERR) begin
         aborted_seen++;
-        if (r.landed_late)
+        if (check_late_writes && r.slice_match != null && r.landed_after_gen >= reset_events)
           error($sformatf(
-                "%s: aborted, but performed after a write issued once its reset ended",
-                r.txn.describe()
+                "%s: aborted, but performed after a write issued once reset event %0d ended",
+                r.txn.describe(),
+                r.landed_after_gen
                 ));
         return;
       end
@@ -427,18 +433,17 @@ package bn_ref_pkg;
       if (partial && !r.exposed && !r.dropped)
         error($sformatf("%s: performed in part with no reset event", r.txn.describe()));
 
-      // A dropped or aborted write lands before any write issued after its reset event. One
-      // that was still waiting in its NI is injected after recovery, in any order.
-      if (check_late_writes && r.pre_reset_gen != 0 &&
-          newest_gen_done[s.node] >= r.pre_reset_gen) begin
+      // A dropped or aborted write lands before any write issued after the reset event that
+      // ended it. One that was still waiting in its NI is injected after recovery, in any order.
+      r.landed_after_gen = newest_gen_done[s.node];
+      if (check_late_writes && r.pre_reset_gen != 0 && r.landed_after_gen >= r.pre_reset_gen)
         r.landed_late = 1'b1;
-        if (r.dropped)
-          error($sformatf(
-                "%s: dropped at reset event %0d but performed after a write issued once it ended",
-                r.txn.describe(),
-                r.pre_reset_gen
-                ));
-      end
+      if (check_late_writes && r.dropped && r.landed_after_gen >= r.drop_gen)
+        error($sformatf(
+              "%s: dropped at reset event %0d but performed after a write issued once it ended",
+              r.txn.describe(),
+              r.drop_gen
+              ));
       if (!r.exposed && r.issue_gen > newest_gen_done[s.node])
         newest_gen_done[s.node] = r.issue_gen;
 
@@ -485,7 +490,8 @@ package bn_ref_pkg;
       for (int n = int'(first_node); n < int'(first_node + count); n++) begin
         for (int i = 0; i < NUM_IDS; i++) begin
           foreach (wr_open[n][i][k]) begin
-            wr_open[n][i][k].dropped = 1'b1;
+            wr_open[n][i][k].dropped  = 1'b1;
+            wr_open[n][i][k].drop_gen = reset_events;
             dropped_seen++;
           end
           foreach (rd_open[n][i][k]) begin
@@ -522,6 +528,13 @@ package bn_ref_pkg;
       return 0;
     endfunction
 
+    function time exit_before(time t);
+      time found;
+      found = 0;
+      foreach (exit_times[i]) if (exit_times[i] <= t) found = exit_times[i];
+      return found;
+    endfunction
+
     function void late_note(string msg);
       late_allowed++;
       if (late_allowed <= max_error_prints) $display("%0t scoreboard: %s", $time, msg);
@@ -537,13 +550,17 @@ package bn_ref_pkg;
     // first exit that the bond reports. The reset tier leaves reset no earlier than three cycles
     // after its pins rise, and after a short pulse the sequencer's hold keeps it in reset for about
     // 20 cycles from the fall, so the window starts at the later of 3 cycles after the rise and 24
-    // after the fall.
+    // after the fall. A write can wait in its NI through one event and be injected, dropped or
+    // aborted at a later one, so a dropped write is judged by the event that dropped it and an
+    // aborted one by the last exit before its answer.
     function void judge_reset_writes();
       foreach (exposed_writes[i]) begin
         bn_ref_rec r;
         time t_event;
         time t_release;
         time t_exit;
+        time t_answer_exit;
+        int unsigned gen;
         bit performed;
         bit passed;
         bit aborted;
@@ -551,19 +568,25 @@ package bn_ref_pkg;
         bit in_recovery;
         string what;
         r = exposed_writes[i];
-        t_event = event_time[r.pre_reset_gen];
-        t_release = event_release.exists(r.pre_reset_gen) ? event_release[r.pre_reset_gen] : 0;
+        gen = r.dropped ? r.drop_gen : r.pre_reset_gen;
+        t_event = event_time[gen];
+        t_release = event_release.exists(gen) ? event_release[gen] : 0;
         t_exit = exit_after(t_release != 0 ? t_release : t_event);
         performed = r.slice_match != null;
         passed = r.completed && performed && !r.partial && r.txn.resp[0] == r.slice_match.resp[0];
         aborted = r.completed && !passed && r.txn.resp[0] == RESP_SLVERR;
+        if (aborted) begin
+          t_answer_exit = exit_before(r.t_done);
+          if (t_answer_exit > t_event) t_exit = t_answer_exit;
+        end
         after_exit = performed && t_exit != 0 && r.t_performed > t_exit;
         in_recovery = performed && t_release != 0 && r.t_performed > t_release + 3 * period &&
             r.t_performed > t_event + 24 * period &&
             (t_exit == 0 || r.t_performed <= t_exit);
         what = $sformatf(
-            "%s (reset event %0d at cycle %0d, pins released at cycle %0d, first exit from recovery at cycle %0d, performed at cycle %0d, answered at cycle %0d)",
-            r.txn.describe(), r.pre_reset_gen, cycle_of(t_event), cycle_of(t_release),
+            "%s (reset event %0d at cycle %0d, pins released at cycle %0d, %s exit from recovery at cycle %0d, performed at cycle %0d, answered at cycle %0d)",
+            r.txn.describe(), gen, cycle_of(t_event), cycle_of(t_release),
+            aborted ? "last" : "first",
             cycle_of(t_exit), performed ? cycle_of(r.t_performed) : 0,
             r.completed ? cycle_of(r.t_done) : 0);
         if (r.dropped) begin

@@ -1110,6 +1110,7 @@ module tb_mesh
     model = new(MAP_BASE, MESH_X, MESH_Y, MESH_Z);
     sb = new(model);
     sb.check_late_writes = plusarg_uint("check_late_writes", 1) != 0;
+    sb.max_error_prints = plusarg_uint("sb_prints", 20);
     sb.period = PERIOD;
     observer = sb;
     finished = 1'b0;

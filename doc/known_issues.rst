@@ -177,11 +177,13 @@ their target.
        once every tier has read ``STATUS.ALL_HELD_IDLE`` and tier 0 has
        taken its write, while routers power off in the held network. The
        mode change of section Registers then cannot be completed.
-   * - ``mesh_small/reset_pin_ports``
+   * - ``mesh_small/reset_pin_ports``,
+       ``mesh_small/reset_pin_ports_busy``
      - At every offset of the pin within the clock period, the AXI ports
        of the reset tier still show ready and accept transfers at the first
        clock edge after ``rst_n`` or ``por_n`` falls. From the second edge
-       on they are closed.
+       on they are closed. With traffic running through the trials the
+       scoreboard finds no fault.
 
 Weaknesses found and not yet fixed
 ----------------------------------

@@ -466,6 +466,9 @@ R       ``reset_pin_ports`` (2x2x4)                                         Both
                                                                             and ready of the tier is 0 and no transfer completes, until
                                                                             2 x ``RST_LEAD`` edges and the second edge after the release
                                                                             have passed.
+R       ``reset_pin_ports_busy`` (2x2x4)                                    As ``reset_pin_ports`` with traffic running from one trial into   See README
+                                                                            the next, so that writes held through one reset event are
+                                                                            aborted by the next
 R       ``reset_write_order`` (2x2x4)                                       A write held across the reset of a tier on its path is answered   See README
                                                                             SLVERR, and a later write to the address wins (``EARLY_SLVERR``)
 R       ``reset_stale_read_src``, ``reset_stale_read_dst`` (2x2x4)          An old slice answer never reaches a newer read, for a reset of    See README

@@ -338,12 +338,19 @@
     sb.reset_end();
   endtask
 
-  // Both pins of each tier fall at offsets across a clock period while every initiator issues
+  // Both pins of each tier fall at offsets across a clock period while every initiator issues.
+  // +trial_drain=0 keeps the traffic running from one trial into the next, +pin_por=0 or 1 pulses
+  // rst_n or por_n alone, and +pin_offset fixes the offset of every fall.
   task automatic run_reset_pin_ports();
     int unsigned trials;
     int unsigned offsets[5];
+    int unsigned pin_por;
+    bit trial_drain;
     offsets = '{1, PERIOD / 4, PERIOD / 2, 3 * PERIOD / 4, PERIOD - 1};
+    if ($test$plusargs("pin_offset")) offsets = '{5{plusarg_uint("pin_offset", 1)}};
     trials = plusarg_uint("trials", 20);
+    trial_drain = plusarg_uint("trial_drain", 1) != 0;
+    pin_por = plusarg_uint("pin_por", 2);
     pin_edges_checked = 0;
     pin_errors = 0;
     pin_handshakes = 0;
@@ -351,18 +358,19 @@
     for (int z = 0; z < int'(MESH_Z); z++) pin_watch[z] = 1'b0;
     wait_cycles(plusarg_uint("start_delay", 200));
 
-    // Each trial resets in mid-traffic and drains before the next
+    // Reset each trial in mid-traffic, and drain before the next unless told otherwise
     for (int k = 0; k < int'(trials); k++) begin
       int unsigned tier;
       bit use_por;
       tier = k % MESH_Z;
-      use_por = ((k / MESH_Z) + k) % 2 == 1;
+      use_por = pin_por < 2 ? pin_por != 0 : ((k / MESH_Z) + k) % 2 == 1;
       start_traffic(plusarg_uint("quota", 6), '1);
       wait_cycles(test_rng.range(20, 60));
       pin_pulse(tier, use_por, offsets[(k/MESH_Z)%5], test_rng.range(1, 6));
       quiet_wait_recovered(plusarg_uint("recover_limit", 2000), $sformatf("after trial %0d", k));
-      wait_done();
+      if (trial_drain) wait_done();
     end
+    wait_done();
 
     $display("reset pins: %0d trials, %0d tier edges checked from edge %0d after the fall, %0d requests valid at the first edge",
              trials, pin_edges_checked, pin_close_edge, pin_offered_first);

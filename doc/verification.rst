@@ -415,21 +415,22 @@ of recovery:
 ============================================  ================================================================================
 Answer                                        Fault when the write is performed at its slice
 ============================================  ================================================================================
-None, because its own tier was reset          After recovery ended, or after a write issued once the reset ended (Recovery,
-                                              step 4)
-SLVERR that the slice did not give (aborted)  After recovery ended, after a write issued once the reset ended, or after its
-                                              response (Recovery, step 4 and the rule below the steps)
+None, because its own tier was reset          After the recovery of that reset ended, or after a write issued once that
+                                              reset ended (Recovery, step 4)
+SLVERR that the slice did not give (aborted)  After the last end of recovery before its response, after a write issued once
+                                              the last reset before its response ended, or after its response (Recovery,
+                                              step 4 and the rule below the steps)
 The slice's OKAY                              While every tier was in recovery (Recovery, steps 2 and 3), or after a newer
                                               write of the same ID from the same initiator that the slice also answered
                                               (Ordering)
 The slice's own error                         After a newer write of the same ID, as above
 ============================================  ================================================================================
 
-When a tier is reset again before an aborted write is answered, the write is
-judged by the latest reset event before it was performed, and it is not
-judged at all if another event falls between its performance and its answer.
-A write held in its NI through one event is injected once recovery ends and
-can be aborted by the next event, so only the latest event bounds it.
+A write accepted before a reset event but not yet injected waits in its NI
+and is injected after that recovery, so a later reset event can abort or drop
+it. The rules therefore judge a dropped write by the reset that dropped it,
+and an aborted write by the last reset and the last end of recovery before
+its response, not by the first reset that found it unperformed.
 
 Every run also fails if an initiator has more than 32 reads or writes open.
 A test name below is followed by the meshes it runs on.
@@ -468,6 +469,9 @@ R       ``reset_pin_ports`` (2x2x4)                                         Both
                                                                             and ready of the tier is 0 and no transfer completes, until
                                                                             2 x ``RST_LEAD`` edges and the second edge after the release
                                                                             have passed.
+R       ``reset_pin_ports_busy`` (2x2x4)                                    As ``reset_pin_ports`` with traffic running from one trial into   See README
+                                                                            the next, so that writes held through one reset event are
+                                                                            aborted by the next
 R       ``reset_write_order`` (2x2x4)                                       A write held across the reset of a tier on its path is answered   See README
                                                                             SLVERR, and a later write to the address wins (``EARLY_SLVERR``)
 R       ``reset_stale_read_src``, ``reset_stale_read_dst`` (2x2x4)          An old slice answer never reaches a newer read, for a reset of    See README

@@ -976,11 +976,23 @@ Each tier has ``por_n`` and ``rst_n``. Both are asynchronous at the pin and
 are synchronized inside the tier. ``por_n`` implies ``rst_n``. The tier's
 reset sequencer drives the link reset first and the core reset ``RST_LEAD``
 cycles later, and releases both together. A reset pulse must last at least
-one clock cycle. The sequencer then holds the link reset for at least
-2 x ``RST_LEAD`` cycles and the core reset for at least ``RST_LEAD`` cycles,
-whatever the pulse length and whichever reset input it was. The ports come
-out of reset no earlier than the third rising edge after the pin is
-released.
+one clock cycle.
+
+The link reset is asserted at the first rising edge after the pin falls,
+and every AXI and APB port of the tier closes at that edge. A transfer can
+still complete at that edge, and none completes from the second edge on.
+The sequencer holds the link reset for at least 2 x ``RST_LEAD`` cycles and
+the core reset for at least ``RST_LEAD`` cycles, whatever the pulse length
+and whichever reset input it was. Both are released together, no earlier
+than the third rising edge after the pin is released. After ``rst_n`` the
+ports are open again by the 18th edge after the release, and after
+``por_n`` by the 21st, because a power-on reset that finds the core reset
+asserted restarts the hold until its pin is released.
+
+A further fall of either pin while the sequencer still holds a reset
+extends the running reset and does not start a new one. The link reset
+then lasts at least 2 x ``RST_LEAD`` cycles from the first fall and ends no
+earlier than the third rising edge after the last release.
 
 Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the
 SRAM slices attached to that tier. The testbench models this, and a chip must

@@ -161,11 +161,6 @@ their target.
        exact clock alignment (target 8). The stream still runs at the
        slower clock's full rate.
 
-   * - ``mesh_small/off_home_traffic_mode``
-     - After random traffic with ``OFF_THRESHOLD`` 100, a ``MODE`` write answers PSLVERR in tier 1
-       once every tier has read ``STATUS.ALL_HELD_IDLE`` and tier 0 has
-       taken its write, while routers power off in the held network. The
-       mode change of section Registers then cannot be completed.
    * - ``mesh_small/reset_pin_ports``,
        ``mesh_small/reset_pin_ports_busy``
      - At every offset of the pin within the clock period, the AXI ports

@@ -833,12 +833,17 @@ module bn_tile
   // A session that is down toward a sleeping tier is not waited on. Its pointers clear for a few
   // cycles after the far router powers off, and counting that as work would restart the idle
   // count of every neighbor that is draining at the time.
+  // A router committed to Off counts its own down sessions as idle at once. Its link controller
+  // settles only some cycles after the session ends, and a neighbor tier that is held and idle
+  // must not read this tile as busy meanwhile.
+  logic own_off;
   logic up_quiet;
   logic down_quiet;
 
-  assign up_quiet = up_absent_i || (up_far_sleep && !up_link_up_o)
+  assign own_off = !links_on && (pwr_state_o == PWR_OFF);
+  assign up_quiet = up_absent_i || ((up_far_sleep || own_off) && !up_link_up_o)
       || ((up_link_up_o || !links_on) && up_idle);
-  assign down_quiet = down_absent_i || (down_far_sleep && !down_link_up_o)
+  assign down_quiet = down_absent_i || ((down_far_sleep || own_off) && !down_link_up_o)
       || ((down_link_up_o || !links_on) && down_idle);
 
   assign idle_o = router_idle & init_idle & tgt_idle & up_quiet & down_quiet;

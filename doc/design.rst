@@ -66,7 +66,8 @@ Wrapper           Behavior
                   while ``en`` or ``test_en`` is high.
 ``bn_sync2``      Two-flop synchronizer with a synchronous reset to ``RESET_VALUE``.
 ``bn_rst_sync``   Synchronizer of the tier's reset pins, in ``bn_rst_seq``.
-``bn_iso_clamp``  Drives ``CLAMP_VALUE`` while ``iso_en`` is high.
+``bn_iso_clamp``  Drives ``CLAMP_VALUE`` while ``iso_en`` is high. With ``ENABLES`` above 1, the bits are split
+                  evenly into that many slices from bit 0 up, and each slice follows its own bit of ``iso_en``.
 ================  ===========================================================================================
 
 Neither RAM wrapper resets its contents, which survive every reset. The
@@ -718,10 +719,11 @@ Power controller ports
                                                        link registers as its own copy of ``router_rst_n_o``
    ``iso_o``                   out   1                 Isolation of the router domain edges that have no copy of their own (the NI
                                                        and vertical link credits toward the router and the status)
-   ``iso_copy_o``              out   ``ISO_COPIES``    Copies of ``iso_o``. The tile gives one to the clamps of each horizontal
-                                                       link output port (forward and backward half apart), one to each of the Up
-                                                       and Down outputs and one to both NI outputs, so every link output leaves a
-                                                       flop of its own and its clamp
+   ``iso_copy_o``              out   ``ISO_COPIES``    Copies of ``iso_o`` (68 in the tile). Each horizontal forward half, the Up
+                                                       and Down outputs and each NI output get 8 copies, one for each 39-bit
+                                                       slice of the port's clamps, and each horizontal backward half gets one.
+                                                       Every link output leaves a flop and its clamp, and no copy drives more
+                                                       than 42 clamps
    ``sleep_o``                 out   1                 ``sleep`` on every link of the router
    ``sleep_next_o``            out   1                 Next value of ``sleep_o`` (not registered), which each vertical link
                                                        registers for the bond

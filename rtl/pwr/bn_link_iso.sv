@@ -4,13 +4,15 @@ module bn_link_iso
   import bn_pkg::*;
   import bn_top_pkg::*;
 #(
-    parameter bit ROUTER_SENDS = 1'b1
+    parameter bit          ROUTER_SENDS = 1'b1,
+    // Copies of the isolation enable, each over an even share of the clamped half
+    parameter int unsigned ISO_COPIES   = 1
 ) (
-    input logic         iso_i,
-    input logic         on_i,
-    input logic         answer_i,
-          bn_link_if.rx from_sender,
-          bn_link_if.tx to_receiver
+    input logic         [ISO_COPIES-1:0] iso_i,
+    input logic                          on_i,
+    input logic                          answer_i,
+          bn_link_if.rx                  from_sender,
+          bn_link_if.tx                  to_receiver
 );
 
   link_fwd_t fwd_raw;
@@ -33,7 +35,8 @@ module bn_link_iso
   // Clamp the half that the router domain drives
   if (ROUTER_SENDS) begin : g_router_sends
     bn_iso_clamp #(
-        .WIDTH($bits(link_fwd_t))
+        .WIDTH  ($bits(link_fwd_t)),
+        .ENABLES(ISO_COPIES)
     ) u_iso (
         .iso_en(iso_i),
         .d     (fwd_raw),
@@ -43,7 +46,8 @@ module bn_link_iso
     assign bwd = bwd_raw;
   end else begin : g_router_receives
     bn_iso_clamp #(
-        .WIDTH($bits(link_bwd_t))
+        .WIDTH  ($bits(link_bwd_t)),
+        .ENABLES(ISO_COPIES)
     ) u_iso (
         .iso_en(iso_i),
         .d     (bwd_raw),

@@ -3,35 +3,35 @@
 module bn_pwr
   import bn_pkg::*;
 #(
-    // Copies of the isolation enable, one for each group of clamps that the tile places apart
-    // (the defaults are the tile's, so the unit is laid out alone as it is used)
-    parameter int unsigned ISO_COPIES  = 11,
+    // Copies of the isolation enable, one for each slice of up to 40 clamps in the tile (the
+    // defaults are the tile's, so the unit is laid out alone as it is used)
+    parameter int unsigned ISO_COPIES   = 68,
     // Copies of the link flag for the vertical links
     parameter int unsigned VLINK_COPIES = 2
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic       [15:0] gate_threshold_i,
-    input  logic       [23:0] off_threshold_i,
-    input  logic              idle_i,
-    input  logic              arrive_i,
-    input  logic              wake_i,
-    input  logic              router_up_i,
-    input  logic              hold_all_i,
-    input  logic              hold_none_i,
-    output logic              router_en_o,
-    output logic              arrive_en_o,
-    output logic              router_rst_n_o,
-    output logic              router_rst_n_next_o,
-    output logic              iso_o,
-    output logic [ISO_COPIES-1:0] iso_copy_o,
-    output logic              sleep_o,
-    output logic              sleep_next_o,
-    output logic              links_on_o,
-    output logic [VLINK_COPIES-1:0] vlink_on_o,
-    output pwr_state_e        state_o,
-    output logic              pctl_off_req_o,
-    input  logic              pctl_off_ack_i
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic       [            15:0] gate_threshold_i,
+    input  logic       [            23:0] off_threshold_i,
+    input  logic                          idle_i,
+    input  logic                          arrive_i,
+    input  logic                          wake_i,
+    input  logic                          router_up_i,
+    input  logic                          hold_all_i,
+    input  logic                          hold_none_i,
+    output logic                          router_en_o,
+    output logic                          arrive_en_o,
+    output logic                          router_rst_n_o,
+    output logic                          router_rst_n_next_o,
+    output logic                          iso_o,
+    output logic       [  ISO_COPIES-1:0] iso_copy_o,
+    output logic                          sleep_o,
+    output logic                          sleep_next_o,
+    output logic                          links_on_o,
+    output logic       [VLINK_COPIES-1:0] vlink_on_o,
+    output pwr_state_e                    state_o,
+    output logic                          pctl_off_req_o,
+    input  logic                          pctl_off_ack_i
 );
 
   localparam int unsigned IDLE_W = 24;
@@ -190,6 +190,8 @@ module bn_pwr
   assign links_on_next = (seq_next != SEQ_OFF_REQ) && (seq_next != SEQ_OFF)
       && (seq_next != SEQ_POWER_UP) && (seq_next != SEQ_RESET);
 
+  // Keep the flag apart from its copies for the vertical links, as iso_o below
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       links_on_q <= 1'b0;
@@ -260,6 +262,9 @@ module bn_pwr
   // The reset values are those of the power-up step. In a gated step the tile adds an arriving
   // flit or cost entry to the clock enable in its own cycle, so a gated router captures it at
   // the edge that ends the cycle.
+  // The block is kept because iso_o matches every isolation copy below in next and reset value.
+  // Synthesis would otherwise merge it into one copy and hand that copy all of iso_o's loads.
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       router_en_o    <= 1'b0;
@@ -279,9 +284,9 @@ module bn_pwr
   end
 
   // Copies for the loads that lie apart
-  // Each isolation copy drives the clamps of one link port or one group of router edges, and
-  // each vertical link takes its own copy of the link flag, so no one flop drives the whole
-  // tile. The copies are loaded like the flops they copy and are kept apart in synthesis.
+  // Each isolation copy drives one slice of the clamps of a link output port, and each vertical
+  // link takes its own copy of the link flag, so no one flop drives more than a few tens of
+  // loads. The copies are loaded like the flops they copy and are kept apart in synthesis.
   for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
     (* keep *)
     always_ff @(posedge clk) begin

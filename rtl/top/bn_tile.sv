@@ -274,15 +274,20 @@ module bn_tile
   assign m_axi.rresp = m_rresp;
   assign m_axi.rlast = m_rlast;
 
-  // Isolation enables, one flop of bn_pwr for each link output port and each group of router
-  // edges, so the clamps of one port share a local enable and every link output leaves a flop and
-  // at most its clamp
+  // Isolation enables
+  // Every link output port has its own copies of the isolation flop in bn_pwr, one for each
+  // ISO_SLICE_W bits or fewer of its clamped half. A copy then drives about 40 clamps (60 fF),
+  // which it can do within the 400 ps that a link output has to settle.
+  localparam int unsigned ISO_SLICE_W = 40;
+  localparam int unsigned ISO_FWD_COPIES = ($bits(link_fwd_t) + ISO_SLICE_W - 1) / ISO_SLICE_W;
+  localparam int unsigned ISO_BWD_COPIES = ($bits(link_bwd_t) + ISO_SLICE_W - 1) / ISO_SLICE_W;
   localparam int unsigned ISO_FWD = 0;
-  localparam int unsigned ISO_BWD = NUM_HORIZ;
-  localparam int unsigned ISO_UP = 2 * NUM_HORIZ;
-  localparam int unsigned ISO_DOWN = 2 * NUM_HORIZ + 1;
-  localparam int unsigned ISO_NI = 2 * NUM_HORIZ + 2;
-  localparam int unsigned ISO_COPIES = 2 * NUM_HORIZ + 3;
+  localparam int unsigned ISO_BWD = ISO_FWD + NUM_HORIZ * ISO_FWD_COPIES;
+  localparam int unsigned ISO_UP = ISO_BWD + NUM_HORIZ * ISO_BWD_COPIES;
+  localparam int unsigned ISO_DOWN = ISO_UP + ISO_FWD_COPIES;
+  localparam int unsigned ISO_INIT = ISO_DOWN + ISO_FWD_COPIES;
+  localparam int unsigned ISO_TGT = ISO_INIT + ISO_FWD_COPIES;
+  localparam int unsigned ISO_COPIES = ISO_TGT + ISO_FWD_COPIES;
 
   // Power control signals
   logic router_clk;
@@ -407,17 +412,19 @@ module bn_tile
     assign out_link[d].hold   = far_hold_q[d+1];
 
     bn_iso_clamp #(
-        .WIDTH($bits(link_fwd_t))
+        .WIDTH  ($bits(link_fwd_t)),
+        .ENABLES(ISO_FWD_COPIES)
     ) u_iso_fwd (
-        .iso_en(iso_copy[ISO_FWD+d]),
+        .iso_en(iso_copy[ISO_FWD+d*ISO_FWD_COPIES+:ISO_FWD_COPIES]),
         .d     (fwd_raw),
         .q     (fwd_iso)
     );
 
     bn_iso_clamp #(
-        .WIDTH($bits(link_bwd_t))
+        .WIDTH  ($bits(link_bwd_t)),
+        .ENABLES(ISO_BWD_COPIES)
     ) u_iso_bwd (
-        .iso_en(iso_copy[ISO_BWD+d]),
+        .iso_en(iso_copy[ISO_BWD+d*ISO_BWD_COPIES+:ISO_BWD_COPIES]),
         .d     (bwd_raw),
         .q     (bwd_iso)
     );
@@ -507,9 +514,10 @@ module bn_tile
   );
 
   bn_link_iso #(
-      .ROUTER_SENDS(1'b1)
+      .ROUTER_SENDS(1'b1),
+      .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_to_init (
-      .iso_i      (iso_copy[ISO_NI]),
+      .iso_i      (iso_copy[ISO_INIT+:ISO_FWD_COPIES]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_to_init),
@@ -517,9 +525,10 @@ module bn_tile
   );
 
   bn_link_iso #(
-      .ROUTER_SENDS(1'b1)
+      .ROUTER_SENDS(1'b1),
+      .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_to_tgt (
-      .iso_i      (iso_copy[ISO_NI]),
+      .iso_i      (iso_copy[ISO_TGT+:ISO_FWD_COPIES]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_to_tgt),
@@ -547,9 +556,10 @@ module bn_tile
   );
 
   bn_link_iso #(
-      .ROUTER_SENDS(1'b1)
+      .ROUTER_SENDS(1'b1),
+      .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_out_up (
-      .iso_i      (iso_copy[ISO_UP]),
+      .iso_i      (iso_copy[ISO_UP+:ISO_FWD_COPIES]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_out_up),
@@ -557,19 +567,21 @@ module bn_tile
   );
 
   bn_link_iso #(
-      .ROUTER_SENDS(1'b1)
+      .ROUTER_SENDS(1'b1),
+      .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_out_down (
-      .iso_i      (iso_copy[ISO_DOWN]),
+      .iso_i      (iso_copy[ISO_DOWN+:ISO_FWD_COPIES]),
       .on_i       (links_on),
       .answer_i   (sleep),
       .from_sender(r_out_down),
       .to_receiver(router_down_out)
   );
 
+  // Clamp the lookahead under the last copy of its port
   bn_iso_clamp #(
       .WIDTH($bits(vlink_ahead_t))
   ) u_iso_up_ahead (
-      .iso_en(iso_copy[ISO_UP]),
+      .iso_en(iso_copy[ISO_UP+ISO_FWD_COPIES-1]),
       .d     (r_up_ahead),
       .q     (up_ahead)
   );
@@ -577,7 +589,7 @@ module bn_tile
   bn_iso_clamp #(
       .WIDTH($bits(vlink_ahead_t))
   ) u_iso_down_ahead (
-      .iso_en(iso_copy[ISO_DOWN]),
+      .iso_en(iso_copy[ISO_DOWN+ISO_FWD_COPIES-1]),
       .d     (r_down_ahead),
       .q     (down_ahead)
   );

@@ -719,11 +719,11 @@ Power controller ports
                                                        link registers as its own copy of ``router_rst_n_o``
    ``iso_o``                   out   1                 Isolation of the router domain edges that have no copy of their own (the NI
                                                        and vertical link credits toward the router and the status)
-   ``iso_copy_o``              out   ``ISO_COPIES``    Copies of ``iso_o`` (68 in the tile). Each horizontal forward half, the Up
-                                                       and Down outputs and each NI output get 8 copies, one for each 39-bit
-                                                       slice of the port's clamps, and each horizontal backward half gets one.
-                                                       Every link output leaves a flop and its clamp, and no copy drives more
-                                                       than 42 clamps
+   ``iso_copy_o``              out   ``ISO_COPIES``    Copies of ``iso_o`` (132 in the tile). Each horizontal forward half, the Up
+                                                       and Down outputs and each NI output get 16 copies, one for each slice of
+                                                       at most 20 bits of the port's clamps, and each horizontal backward half
+                                                       gets one. Every link output leaves a flop and its clamp, and no copy
+                                                       drives more than 20 clamps
    ``sleep_o``                 out   1                 ``sleep`` on every link of the router
    ``sleep_next_o``            out   1                 Next value of ``sleep_o`` (not registered), which each vertical link
                                                        registers for the bond

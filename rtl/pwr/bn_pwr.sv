@@ -3,9 +3,9 @@
 module bn_pwr
   import bn_pkg::*;
 #(
-    // Copies of the isolation enable, one for each slice of up to 40 clamps in the tile (the
+    // Copies of the isolation enable, one for each slice of up to 20 clamps in the tile (the
     // defaults are the tile's, so the unit is laid out alone as it is used)
-    parameter int unsigned ISO_COPIES   = 68,
+    parameter int unsigned ISO_COPIES   = 132,
     // Copies of the link flag for the vertical links
     parameter int unsigned VLINK_COPIES = 2
 ) (
@@ -285,8 +285,7 @@ module bn_pwr
 
   // Copies for the loads that lie apart
   // Each isolation copy drives one slice of the clamps of a link output port, and each vertical
-  // link takes its own copy of the link flag, so no one flop drives more than a few tens of
-  // loads. The copies are loaded like the flops they copy and are kept apart in synthesis.
+  // link takes its own copy of the link flag, so no one flop drives more than about 20 loads. The copies are loaded like the flops they copy and are kept apart in synthesis.
   for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
     (* keep *)
     always_ff @(posedge clk) begin

@@ -276,9 +276,9 @@ module bn_tile
 
   // Isolation enables
   // Every link output port has its own copies of the isolation flop in bn_pwr, one for each
-  // ISO_SLICE_W bits or fewer of its clamped half. A copy then drives about 40 clamps (60 fF),
-  // which it can do within the 400 ps that a link output has to settle.
-  localparam int unsigned ISO_SLICE_W = 40;
+  // ISO_SLICE_W bits or fewer of its clamped half. A copy then drives at most 20 clamps (about
+  // 30 fF) straight from its flop within the 200 ps that bn_pwr has for a registered output.
+  localparam int unsigned ISO_SLICE_W = 20;
   localparam int unsigned ISO_FWD_COPIES = ($bits(link_fwd_t) + ISO_SLICE_W - 1) / ISO_SLICE_W;
   localparam int unsigned ISO_BWD_COPIES = ($bits(link_bwd_t) + ISO_SLICE_W - 1) / ISO_SLICE_W;
   localparam int unsigned ISO_FWD = 0;

@@ -75,44 +75,47 @@ Missed targets
        largest flop groups. The tile cannot be laid out whole.
    * - Tile link outputs before placement
      - Setup met at 400 MHz, slow corner
-     - -112.9 ps on the flat tile (TNS -40,174.5 ps), +884.6 ps between
+     - -36.1 ps on the flat tile (TNS -17,618.7 ps), +888.5 ps between
        registers
      - ``make synth``
-     - Every link and bond output leaves a flop or a clamp after a flop,
-       but each isolation copy of ``bn_pwr`` drives the clamps of about
-       300 link bits. Synthesis buffers that net as a chain of six cells,
-       and the last clamp then drives the port's 6 fF. No placed timing of
+     - Every link and bond output leaves a flop or a clamp after a flop.
+       The miss is the read of a bond entry, from the far read pointer
+       (``down_bwd_i``) to the entry (``down_fwd_o``), as in the tier
+       below. The isolation copies of ``bn_pwr``, each over at most 20
+       clamps, reach the link outputs with +120.2 ps. No placed timing of
        the whole tile exists, because ``make pnr`` lays the tile out unit
        by unit (syn/README.rst).
    * - Bond entry read in the tier
      - Setup met at 400 MHz, slow corner
-     - -46.7 ps with tile models (TNS -267,024.0 ps), from the far read
-       pointer (``bond_up_bwd_i``) to the bond entry (``bond_up_fwd_o``)
+     - -40.3 ps with tile models (TNS -312,385.8 ps), from the far read
+       pointer (``bond_down_bwd_i``) to the bond entry (``bond_down_fwd_o``)
      - ``make synth``
      - The select of the entry in the sending tile has 400 ps between the
        pointer's input delay and the entry's settle time, and with the
        input drive and the 6 fF load on the tile's ports it no longer fits.
    * - Tile units under the tile budgets and loads
      - Within budget
-     - ``bn_pwr`` -1,323.8 ps, ``bn_inport`` -97.4 ps, ``bn_xbar_out``
-       -70.8 ps, ``bn_vlink`` -46.8 ps, ``bn_alloc`` -17.6 ps, each unit
+     - ``bn_inport`` -112.2 ps, ``bn_pwr`` -85.3 ps, ``bn_alloc``
+       -60.0 ps, ``bn_xbar_out`` -49.0 ps, ``bn_vlink`` -40.6 ps, each unit
        timed alone before placement
      - ``make synth``
      - The unit netlists come from the tile synthesis, which buffers no
        unit port for the drive and loads that ``make synth`` now applies
-       to it. ``bn_pwr`` drives the 430 to 455 fF of
-       each isolation copy (``iso_copy_o``) from one flop. ``bn_inport``
+       to it. ``bn_pwr`` drives ``links_on_o`` (82 fF) and ``sleep_o``
+       (37 fF) straight from their flops, later than the 150 ps that a
+       registered output has, while its isolation copies meet it. ``bn_inport``
        misses from ``grant_i`` to the credit due count, ``bn_xbar_out``
        from a VC's credit count to ``credit_nz_o``, ``bn_vlink`` on the
-       bond entry read of the Up link (``bwd_i`` to ``fwd_o``) and from the
-       link controller's session state to the credit toward the router,
+       bond entry read of the Up link (``bwd_i`` to ``fwd_o``),
        and ``bn_alloc`` from ``out_credit_new_i`` to ``in_grant_o``. Every
        reset path of every unit meets its budget. No unit has been laid
        out under these loads yet.
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC
-     - ``bn_route``, ``bn_pwr`` and ``bn_cost`` pass on the present RTL
+     - ``bn_route`` and ``bn_cost`` pass on the present RTL, and
+       ``bn_pwr`` on the RTL before its isolation copies were split into
+       slices of 20 clamps
      - ``make pnr``, ``make pnr PNR_RETIME=1``
      - Routed with no DRC violation and failing timing: ``bn_inport``
        (-10.7 ps, a flop output through a hold buffer to ``req_out_o``),

@@ -1099,8 +1099,9 @@ and every tier leaves recovery only when the whole network is quiet.
    a response whose slot holds no injected transaction, which is how a tier
    that was reset discards answers to the transactions it dropped. The
    epoch advances in the reset tier too, because it survives ``rst_n``. There
-   the edge comes when the link reset begins, and the end of the reset is
-   not an edge (section Reset inputs).
+   the edge comes one cycle after the link reset begins, when the tier
+   enters RECOVER (step 1), and the end of the reset is not an edge
+   (section Reset inputs).
 4. The network is quiet when every tier is held and every tile is idle by
    the rule in section Idle count and thresholds (nothing partly injected,
    nothing outstanding at any slice, every credit home in both directions).
@@ -1962,7 +1963,7 @@ Requests that the initiator ports accepted before the change enter the
 network in the new mode. Every initiator port stays held for up to 33
 cycles after its tier's ``MODE`` changes, and until every tier has the new
 mode (``STATUS.MODE_HOLD``). ``ALL_HELD_IDLE`` sees other tiers through the
-bond with a delay of about three cycles per tier, so a tier whose
+bond with a delay of at most three cycles per tier, so a tier whose
 ``HOLD.INJECT`` is cleared early can carry traffic for a few cycles while
 another tier still accepts a ``MODE`` write. A ``MODE`` write of the same
 value is accepted like any other and changes nothing. Cost and power

@@ -113,24 +113,21 @@ Missed targets
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC
-     - ``bn_route`` and ``bn_cost`` pass on the present RTL, and
-       ``bn_pwr`` on the RTL before its isolation copies were split into
-       slices of 20 clamps
+     - ``bn_route`` and ``bn_inport`` pass with the measured port loads and
+       input drive
      - ``make pnr``, ``make pnr PNR_RETIME=1``
-     - Routed with no DRC violation and failing timing: ``bn_inport``
-       (-10.7 ps, a flop output through a hold buffer to ``req_out_o``),
-       ``bn_alloc`` (-28.0 ps, ``out_credit_new_i`` to ``in_grant_vc_o``),
-       ``bn_inport_vert`` (-67.3 ps setup and -8.5 ps hold, the late bond
-       entry into the landing flops), ``bn_xbar_out`` (-66.3 ps setup from
-       an output VC's busy flop to ``free_o``, -46.8 ps hold from
-       ``grant_in_i``) and ``bn_vlink`` (-218.7 ps, the router clock enable
-       into the link data path's clock gate, which is still fed from
-       another unit in the same cycle), and ``bn_ni_tgt`` (-0.8 ps hold at
-       BC at a read-data macro write pin). ``bn_csr`` passes only on the RTL
-       before its APB close flop. ``bn_inport_local`` and ``bn_ni_init``
-       were not laid out on the present RTL, because each needs about 12 GB
-       and one to two hours of the machine alone. syn/README.rst gives
-       every figure and path.
+     - Routed with no DRC violation and failing timing: ``bn_pwr`` (-35.6 ps,
+       ``links_on_o`` drives 81 fF from one flop), ``bn_alloc`` (-27.2 ps,
+       ``out_credit_new_i`` to ``in_grant_o``), ``bn_inport_vert`` (-48.0 ps
+       setup and -11.5 ps hold, the late bond entry into the landing flops),
+       ``bn_inport_local`` (-47.7 ps setup at its loaded outputs, -2.9 ps
+       hold at BC) and ``bn_vlink`` (-215.6 ps, the router clock enable into
+       the link data path's clock gate, still fed from another unit late in
+       the cycle). ``bn_ni_init`` was stopped twice in detailed routing by
+       the out-of-memory killer (17.6 GB with three threads, 15.7 GB with
+       two), at -1.5 ps after global routing. ``bn_csr``, ``bn_cost``,
+       ``bn_xbar_out`` and ``bn_ni_tgt`` were not laid out under the present
+       constraints. syn/README.rst gives every figure and path.
    * - Response progress on the 2x2x2 mesh
      - A proved bound for the response class
      - A per-router bound derived from the RTL, 142 to 165 cycles for

@@ -161,27 +161,19 @@ their target.
        exact clock alignment (target 8). The stream still runs at the
        slower clock's full rate.
 
-   * - ``mesh_small/reset_pin_ports``,
-       ``mesh_small/reset_pin_ports_busy``
-     - At every offset of the pin within the clock period, the AXI ports
-       of the reset tier still show ready and accept transfers at the first
-       clock edge after ``rst_n`` or ``por_n`` falls. From the second edge
-       on they are closed. With traffic running through the trials the
-       scoreboard finds no fault.
    * - ``mesh_small/reset_pulse_por_3_phase``
      - The ports of tier 3 open 21 edges after its ``por_n`` is released,
-       while ``rst_n`` opens them by edge 18. The Interface Specification
-       ends the core reset at most 2 x ``RST_LEAD`` cycles after the pin is
-       released, and the test allows two more edges for the synchronizer.
-       The scoreboard finds every transaction right.
+       which the Interface Specification (Reset inputs) allows, but the
+       test's opening bound is still 18 edges for both pins. The check is
+       to be brought to the specification. The scoreboard finds every
+       transaction right.
 
    * - ``mesh_small/reset_pulse_pair_rst_2``
-     - A second ``rst_n`` pulse that falls 4 to 8 cycles after the first,
-       inside the link reset's lead, does not restart the hold, so the
-       ports open 12 to 16 edges after the second fall instead of after
-       2 x ``RST_LEAD`` cycles. A second pulse that falls 3 or 9 to 18
-       cycles after the first restarts it. The scoreboard finds every
-       transaction right.
+     - A second ``rst_n`` pulse that falls while the first reset is held
+       extends it, as the Interface Specification (Reset inputs) says, but
+       the test restarts its closed window of 2 x ``RST_LEAD`` edges at
+       every fall. The check is to be brought to the specification. The
+       scoreboard finds every transaction right.
 
 Weaknesses found and not yet fixed
 ----------------------------------

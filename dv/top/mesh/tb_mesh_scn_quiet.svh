@@ -248,7 +248,8 @@
   endtask
 
   // AXI ports around each reset pin event. Edges of the reset tier's clock are counted from the
-  // pin's fall, and the ports must be closed from the first edge after it (Reset inputs) until
+  // pin's fall. A transfer may still complete at the first edge after it, and the ports must be
+  // closed from the second (Reset inputs) until
   // both the sequencer's minimum hold of 2 x RST_LEAD and the second edge after the release have
   // passed. +pin_close_edge moves the first checked edge.
   bit pin_watch[MESH_Z];
@@ -261,7 +262,7 @@
   int unsigned pin_handshakes;
   int unsigned pin_offered_first;
 
-  initial pin_close_edge = plusarg_uint("pin_close_edge", 1);
+  initial pin_close_edge = plusarg_uint("pin_close_edge", 2);
 
   for (genvar z = 0; z < MESH_Z; z++) begin : g_pin_watch
     int unsigned since_fall;

@@ -285,7 +285,8 @@ module bn_pwr
 
   // Copies for the loads that lie apart
   // Each isolation copy drives one slice of the clamps of a link output port, and each vertical
-  // link takes its own copy of the link flag, so no one flop drives more than about 20 loads. The copies are loaded like the flops they copy and are kept apart in synthesis.
+  // link takes its own copy of the link flag, so no one flop drives more than about 20 loads.
+  // The copies are loaded like the flops they copy and are kept apart in synthesis.
   for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
     (* keep *)
     always_ff @(posedge clk) begin

@@ -642,13 +642,7 @@ module tb_tile_pair #(
       g_tile[0].u_bench.read(slice_addr(1, 28672), data, resp, latency, answered);
       begin
         wait_cycles(3);
-        @(negedge clk);
-        below_tier.in_reset = 1'b1;
-        below_tier.busy = 1'b1;
-        wait_cycles(20);
-        @(negedge clk);
-        below_tier.in_reset = 1'b0;
-        below_tier.busy = 1'b0;
+        pulse_below_tier(20);
       end
     join
     if (!answered || !(resp == 2'b00 && data == {8{slice_addr(1, 28672)}} || resp == 2'b10)) begin
@@ -679,15 +673,20 @@ module tb_tile_pair #(
     solo_core_next_n[tile] = 1'b1;
   endtask
 
-  // Start a recovery as a reset of a tier further down does, and wait for it to end
-  task automatic pulse_recovery(string what);
+  // Report a reset of a tier further down over the bond for a number of cycles
+  task automatic pulse_below_tier(int unsigned length);
     @(negedge clk);
     below_tier.in_reset = 1'b1;
     below_tier.busy = 1'b1;
-    wait_cycles(6);
+    wait_cycles(length);
     @(negedge clk);
     below_tier.in_reset = 1'b0;
     below_tier.busy = 1'b0;
+  endtask
+
+  // Start a recovery as a reset of a tier further down does, and wait for it to end
+  task automatic pulse_recovery(string what);
+    pulse_below_tier(6);
     wait_cycles(4);
     if (!recover) begin
       errors++;

@@ -190,7 +190,8 @@ isolation clamp or a strap mask between them. Every bit of a horizontal link
 and of the bond leaves a flop, or a clamp after a flop. The one exception is
 the entry of the crossing FIFO, which the far tier's read pointer selects
 (section Vertical links). ``make elab`` checks this at the unit ports
-(``scripts/elab_rules.tcl``). The router keeps these rules as follows:
+(``scripts/elab_rules.tcl``). The bond ``sleep`` passes ``bn_vlink`` from
+its own flop in ``bn_pwr``, so it is checked at the tile outputs only. The router keeps these rules as follows:
 
 * ``bn_cost`` hands its whole rank table and a registered copy of the sleep
   flags to every input port, which looks up its heads' destinations itself.
@@ -330,8 +331,8 @@ least one cycle between the two tier clocks, which the constraints keep
 (syn/README.rst, section Constraints). Every other bond bit leaves a flop of
 the link: the pointers and credit counts, ``alive``, the wake, which is
 stretched to three cycles so that the far clock samples it at any phase,
-the ``hold`` answer and ``sleep``, which the link registers from the next
-value of the router's ``sleep`` (``sleep_next_o`` of ``bn_pwr``).
+the ``hold`` answer and ``sleep``, which leaves the link's own copy of the
+router's ``sleep`` flop in ``bn_pwr`` (``vlink_sleep_o``).
 
 Both tiers run at one frequency, so any phase and slow drift are
 tolerated, and the hop inside the link is designed for 5 cycles or fewer.
@@ -523,7 +524,6 @@ Unit                      Flops                                                 
 ``bn_tile``, ``bn_csr``   ``port_open_q`` and ``open_q``, which close the tile's AXI       ``port_open_next``
                           ports and the APB port
 ``bn_vlink``              ``router_live``, which closes the credit toward the router       ``router_rst_n_next_o``
-``bn_vlink``              The flop that drives ``sleep`` on the bond                       ``sleep_next_o``
 Any unit                  A clock-gate enable with ``!rst_n``, only where a                The unit's reset
                           synchronously reset flop behind the gate needs its clock
 ========================  ===============================================================  ========================
@@ -536,7 +536,8 @@ a request in the first cycle after reset, while the valid registers and
 port close from the first cycle of the link reset. In ``bn_csr`` the flop
 forces PSLVERR and gates the mode adoption and default. ``router_live``
 closes the credit toward the router from the first cycle of the router
-domain reset, and the bond ``sleep`` keeps the timing of ``sleep_o``.
+domain reset. The bond ``sleep`` leaves a copy of the ``sleep_o`` flop in
+``bn_pwr``, so it keeps the timing of ``sleep_o``.
 
 The flops loaded from a next value follow it in every cycle, reset
 included, so they need no reset of their own. ``make elab`` checks that no
@@ -606,7 +607,8 @@ VC ownership in the allocator, per input                       The input wins a 
 Round-robin pointer, per arbiter                               The arbiter grants
 Cost tables and copies, per eight entries                      One of the eight entries is written
 Sleep flags of the cost unit                                   A flag changes
-Vertical link data path                                        The router clock runs or the link has work
+Vertical link data path                                        The router clock runs for the whole step (``router_en_o`` of ``bn_pwr``) or
+                                                               the link has work
 =============================================================  ==============================================================================
 
 Power sequence
@@ -619,6 +621,14 @@ loaded from the next step, so the sequence takes no extra cycle.
 ``bn_tile`` forms the router clock enable as ``router_en_o``, or
 ``arrive_en_o`` with an arrival or a flag change, because an arriving flit
 must turn the clock on in its own cycle.
+
+That enable settles late in the cycle, so the data path clock gate of each
+vertical link takes ``router_en_o`` alone and adds the link's own work. A
+stopped router that is clocked for an arrival or a flag change is idle, so
+it hands the link no flit, cost entry or credit in that cycle. Whatever the
+arrival starts reaches the link a cycle or more later, when the router is
+back in ACTIVE. The tile checker asserts that a router offer to a vertical
+link always finds both clocks running or both stopped.
 
 ============  ===========  ===============================================================================
 Step          Reported     Router domain and exit
@@ -724,10 +734,13 @@ Power controller ports
                                                        at most 20 bits of the port's clamps, and each horizontal backward half
                                                        gets one. Every link output leaves a flop and its clamp, and no copy
                                                        drives more than 20 clamps
-   ``sleep_o``                 out   1                 ``sleep`` on every link of the router
-   ``sleep_next_o``            out   1                 Next value of ``sleep_o`` (not registered), which each vertical link
-                                                       registers for the bond
-   ``links_on_o``              out   1                 ``alive`` and ``ready`` on every link of the router
+   ``sleep_o``                 out   1                 ``sleep`` toward both NIs
+   ``sleep_copy_o``            out   ``SLEEP_COPIES``  Copies of ``sleep_o`` (5 in the tile), one for each horizontal link and one
+                                                       for the Up and Down outputs
+   ``vlink_sleep_o``           out   ``VLINK_COPIES``  Copies of ``sleep_o``, one for the bond of each vertical link
+   ``links_on_o``              out   1                 Link flag for the tile's own idle and Off terms
+   ``links_on_copy_o``         out   ``LINK_COPIES``   Copies of ``links_on_o`` (6 in the tile) for ``alive`` and ``ready``, one for
+                                                       each horizontal link, one for both NI links and one for both vertical links
    ``vlink_on_o``              out   ``VLINK_COPIES``  Copies of ``links_on_o``, one for each vertical link session
    ``state_o``                 out   2                 ``pwr_state_e`` for ``PWR_STATE``
    ``pctl_off_req_o``          out   1                 Four-phase request to the tile power controller

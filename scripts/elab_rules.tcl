@@ -17,6 +17,11 @@ set stops {-$dff,$_DFF_P_,$_DFF_N_,$_DLATCH_P_,$_DLATCH_N_,bn_ram,bn_cg}
 # pointer could reach it. The read is kept whole and named in the rule, so the reset rule still
 # passes through it.
 set fifo_read {c:*u_tx.fifo_mem$rdmux*}
+
+# Let a vertical link pass the bond sleep straight from its input. The input is a copy of the
+# sleep flop in bn_pwr, and the check of the tile outputs below traces the bit to that flop.
+set bond_passed {sleep_i}
+
 set count(a) 0
 set count(b) 0
 set start [clock seconds]
@@ -180,6 +185,9 @@ proc check_drivers {unit instance ports} {
     }
     set inputs [dict create]
     foreach input [query {*}$cone i:* %i] {
+      if {$unit eq "bn_vlink" && $input in $::bond_passed} {
+        continue
+      }
       set reached [query i:$input %co*:$::link_stops {*}[bits $port] %i]
       dict lappend inputs [ranges $reached] $input
     }

@@ -62,6 +62,12 @@ bind bn_tile bn_tile_chk u_bn_tile_chk (
     .m_arvalid       (m_arvalid),
     .m_rready        (m_rready),
     .reset_copy      ({u_vlink_down.router_live, u_vlink_up.router_live} == {2{router_rst_n}}),
+    .vlink_offer     ({
+      down_out.valid || down_out.cost.valid || down_ahead.valid || (down_in.credit != '0),
+      up_out.valid || up_out.cost.valid || up_ahead.valid || (up_in.credit != '0)
+    }),
+    .router_en       (router_en),
+    .vlink_en        ({u_vlink_down.link_en, u_vlink_up.link_en}),
     .idle_o          (idle_o)
 );
 
@@ -156,6 +162,9 @@ bind bn_pwr bn_pwr_chk u_bn_pwr_chk (
     .iso_o         (iso_o),
     .iso_copies_same(iso_copy_o == {ISO_COPIES{iso_o}}),
     .vlink_copies_same(vlink_on_o == {VLINK_COPIES{links_on_o}}),
+    .link_copies_same(links_on_copy_o == {LINK_COPIES{links_on_o}}),
+    .sleep_copies_same((sleep_copy_o == {SLEEP_COPIES{sleep_o}})
+        && (vlink_sleep_o == {VLINK_COPIES{sleep_o}})),
     .state_o       (2'(state_o)),
     .pctl_off_req_o(pctl_off_req_o),
     .pctl_off_ack_i(pctl_off_ack_i)

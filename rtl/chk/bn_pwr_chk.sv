@@ -18,6 +18,8 @@ module bn_pwr_chk (
     input logic       iso_o,
     input logic       iso_copies_same,
     input logic       vlink_copies_same,
+    input logic       link_copies_same,
+    input logic       sleep_copies_same,
     input logic [1:0] state_o,
     input logic       pctl_off_req_o,
     input logic       pctl_off_ack_i
@@ -51,6 +53,14 @@ module bn_pwr_chk (
   a_vlink_copies :
   assert property (@(posedge clk) disable iff (!rst_n) vlink_copies_same)
   else $error("bn_pwr_chk %m: vertical link copies differ from links_on_o");
+
+  a_link_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) link_copies_same)
+  else $error("bn_pwr_chk %m: link flag copies differ from links_on_o");
+
+  a_sleep_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep_copies_same)
+  else $error("bn_pwr_chk %m: sleep copies differ from sleep_o");
 
   a_iso_step :
   assert property (@(posedge clk) disable iff (!rst_n) iso_o == unpowered)

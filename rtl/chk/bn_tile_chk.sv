@@ -15,6 +15,9 @@ module bn_tile_chk (
     input logic m_arvalid,
     input logic m_rready,
     input logic reset_copy,
+    input logic [1:0] vlink_offer,
+    input logic router_en,
+    input logic [1:0] vlink_en,
     input logic idle_o
 );
 
@@ -29,6 +32,14 @@ module bn_tile_chk (
   a_vlink_reset_copy :
   assert property (@(posedge clk) disable iff (!rst_n) reset_copy)
   else $error("bn_tile_chk %m: vertical link copy of the router domain reset differs from it");
+
+  // A vertical link takes a flit, cost entry or credit from the router exactly when the router
+  // moves past it. A link clocked alone would take it twice, and a router clocked alone would
+  // lose it.
+  a_vlink_offer_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) ((vlink_offer & ~vlink_en) == '0)
+      && (router_en || ((vlink_offer & vlink_en) == '0)))
+  else $error("bn_tile_chk %m: router offer to a vertical link with only one of them clocked");
 
   a_idle_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(idle_o))

@@ -21,8 +21,8 @@ module bn_vlink_chk
     input logic        [VLINK_PTR_W-1:0]               rptr_gray,
     input logic        [VLINK_PTR_W-1:0]               wptr_sync,
     input logic        [    NUM_VCS-1:0][CREDIT_W-1:0] credit_gray,
-    input logic        [   CREDIT_W-1:0]               held        [NUM_VCS],
-    input logic        [   CREDIT_W-1:0]               own         [NUM_VCS],
+    input logic        [   CREDIT_W-1:0]               held         [NUM_VCS],
+    input logic        [   CREDIT_W-1:0]               own          [NUM_VCS],
     input logic        [    NUM_VCS-1:0]               rx_open,
     input logic        [    NUM_VCS-1:0]               rx_cut,
     input logic        [    NUM_VCS-1:0]               rx_lend,
@@ -31,7 +31,7 @@ module bn_vlink_chk
     input logic                                        tx_valid,
     input logic                                        tx_keep,
     input logic                                        tx_store,
-    input logic        [SLOT_W-1:0]                    tx_store_slot,
+    input logic        [     SLOT_W-1:0]               tx_store_slot,
     input logic        [       VC_W-1:0]               tx_vc,
     input logic                                        rx_valid,
     input logic                                        rx_bond,
@@ -41,10 +41,12 @@ module bn_vlink_chk
     input logic                                        rx_poison,
     input logic                                        far_sleep,
     input logic                                        hold,
-    input logic signed [            5:0]               owe         [NUM_VCS],
+    input logic signed [            5:0]               owe          [NUM_VCS],
     input logic        [    NUM_VCS-1:0]               owe_positive,
     input logic        [    NUM_VCS-1:0]               owe_zero,
-    input logic        [            1:0]               link_state
+    input logic        [            1:0]               link_state,
+    input logic                                        link_en,
+    input logic        [    NUM_VCS-1:0]               tx_credit
 );
 
   // Occupancy as each end sees it
@@ -150,8 +152,10 @@ module bn_vlink_chk
   a_claim_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_store |-> tx_store_slot == SLOT_W'(wptr - 1'b1))
-  else $error("bn_vlink: claimed slot %0d is not the one below write pointer %0d", tx_store_slot,
-               wptr);
+  else
+    $error(
+        "bn_vlink: claimed slot %0d is not the one below write pointer %0d", tx_store_slot, wptr
+    );
 
   a_input_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> own[rx_vc] != '0)
@@ -224,6 +228,11 @@ module bn_vlink_chk
   assert property (@(posedge clk) disable iff (!rst_n) far_sleep |-> (rx_lend & ~rx_due) == '0)
   else $error("bn_vlink: slot lent to a far router that asks to sleep and sent nothing for it");
 
+  // The data path clock runs for every transfer toward the router
+  a_clocked_toward_router :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid || (tx_credit != '0) |-> link_en)
+  else $error("bn_vlink: flit or credit passed to the router with the data path clock stopped");
+
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);
 
@@ -268,5 +277,7 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .owe          (u_tx.owe),
     .owe_positive (u_tx.owe_positive),
     .owe_zero     (u_tx.owe_zero),
-    .link_state   (u_ctrl.state)
+    .link_state   (u_ctrl.state),
+    .link_en      (link_en),
+    .tx_credit    (from_router.credit)
 );

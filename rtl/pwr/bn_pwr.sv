@@ -6,8 +6,11 @@ module bn_pwr
     // Copies of the isolation enable, one for each slice of up to 20 clamps in the tile (the
     // defaults are the tile's, so the unit is laid out alone as it is used)
     parameter int unsigned ISO_COPIES   = 132,
-    // Copies of the link flag for the vertical links
-    parameter int unsigned VLINK_COPIES = 2
+    // Copies of the link flag and of sleep for the vertical links
+    parameter int unsigned VLINK_COPIES = 2,
+    // Copies of the link flag and of sleep for the link ports and isolation cells of the tile
+    parameter int unsigned LINK_COPIES  = 6,
+    parameter int unsigned SLEEP_COPIES = 5
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -26,8 +29,10 @@ module bn_pwr
     output logic                          iso_o,
     output logic       [  ISO_COPIES-1:0] iso_copy_o,
     output logic                          sleep_o,
-    output logic                          sleep_next_o,
+    output logic       [SLEEP_COPIES-1:0] sleep_copy_o,
+    output logic       [VLINK_COPIES-1:0] vlink_sleep_o,
     output logic                          links_on_o,
+    output logic       [ LINK_COPIES-1:0] links_on_copy_o,
     output logic       [VLINK_COPIES-1:0] vlink_on_o,
     output pwr_state_e                    state_o,
     output logic                          pctl_off_req_o,
@@ -164,8 +169,7 @@ module bn_pwr
 
   // Ask the neighbors to hold
   // Sleep falls only once every answer reads 1, also after an abort, so an answer still on its
-  // way from an earlier request is never taken for the next one. The vertical links register the
-  // next value for the bond, so their copy changes at the same edge as sleep_o.
+  // way from an earlier request is never taken for the next one.
   always_comb begin
     sleep_next = sleep_q;
     if (seq_next == SEQ_DRAIN) begin
@@ -176,6 +180,8 @@ module bn_pwr
     end
   end
 
+  // Keep the flag apart from its copies, as iso_o below
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sleep_q <= 1'b1;
@@ -184,13 +190,11 @@ module bn_pwr
     end
   end
 
-  assign sleep_next_o = sleep_next;
-
   // Raise the links once the router domain is out of reset and drop them at the off request
   assign links_on_next = (seq_next != SEQ_OFF_REQ) && (seq_next != SEQ_OFF)
       && (seq_next != SEQ_POWER_UP) && (seq_next != SEQ_RESET);
 
-  // Keep the flag apart from its copies for the vertical links, as iso_o below
+  // Keep the flag apart from its copies, as iso_o below
   (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,9 +288,10 @@ module bn_pwr
   end
 
   // Copies for the loads that lie apart
-  // Each isolation copy drives one slice of the clamps of a link output port, and each vertical
-  // link takes its own copy of the link flag, so no one flop drives more than about 20 loads.
-  // The copies are loaded like the flops they copy and are kept apart in synthesis.
+  // Each isolation copy drives one slice of the clamps of a link output port, each vertical
+  // link takes its own copy of the link flag, and the link flag and sleep have one copy for each
+  // group of link ports, so no one flop drives more than about 20 loads. The copies are loaded
+  // like the flops they copy and are kept apart in synthesis.
   for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
     (* keep *)
     always_ff @(posedge clk) begin
@@ -305,6 +310,42 @@ module bn_pwr
         vlink_on_o[c] <= 1'b0;
       end else begin
         vlink_on_o[c] <= links_on_next;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < LINK_COPIES; c++) begin : g_link_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        links_on_copy_o[c] <= 1'b0;
+      end else begin
+        links_on_copy_o[c] <= links_on_next;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < SLEEP_COPIES; c++) begin : g_sleep_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sleep_copy_o[c] <= 1'b1;
+      end else begin
+        sleep_copy_o[c] <= sleep_next;
+      end
+    end
+  end
+
+  // Each vertical link drives the bond sleep straight from its own copy
+  // The next value settles late in the cycle, after the tile's arrival and idle terms, so a
+  // flop for it in the link would leave no setup room for the hold repair on that path.
+  for (genvar c = 0; c < VLINK_COPIES; c++) begin : g_vlink_sleep
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        vlink_sleep_o[c] <= 1'b1;
+      end else begin
+        vlink_sleep_o[c] <= sleep_next;
       end
     end
   end

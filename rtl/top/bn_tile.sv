@@ -289,6 +289,16 @@ module bn_tile
   localparam int unsigned ISO_TGT = ISO_INIT + ISO_FWD_COPIES;
   localparam int unsigned ISO_COPIES = ISO_TGT + ISO_FWD_COPIES;
 
+  // Link flag and sleep copies
+  // The flags of each horizontal link take their own copies, as do the isolation cells toward
+  // the NIs and toward the vertical links, so each copy drives a few ports. The uncopied flags
+  // are left to the tile logic.
+  localparam int unsigned LINK_NI = NUM_HORIZ;
+  localparam int unsigned LINK_VERT = LINK_NI + 1;
+  localparam int unsigned LINK_COPIES = LINK_VERT + 1;
+  localparam int unsigned SLEEP_VERT = NUM_HORIZ;
+  localparam int unsigned SLEEP_COPIES = SLEEP_VERT + 1;
+
   // Power control signals
   logic router_clk;
   logic router_en;
@@ -304,8 +314,10 @@ module bn_tile
   logic wake;
   logic touch;
   logic sleep;
-  logic sleep_next;
+  logic [SLEEP_COPIES-1:0] sleep_copy;
+  logic [1:0] vlink_sleep;
   logic links_on;
+  logic [LINK_COPIES-1:0] links_on_copy;
   logic router_up;
   logic hold_all;
   logic hold_none;
@@ -432,10 +444,10 @@ module bn_tile
     // Drive the power flags from the always-on domain
     always_comb begin
       horiz_fwd_out[d]       = fwd_iso;
-      horiz_fwd_out[d].alive = links_on;
-      horiz_fwd_out[d].sleep = sleep;
+      horiz_fwd_out[d].alive = links_on_copy[d];
+      horiz_fwd_out[d].sleep = sleep_copy[d];
       horiz_bwd_out[d]       = bwd_iso;
-      horiz_bwd_out[d].ready = links_on;
+      horiz_bwd_out[d].ready = links_on_copy[d];
       horiz_bwd_out[d].hold  = hold_q[d];
     end
 
@@ -497,7 +509,7 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_from_init (
       .iso_i      (iso),
-      .on_i       (links_on),
+      .on_i       (links_on_copy[LINK_NI]),
       .answer_i   (1'b0),
       .from_sender(init_to_router),
       .to_receiver(r_from_init)
@@ -507,7 +519,7 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_from_tgt (
       .iso_i      (iso),
-      .on_i       (links_on),
+      .on_i       (links_on_copy[LINK_NI]),
       .answer_i   (1'b0),
       .from_sender(tgt_to_router),
       .to_receiver(r_from_tgt)
@@ -518,7 +530,7 @@ module bn_tile
       .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_to_init (
       .iso_i      (iso_copy[ISO_INIT+:ISO_FWD_COPIES]),
-      .on_i       (links_on),
+      .on_i       (links_on_copy[LINK_NI]),
       .answer_i   (sleep),
       .from_sender(r_to_init),
       .to_receiver(router_to_init)
@@ -529,7 +541,7 @@ module bn_tile
       .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_to_tgt (
       .iso_i      (iso_copy[ISO_TGT+:ISO_FWD_COPIES]),
-      .on_i       (links_on),
+      .on_i       (links_on_copy[LINK_NI]),
       .answer_i   (sleep),
       .from_sender(r_to_tgt),
       .to_receiver(router_to_tgt)
@@ -539,7 +551,7 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_in_up (
       .iso_i      (iso),
-      .on_i       (links_on),
+      .on_i       (links_on_copy[LINK_VERT]),
       .answer_i   (1'b0),
       .from_sender(up_in),
       .to_receiver(r_in_up)
@@ -549,7 +561,7 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_in_down (
       .iso_i      (iso),
-      .on_i       (links_on),
+      .on_i       (links_on_copy[LINK_VERT]),
       .answer_i   (1'b0),
       .from_sender(down_in),
       .to_receiver(r_in_down)
@@ -560,8 +572,8 @@ module bn_tile
       .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_out_up (
       .iso_i      (iso_copy[ISO_UP+:ISO_FWD_COPIES]),
-      .on_i       (links_on),
-      .answer_i   (sleep),
+      .on_i       (links_on_copy[LINK_VERT]),
+      .answer_i   (sleep_copy[SLEEP_VERT]),
       .from_sender(r_out_up),
       .to_receiver(router_up_out)
   );
@@ -571,8 +583,8 @@ module bn_tile
       .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_out_down (
       .iso_i      (iso_copy[ISO_DOWN+:ISO_FWD_COPIES]),
-      .on_i       (links_on),
-      .answer_i   (sleep),
+      .on_i       (links_on_copy[LINK_VERT]),
+      .answer_i   (sleep_copy[SLEEP_VERT]),
       .from_sender(r_out_down),
       .to_receiver(router_down_out)
   );
@@ -705,7 +717,9 @@ module bn_tile
   // Power controller
   bn_pwr #(
       .ISO_COPIES  (ISO_COPIES),
-      .VLINK_COPIES(2)
+      .VLINK_COPIES(2),
+      .LINK_COPIES (LINK_COPIES),
+      .SLEEP_COPIES(SLEEP_COPIES)
   ) u_pwr (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -724,8 +738,10 @@ module bn_tile
       .iso_o              (iso),
       .iso_copy_o         (iso_copy),
       .sleep_o            (sleep),
-      .sleep_next_o       (sleep_next),
+      .sleep_copy_o       (sleep_copy),
+      .vlink_sleep_o      (vlink_sleep),
       .links_on_o         (links_on),
+      .links_on_copy_o    (links_on_copy),
       .vlink_on_o         (vlink_on),
       .state_o            (pwr_state_o),
       .pctl_off_req_o     (pctl_off_req_o),
@@ -795,11 +811,11 @@ module bn_tile
       .clk                (clk),
       .rst_link_n         (rst_link_n),
       .rst_n              (rst_n),
-      .router_en_i        (router_en),
+      .router_run_i       (pwr_router_en),
       .router_on_i        (vlink_on[0]),
       .router_rst_n_next_i(router_rst_n_next),
       .router_drained_i   (drained[PORT_UP]),
-      .sleep_next_i       (sleep_next),
+      .sleep_i            (vlink_sleep[0]),
       .from_router        (up_out),
       .ahead_valid_i      (up_ahead.valid),
       .ahead_vc_i         (up_ahead.vc),
@@ -819,11 +835,11 @@ module bn_tile
       .clk                (clk),
       .rst_link_n         (rst_link_n),
       .rst_n              (rst_n),
-      .router_en_i        (router_en),
+      .router_run_i       (pwr_router_en),
       .router_on_i        (vlink_on[1]),
       .router_rst_n_next_i(router_rst_n_next),
       .router_drained_i   (drained[PORT_DOWN]),
-      .sleep_next_i       (sleep_next),
+      .sleep_i            (vlink_sleep[1]),
       .from_router        (down_out),
       .ahead_valid_i      (down_ahead.valid),
       .ahead_vc_i         (down_ahead.vc),

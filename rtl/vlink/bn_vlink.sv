@@ -6,11 +6,11 @@ module bn_vlink
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    rst_link_n,
-    input  logic                    router_en_i,
+    input  logic                    router_run_i,
     input  logic                    router_on_i,
     input  logic                    router_rst_n_next_i,
     input  logic                    router_drained_i,
-    input  logic                    sleep_next_i,
+    input  logic                    sleep_i,
            bn_link_if.rx            from_router,
     input  logic                    ahead_valid_i,
     input  logic         [VC_W-1:0] ahead_vc_i,
@@ -29,7 +29,6 @@ module bn_vlink
   logic alive;
   logic tier_up;
   logic router_live;
-  logic sleep_q;
   logic wake_q;
   logic link_up;
   logic clear;
@@ -53,7 +52,11 @@ module bn_vlink
   // Stop the data path clock while the router is stopped and the link has nothing to do
   // The link state, the synchronizers and the wake flags stay on the tier clock, so a far write
   // pointer, credit or session change turns the clock back on.
-  assign link_en = !rst_n || router_en_i || !tx_quiet || !rx_quiet;
+  // The router's side is the registered enable of bn_pwr, because the router's own clock enable
+  // settles too late for this gate. A stopped router that is clocked for an arrival or a flag
+  // change is idle and hands the link nothing in that cycle. What the arrival starts reaches the
+  // link once bn_pwr has returned the router to Active.
+  assign link_en = !rst_n || router_run_i || !tx_quiet || !rx_quiet;
 
   bn_clk_gate u_cg (
       .clk    (clk),
@@ -205,14 +208,6 @@ module bn_vlink
     end
   end
 
-  // Register the router's sleep for the bond
-  // bn_pwr hands over the next value of its sleep flag, so this copy changes at the same edge as
-  // the flag itself. It follows that value in every cycle, in reset too, where it reads 1, so it
-  // needs no reset of its own and a tile in reset still reads as asleep.
-  always_ff @(posedge clk) begin
-    sleep_q <= sleep_next_i;
-  end
-
   // Synchronize the far wake
   bn_sync2 #(
       .WIDTH(1)
@@ -259,7 +254,7 @@ module bn_vlink
   // Drive the bond flags
   assign fwd_o.alive = alive;
   assign fwd_o.wake  = wake_q;
-  assign fwd_o.sleep = sleep_q;
+  assign fwd_o.sleep = sleep_i;
   assign bwd_o.alive = alive;
   assign bwd_o.hold  = hold_q;
 

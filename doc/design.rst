@@ -735,12 +735,11 @@ Power controller ports
                                                        gets one. Every link output leaves a flop and its clamp, and no copy
                                                        drives more than 20 clamps
    ``sleep_o``                 out   1                 ``sleep`` toward both NIs
-   ``sleep_copy_o``            out   ``SLEEP_COPIES``  Copies of ``sleep_o`` (5 in the tile), one for each horizontal link and one
-                                                       for the Up and Down outputs
+   ``sleep_copy_o``            out   ``SLEEP_COPIES``  Copies of ``sleep_o`` (4 in the tile), one for each horizontal link
    ``vlink_sleep_o``           out   ``VLINK_COPIES``  Copies of ``sleep_o``, one for the bond of each vertical link
    ``links_on_o``              out   1                 Link flag for the tile's own idle and Off terms
-   ``links_on_copy_o``         out   ``LINK_COPIES``   Copies of ``links_on_o`` (6 in the tile) for ``alive`` and ``ready``, one for
-                                                       each horizontal link, one for both NI links and one for both vertical links
+   ``links_on_copy_o``         out   ``LINK_COPIES``   Copies of ``links_on_o`` (5 in the tile) for ``alive`` and ``ready``, one for
+                                                       each horizontal link and one for both NI links
    ``vlink_on_o``              out   ``VLINK_COPIES``  Copies of ``links_on_o``, one for each vertical link session
    ``state_o``                 out   2                 ``pwr_state_e`` for ``PWR_STATE``
    ``pctl_off_req_o``          out   1                 Four-phase request to the tile power controller

@@ -9,8 +9,8 @@ module bn_pwr
     // Copies of the link flag and of sleep for the vertical links
     parameter int unsigned VLINK_COPIES = 2,
     // Copies of the link flag and of sleep for the link ports and isolation cells of the tile
-    parameter int unsigned LINK_COPIES  = 6,
-    parameter int unsigned SLEEP_COPIES = 5
+    parameter int unsigned LINK_COPIES  = 5,
+    parameter int unsigned SLEEP_COPIES = 4
 ) (
     input  logic                          clk,
     input  logic                          rst_n,

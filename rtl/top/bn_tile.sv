@@ -290,14 +290,12 @@ module bn_tile
   localparam int unsigned ISO_COPIES = ISO_TGT + ISO_FWD_COPIES;
 
   // Link flag and sleep copies
-  // The flags of each horizontal link take their own copies, as do the isolation cells toward
-  // the NIs and toward the vertical links, so each copy drives a few ports. The uncopied flags
-  // are left to the tile logic.
+  // The flags of each horizontal link take their own copies, and the link flag has one more for
+  // the NI links. The flags toward the vertical links go nowhere, because each link keeps its
+  // own session, so they share the uncopied flags with the tile logic.
   localparam int unsigned LINK_NI = NUM_HORIZ;
-  localparam int unsigned LINK_VERT = LINK_NI + 1;
-  localparam int unsigned LINK_COPIES = LINK_VERT + 1;
-  localparam int unsigned SLEEP_VERT = NUM_HORIZ;
-  localparam int unsigned SLEEP_COPIES = SLEEP_VERT + 1;
+  localparam int unsigned LINK_COPIES = LINK_NI + 1;
+  localparam int unsigned SLEEP_COPIES = NUM_HORIZ;
 
   // Power control signals
   logic router_clk;
@@ -551,7 +549,7 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_in_up (
       .iso_i      (iso),
-      .on_i       (links_on_copy[LINK_VERT]),
+      .on_i       (links_on),
       .answer_i   (1'b0),
       .from_sender(up_in),
       .to_receiver(r_in_up)
@@ -561,7 +559,7 @@ module bn_tile
       .ROUTER_SENDS(1'b0)
   ) u_iso_in_down (
       .iso_i      (iso),
-      .on_i       (links_on_copy[LINK_VERT]),
+      .on_i       (links_on),
       .answer_i   (1'b0),
       .from_sender(down_in),
       .to_receiver(r_in_down)
@@ -572,8 +570,8 @@ module bn_tile
       .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_out_up (
       .iso_i      (iso_copy[ISO_UP+:ISO_FWD_COPIES]),
-      .on_i       (links_on_copy[LINK_VERT]),
-      .answer_i   (sleep_copy[SLEEP_VERT]),
+      .on_i       (links_on),
+      .answer_i   (sleep),
       .from_sender(r_out_up),
       .to_receiver(router_up_out)
   );
@@ -583,8 +581,8 @@ module bn_tile
       .ISO_COPIES  (ISO_FWD_COPIES)
   ) u_iso_out_down (
       .iso_i      (iso_copy[ISO_DOWN+:ISO_FWD_COPIES]),
-      .on_i       (links_on_copy[LINK_VERT]),
-      .answer_i   (sleep_copy[SLEEP_VERT]),
+      .on_i       (links_on),
+      .answer_i   (sleep),
       .from_sender(r_out_down),
       .to_receiver(router_down_out)
   );

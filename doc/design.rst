@@ -598,12 +598,12 @@ Input storage array, per half                                  The half holds a 
                                                                flit, or a landed one on a vertical input)
 S2 registers of an input                                       The input holds a flit or has one in S2
 Output VC state and credit counters                            Not gated, because an allocation or a receiver's first credit can come in any
-                                                               cycle (140 flops)
+                                                               cycle (168 flops, with the registered nonzero flag of every count)
 Crossbar select, per output                                    The output holds a credit or has a flit in S2, and always on Up and Down,
                                                                which can spend a credit in the cycle it arrives
 Output register, per output                                    A flit is in S2 or in the register
-VC ownership in the allocator, per input                       The input wins a VC or moves a flit
-Round-robin pointer, per arbiter                               The arbiter grants
+VC ownership in the allocator, per input                       The input has a flit waiting
+Round-robin pointer, per arbiter                               A flit waits for the arbiter's output (or, at an input arbiter, at its input)
 Cost tables and copies, per eight entries                      One of the eight entries is written
 Sleep flags of the cost unit                                   A flag changes
 Vertical link data path                                        The router clock runs or the link has work

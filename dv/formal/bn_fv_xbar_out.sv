@@ -275,6 +275,7 @@ module bn_fv_xbar_out
       always_comb begin
         if (rst_n) begin
           credit_bound : assert (count[o][v] <= DEPTH);
+          nonzero_flag : assert (credit_nz[o][v] == (count[o][v] != '0));
           credit_spend :
           assert (!on_link[o][v] || $signed(ledger_q[o][v]) + $signed({5'b0, credit[o][v]}) > 0);
           packet_head : assert (!on_link[o][v] || link_open_q[o][v] || out_flit[o].head);

@@ -31,7 +31,9 @@ module bn_alloc_chk
     input logic  [NUM_PORTS-1:0]                            sa_in_won,
     input port_e [NUM_PORTS-1:0][    NUM_VCS-1:0]           out_port_q,
     input logic  [NUM_PORTS-1:0][    NUM_VCS-1:0]           sa_in_mask_q,
-    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           sa_out_mask_q
+    input logic  [NUM_PORTS-1:0][  NUM_PORTS-1:0]           sa_out_mask_q,
+    input logic  [NUM_PORTS-1:0]                            in_waiting,
+    input logic  [NUM_PORTS-1:0]                            out_wanted
 );
 
   localparam int unsigned RSP_REQS = 2 * NUM_PORTS;
@@ -49,6 +51,22 @@ module bn_alloc_chk
         end
       end
     end
+  end
+
+  // Every arbiter that moves its priority has its clock enabled
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out_clock
+    a_out_clock :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((sa_out_pick[o] != '0) || (va_grant_write[o] != '0) || (va_grant_read[o] != '0)
+            || (va_grant_rsp[o] != '0)) |-> out_wanted[o])
+    else $error("bn_alloc_chk %m: output %0d arbiters move with their clock stopped", o);
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_clock
+    a_in_clock :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((sa_pick[i] != '0) || (va_win[i] != '0) || in_grant_o[i]) |-> in_waiting[i])
+    else $error("bn_alloc_chk %m: input %0d arbiter or ownership moves with its clock stopped", i);
   end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
@@ -450,5 +468,7 @@ bind bn_alloc bn_alloc_chk u_bn_alloc_chk (
       g_sa_out[2].u_rr.mask_q,
       g_sa_out[1].u_rr.mask_q,
       g_sa_out[0].u_rr.mask_q
-    })
+    }),
+    .in_waiting(in_waiting),
+    .out_wanted(out_wanted)
 );

@@ -12,6 +12,7 @@ module bn_xbar_out_chk
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_i,
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               busy_q,
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_q,
+    input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_nz_o,
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               sent,
     input logic  [NUM_PORTS-1:0]                            s2_valid_q,
     input logic  [NUM_PORTS-1:0][   VC_W-1:0]               s2_vc_q,
@@ -120,6 +121,12 @@ module bn_xbar_out_chk
       assert property (@(posedge clk) disable iff (!rst_n) !(fresh_q[o][v] && open_q[o][v]))
       else $error("bn_xbar_out_chk %m: output %0d VC %0d allocated inside a packet", o, v);
 
+      // The registered flag tells the allocator whether the count is nonzero
+      a_nonzero_flag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          credit_nz_o[o][v] == (count_q[o][v] != '0))
+      else $error("bn_xbar_out_chk %m: output %0d VC %0d flag differs from its count", o, v);
+
       a_count_within_depth :
       assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[o][v]) <= DEPTH)
       else $error("bn_xbar_out_chk %m: output %0d VC %0d holds more than %0d credits", o, v, DEPTH);
@@ -158,6 +165,7 @@ bind bn_xbar_out bn_xbar_out_chk u_bn_xbar_out_chk (
     .credit_i    (credit_i),
     .busy_q      (busy_q),
     .count_q     (count_q),
+    .credit_nz_o (credit_nz_o),
     .sent        (sent),
     .s2_valid_q  (s2_valid_q),
     .s2_vc_q     (s2_vc_q),

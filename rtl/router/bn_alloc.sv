@@ -66,6 +66,22 @@ module bn_alloc
     end
   end
 
+  // Find the outputs that any waiting flit may bid for
+  // The requests, routes and ownership all leave flops, so this settles early and enables the
+  // arbiter clocks.
+  logic [NUM_PORTS-1:0] out_wanted;
+  logic [NUM_PORTS-1:0] in_waiting;
+
+  always_comb begin
+    out_wanted = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_waiting[i] = req_valid_i[i] != '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        out_wanted = out_wanted | ({NUM_PORTS{req_valid_i[i][v]}} & bid_onehot[i][v]);
+      end
+    end
+  end
+
   // Bids that can move now
   // A head bids only when its output has a VC of its own kind free with a credit, so a blocked
   // VC never holds the input arbiter away from the other class. The output state arrives late
@@ -127,6 +143,7 @@ module bn_alloc
         .req_high  (va_req_write[o]),
         .req_low   ('0),
         .advance   (1'b1),
+        .clock_en  (out_wanted[o]),
         .grant     (va_grant_write[o]),
         .grant_high(unused_high_write)
     );
@@ -139,6 +156,7 @@ module bn_alloc
         .req_high  (va_req_read[o]),
         .req_low   ('0),
         .advance   (1'b1),
+        .clock_en  (out_wanted[o]),
         .grant     (va_grant_read[o]),
         .grant_high(unused_high_read)
     );
@@ -151,6 +169,7 @@ module bn_alloc
         .req_high  (va_req_rsp[o]),
         .req_low   ('0),
         .advance   (1'b1),
+        .clock_en  (out_wanted[o]),
         .grant     (va_grant_rsp[o]),
         .grant_high(unused_high_rsp)
     );
@@ -207,6 +226,7 @@ module bn_alloc
         .req_high  (nonspec[i]),
         .req_low   (spec[i]),
         .advance   (sa_in_won[i]),
+        .clock_en  (in_waiting[i]),
         .grant     (sa_pick[i]),
         .grant_high(sa_nonspec[i])
     );
@@ -255,6 +275,7 @@ module bn_alloc
         .req_high  (sa_req_high[o]),
         .req_low   (sa_req_low[o]),
         .advance   (1'b1),
+        .clock_en  (out_wanted[o]),
         .grant     (sa_out_pick[o]),
         .grant_high(unused_high)
     );
@@ -323,10 +344,12 @@ module bn_alloc
     assign out_port_q[i] = out_port;
     assign out_vc_q[i]   = out_vc;
 
-    // Clock an input's ownership only when it wins a VC or moves a flit
+    // Clock an input's ownership while it holds a request
+    // A VC win or a moved flit needs a request, and the requests leave flops of the input
+    // buffer, so the enable settles early rather than after both arbiter stages.
     bn_clk_gate u_cg (
         .clk    (clk),
-        .en     (!rst_n || (va_win[i] != '0) || moved_in[i]),
+        .en     (!rst_n || in_waiting[i]),
         .test_en(1'b0),
         .gclk   (own_clk)
     );

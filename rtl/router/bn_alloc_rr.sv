@@ -8,6 +8,7 @@ module bn_alloc_rr #(
     input  logic [N-1:0] req_high,
     input  logic [N-1:0] req_low,
     input  logic         advance,
+    input  logic         clock_en,
     output logic [N-1:0] grant,
     output logic         grant_high
 );
@@ -49,7 +50,9 @@ module bn_alloc_rr #(
   assign grant_high = |req_high;
   assign grant      = grant_high ? high_grant : low_grant;
 
-  // Move priority past the winner, clocked only when it moves
+  // Move priority past the winner
+  // The clock runs while clock_en, an early superset of the requests, is set, and the late
+  // advance only holds the mask, so no arbiter result reaches the clock-gate enable.
   logic any_request;
   logic [N-1:0] mask_next;
   logic mask_clk;
@@ -64,7 +67,7 @@ module bn_alloc_rr #(
 
   bn_clk_gate u_cg (
       .clk    (clk),
-      .en     (!rst_n || (advance && any_request)),
+      .en     (!rst_n || clock_en),
       .test_en(1'b0),
       .gclk   (mask_clk)
   );

@@ -30,6 +30,7 @@ module bn_xbar_out
   // Downstream VC state and credits
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               busy_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               nonzero_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               sent;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               closed;
 
@@ -49,9 +50,12 @@ module bn_xbar_out
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       logic                busy;
       logic [CREDIT_W-1:0] count;
+      logic                nonzero;
+      logic                nonzero_next;
 
-      assign busy_q[o][v]  = busy;
-      assign count_q[o][v] = count;
+      assign busy_q[o][v]    = busy;
+      assign count_q[o][v]   = count;
+      assign nonzero_q[o][v] = nonzero;
 
       // Free again once the tail has left, so the next head may follow it
       always_ff @(posedge clk) begin
@@ -71,11 +75,30 @@ module bn_xbar_out
         end
       end
 
-      assign credit_nz_o[o][v] = count_q[o][v] != '0;
+      // Register the nonzero flag from the next count
+      // The allocator reads the flag straight from this flop. The count tests are settled early
+      // in the cycle, so the late grant and credit only steer the last mux.
+      always_comb begin
+        if (sent[o][v]) begin
+          nonzero_next = credit_i[o][v] ? (count != '0) : (count > CREDIT_W'(1));
+        end else begin
+          nonzero_next = credit_i[o][v] || (count != '0);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ready_i[o]) begin
+          nonzero <= 1'b0;
+        end else begin
+          nonzero <= nonzero_next;
+        end
+      end
     end
   end
 
-  assign free_o  = ~busy_q;
+  assign credit_nz_o = nonzero_q;
+
+  assign free_o = ~busy_q;
   assign count_o = count_q;
 
   // S2: crossbar
@@ -100,13 +123,13 @@ module bn_xbar_out
     logic [VC_W-1:0] out_vc;
     flit_t out_flit;
 
-    assign s2_valid_q[o]  = s2_valid;
-    assign s2_vc_q[o]     = s2_vc;
-    assign s2_flit[o]     = in_flit_i[s2_in];
-    assign out_valid_q[o] = out_valid;
+    assign s2_valid_q[o]       = s2_valid;
+    assign s2_vc_q[o]          = s2_vc;
+    assign s2_flit[o]          = in_flit_i[s2_in];
+    assign out_valid_q[o]      = out_valid;
     assign out_valid_port_q[o] = out_valid_port;
-    assign out_vc_q[o]    = out_vc;
-    assign out_flit_q[o]  = out_flit;
+    assign out_vc_q[o]         = out_vc;
+    assign out_flit_q[o]       = out_flit;
 
     // Clock the crossbar select while the output holds a credit, and the output register on a flit
     // A grant needs a credit of the output, except that a vertical output may spend one in the
@@ -115,7 +138,7 @@ module bn_xbar_out
 
     bn_clk_gate u_s2_cg (
         .clk    (clk),
-        .en     (!rst_n || VERTICAL || (count_q[o] != '0) || s2_valid),
+        .en     (!rst_n || VERTICAL || (nonzero_q[o] != '0) || s2_valid),
         .test_en(1'b0),
         .gclk   (s2_clk)
     );

@@ -67,7 +67,9 @@ module bn_vlink_tx
   count_t held[NUM_VCS];
   count_t held_next[NUM_VCS];
   count_t refund[NUM_VCS];
+  count_t refund_next[NUM_VCS];
   logic [NUM_VCS-1:0] refund_nz;
+  logic [NUM_VCS-1:0] held_short;
   logic [NUM_VCS-1:0] repay;
   owe_t owe[NUM_VCS];
   owe_t owe_next[NUM_VCS];
@@ -183,26 +185,26 @@ module bn_vlink_tx
     );
 
     // Take one returned credit a cycle; a second one seen in the same cycle waits
-    assign returned[v]  = credit_sync[v] != delivered_gray[v];
-    assign arrival[v]   = up_i && returned[v];
+    assign returned[v] = credit_sync[v] != delivered_gray[v];
+    assign arrival[v]  = up_i && returned[v];
 
     // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
     // This path runs on into the router's allocator in the same cycle, so it starts only at
-    // flops of this unit and never at the router's flit. Every term but the returned count is
-    // settled first, and that compare meets them in the last gates. Credits kept for a router
-    // that was powered off are repaid first, and they do not change the owe count because the
-    // far end already backs them. The copy of the router domain reset closes the credit in the
-    // cycles the router is held in reset.
-    assign refund_nz[v] = refund[v] != '0;
-
+    // flops of this unit and never at the router's flit. The refund and held tests are kept in
+    // flops of their own, so only the compare of the returned count and one complex gate lie
+    // between the flops and the port. Registering the compare as well would add a cycle to the
+    // vertical credit loop, because its input is the synchronizer's last stage. Credits kept for
+    // a router that was powered off are repaid first, and they do not change the owe count
+    // because the far end already backs them. The copy of the router domain reset closes the
+    // credit in the cycles the router is held in reset.
     always_comb begin
       if (refund_nz[v]) begin
         offer_now[v] = 1'b1;
       end else if (up_i) begin
         offer_now[v] = owe_positive[v];
       end else begin
-        offer_now[v] = edge_i && (held[v] != count_t'(DEPTH_VERT));
+        offer_now[v] = edge_i && held_short[v];
       end
     end
 
@@ -224,13 +226,23 @@ module bn_vlink_tx
     end
 
     // Keep the router's credits while its domain is reset after a power-off
+    always_comb begin
+      if (!router_live_i) begin
+        refund_next[v] = refund[v] + held[v];
+      end else if (repay[v]) begin
+        refund_next[v] = refund[v] - 1'b1;
+      end else begin
+        refund_next[v] = refund[v];
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        refund[v] <= '0;
-      end else if (!router_live_i) begin
-        refund[v] <= refund[v] + held[v];
-      end else if (repay[v]) begin
-        refund[v] <= refund[v] - 1'b1;
+        refund[v]    <= '0;
+        refund_nz[v] <= 1'b0;
+      end else begin
+        refund[v]    <= refund_next[v];
+        refund_nz[v] <= refund_next[v] != '0;
       end
     end
 
@@ -238,6 +250,7 @@ module bn_vlink_tx
       if (!rst_n) begin
         delivered_gray[v] <= '0;
         held[v]           <= '0;
+        held_short[v]     <= 1'b1;
         owe[v]            <= '0;
         owe_positive[v]   <= 1'b0;
         owe_zero[v]       <= 1'b1;
@@ -245,6 +258,7 @@ module bn_vlink_tx
         discard[v]        <= 1'b0;
       end else begin
         held[v] <= router_live_i ? held_next[v] : '0;
+        held_short[v] <= !router_live_i || (held_next[v] != count_t'(DEPTH_VERT));
 
         // Count credits returned by the far end
         if (clear_i) begin

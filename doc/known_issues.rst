@@ -109,7 +109,15 @@ Missed targets
        bond entry read of the Up link (``bwd_i`` to ``fwd_o``),
        and ``bn_alloc`` from ``out_credit_new_i`` to ``in_grant_o``. Every
        reset path of every unit meets its budget. No unit has been laid
-       out under these loads yet.
+       out under these loads yet. These figures were measured before
+       ``credit_nz_o`` left a flop and before the allocator's clock gates
+       were enabled from the waiting requests, and have not been re-run.
+       The vertical credit still reaches ``out_credit_new_i`` through the
+       compare of the returned gray count in ``bn_vlink``, and the grant
+       still reaches the credit due count of ``bn_inport`` through logic,
+       so the three-unit path from ``bn_vlink`` through ``bn_alloc`` to
+       ``bn_inport`` remains. A register on the vertical credit would add a
+       cycle to the vertical credit loop.
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC

@@ -78,8 +78,8 @@ concurrent assertions. Logic that several units share is written once:
 ========================  ==================================================================================
 Module                    Used for
 ========================  ==================================================================================
-``bn_due_count``          The per-VC count of credits owed to a sleeping sender, in ``bn_inport``,
-                          ``bn_vlink_rx``, ``bn_ni_init_eject`` and ``bn_ni_tgt_eject``
+``bn_due_count``          The per-VC count of credits owed to a sleeping sender, in ``bn_vlink_rx``,
+                          ``bn_ni_init_eject`` and ``bn_ni_tgt_eject``
 ``bn_sticky_hold``        The ``hold`` answer to a neighbor's ``sleep``, in ``bn_tile`` (one per horizontal
                           port), ``bn_vlink``, ``bn_ni_init`` and ``bn_ni_tgt``
 ``bn_ni_init_slot_pick``  The lowest free slot and its tag, in ``bn_ni_init_rd`` and ``bn_ni_init_wr``
@@ -667,10 +667,12 @@ it, and each NI answers for its own injection and credits.
 A router input advertises credits only while its sender is alive and not
 asleep, and reloads its owed count to the full depth while the sender is
 not alive. While the sender is alive and asleep it still returns the credit
-of each flit the sender put into it, counted per VC in a ``bn_due_count``,
-so a router that aborts a drain and keeps ``sleep`` high can finish its
-packets. The vertical link receiver and both NIs keep the same count, and
-every ``hold`` stays 1 until the neighbor's ``sleep`` falls.
+of each flit the sender put into it, counted per VC (the due count), so a
+router that aborts a drain and keeps ``sleep`` high can finish its packets.
+The vertical link receiver and both NIs keep the same count in a
+``bn_due_count``. The input port keeps its own copy of that counter, because
+the late S1 grant must only select between next values that are already
+settled. Every ``hold`` stays 1 until the neighbor's ``sleep`` falls.
 
 An output clears its credit counter while its receiver is not ready, except
 on Up and Down (section Link sessions). The tile clocks a stopped router for

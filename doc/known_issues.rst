@@ -291,6 +291,16 @@ Weaknesses found and not yet fixed
        crosses a tile boundary. Opening the arrays from the unit's own
        state instead would clock the macro wrappers' read copies on every
        port and break the 15 % enable target.
+   * - Landing budget of a vertical input
+     - The landing flops of a vertical input take the bond entry with
+       nothing in front of them. The budget split therefore gives the link
+       side nearly the whole period, and the input pins of the payload bits
+       arrive at 2,376 to 2,380 ps, which leaves the flop its setup time and
+       no room for wire. Their minimum delay is the 44 ps clock-to-output
+       of the link's read pointer, so layout must add hold buffers on the
+       same pins and cannot meet both (``bn_inport_vert`` in ``make pnr``).
+       ``budgets.py`` holds an output driven from flops at 200 ps after the
+       clock but has no such floor for an input that ends at flops.
    * - Cold start of the reset sequencer
      - When the sequencer's flops start random, hold an active lead and the
        power-on pulse lasts 4 cycles or less, the link reset can last 12

@@ -300,6 +300,7 @@ module bn_fv_inport
   logic [NUM_VCS-1:0] pointers_apart;
   logic [NUM_VCS-1:0] empty_between_packets;
   logic [NUM_VCS-1:0] owed_flag;
+  logic [NUM_VCS-1:0] flags_registered;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     localparam addr_t BASE = vc_base(v);
@@ -331,6 +332,8 @@ module bn_fv_inport
         && (distance == ((count == count_t'(DEPTH)) ? '0 : count));
     assign owed_flag[v] = CREDIT_REG || !settled_q || (credit[v] == (owed != '0));
     assign empty_between_packets[v] = (count != '0) || (read_open_q[v] == write_open_q[v]);
+    assign flags_registered[v] = (u_inport.held_q[v] == (count != '0))
+        && (u_inport.owed_nz_q[v] == (owed != '0));
   end
 
   // Per-slot invariants
@@ -457,6 +460,7 @@ module bn_fv_inport
       inport_pointers_apart : assert (&pointers_apart);
       inport_empty_between_packets : assert (&empty_between_packets);
       inport_owed_flag : assert (&owed_flag);
+      inport_flags_registered : assert (&flags_registered);
       inport_mark_only_tracked : assert (&mark_only_tracked);
       inport_tracked_in_slot : assert (&tracked_in_slot);
       inport_flags_match : assert (&flags_match);

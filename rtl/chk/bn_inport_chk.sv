@@ -16,7 +16,9 @@ module bn_inport_chk
     input logic  [NUM_VCS-1:0]                  vc_write,
     input logic  [NUM_VCS-1:0]                  vc_read,
     input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] count_q,
+    input logic  [NUM_VCS-1:0]                  held_q,
     input logic  [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q,
+    input logic  [NUM_VCS-1:0]                  owed_nz_q,
     input logic  [NUM_VCS-1:0]                  credit_q,
     input logic  [NUM_VCS-1:0]                  credit_o,
     input logic  [NUM_VCS-1:0]                  advertise_i,
@@ -142,6 +144,15 @@ module bn_inport_chk
       else $error("bn_inport_chk %m: VC %0d owed flag disagrees with %0d owed", v, owed_q[v]);
     end
 
+    // Keep the registered flags equal to the counts they stand for
+    a_held_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[v] == (count_q[v] != '0))
+    else $error("bn_inport_chk %m: VC %0d held flag disagrees with count %0d", v, count_q[v]);
+
+    a_owed_nz_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_nz_q[v] == (owed_q[v] != '0))
+    else $error("bn_inport_chk %m: VC %0d owed flag disagrees with %0d owed", v, owed_q[v]);
+
     // An empty VC lies between packets on both sides
     a_empty_between_packets :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,7 +225,9 @@ bind bn_inport bn_inport_chk #(
     .vc_write    (vc_write),
     .vc_read     (vc_read),
     .count_q     (count_q),
+    .held_q      (held_q),
     .owed_q      (owed_q),
+    .owed_nz_q   (owed_nz_q),
     .credit_q    (credit_q),
     .credit_o    (credit_o),
     .advertise_i (advertise_i),

@@ -61,7 +61,9 @@ module bn_inport
   addr_t      [NUM_VCS-1:0]                  wr_ptr_q;
   addr_t      [NUM_VCS-1:0]                  rd_ptr_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] count_q;
+  logic       [NUM_VCS-1:0]                  held_q;
   logic       [NUM_VCS-1:0][   CREDIT_W-1:0] owed_q;
+  logic       [NUM_VCS-1:0]                  owed_nz_q;
   logic       [NUM_VCS-1:0]                  credit_q;
   logic       [NUM_VCS-1:0]                  credit_link;
 
@@ -109,7 +111,7 @@ module bn_inport
     for (int v = 0; v < NUM_VCS; v++) begin
       vc_lent[v] = ({1'b0, count_q[v]} + {1'b0, owed_q[v]}) < (CREDIT_W + 1)'(DEPTH);
       half_lent[half_of(VC_W'(v))] = half_lent[half_of(VC_W'(v))] | vc_lent[v];
-      half_held[half_of(VC_W'(v))] = half_held[half_of(VC_W'(v))] | (count_q[v] != '0);
+      half_held[half_of(VC_W'(v))] = half_held[half_of(VC_W'(v))] | held_q[v];
     end
   end
 
@@ -349,13 +351,16 @@ module bn_inport
   assign wake_o = wake_q;
 
   // Per-VC pointers and counts
+  // The grant arrives late in the cycle, so every register that it moves takes both of its
+  // next values from the port's own flops and the link, and the grant only selects one.
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    logic  [CREDIT_W-1:0] owed_total;
     logic                 vc_clk;
     addr_t                wr_ptr_r;
     addr_t                rd_ptr_r;
     logic  [CREDIT_W-1:0] count_r;
+    logic                 held_r;
     logic  [CREDIT_W-1:0] owed_r;
+    logic                 owed_nz_r;
     logic                 credit_r;
     logic                 front_head_r;
     logic                 front_tail_r;
@@ -364,7 +369,9 @@ module bn_inport
     assign wr_ptr_q[v] = wr_ptr_r;
     assign rd_ptr_q[v] = rd_ptr_r;
     assign count_q[v] = count_r;
+    assign held_q[v] = held_r;
     assign owed_q[v] = owed_r;
+    assign owed_nz_q[v] = owed_nz_r;
     assign credit_q[v] = credit_r;
     assign front_head_q[v] = front_head_r;
     assign front_tail_q[v] = front_tail_r;
@@ -390,12 +397,13 @@ module bn_inport
 
     bn_clk_gate u_cg (
         .clk(clk),
-        .en     (!rst_n || vc_lent[v] || (count_q[v] != '0) || (sender_up_q && (owed_q[v] != '0))
-            || credit_q[v] || due_owed),
+        .en     (!rst_n || vc_lent[v] || held_q[v] || (sender_up_q && owed_nz_q[v]) || credit_q[v]
+            || due_owed),
         .test_en(1'b0),
         .gclk(vc_clk)
     );
 
+    // Advance the pointers
     always_ff @(posedge vc_clk) begin
       if (!rst_n) begin
         wr_ptr_r <= vc_base(v);
@@ -412,17 +420,30 @@ module bn_inport
       end
     end
 
+    // Count the held flits
+    // The held flag is the count's nonzero test in a flop of its own, so the request leaves a
+    // flop.
+    logic [CREDIT_W-1:0] count_kept;
+    logic [CREDIT_W-1:0] count_less;
+    logic                held_kept;
+    logic                held_less;
+
+    assign count_kept = count_q[v] + CREDIT_W'(vc_write[v]);
+    assign count_less = count_q[v] + CREDIT_W'(vc_write[v]) - CREDIT_W'(1);
+    assign held_kept  = vc_write[v] || held_q[v];
+    assign held_less  = vc_write[v] || (count_q[v] > CREDIT_W'(1));
+
     always_ff @(posedge vc_clk) begin
       if (!rst_n) begin
         count_r <= '0;
-      end else if (vc_write[v] != vc_read[v]) begin
-        count_r <= vc_write[v] ? count_q[v] + 1'b1 : count_q[v] - 1'b1;
+        held_r  <= 1'b0;
+      end else begin
+        count_r <= vc_read[v] ? count_less : count_kept;
+        held_r  <= vc_read[v] ? held_less : held_kept;
       end
     end
 
     logic send;
-
-    assign owed_total = owed_q[v] + CREDIT_W'(vc_read[v]);
 
     if (CREDIT_REG) begin : g_credit_reg
       // Return one credit a cycle while the sender may take it
@@ -431,29 +452,49 @@ module bn_inport
       // A sender that asks to sleep still gets the credits of flits it sent here (due), so a
       // drain that was aborted can finish its packets. Slots it was never lent wait until it is
       // awake, because it may commit with the output toward this input not counted as up.
-      logic may_send;
+      logic                may_send;
+      logic                send_kept;
+      logic [CREDIT_W-1:0] due_q;
+      logic [CREDIT_W-1:0] due_kept;
+      logic [CREDIT_W-1:0] due_less;
+      logic [CREDIT_W-1:0] owed_kept;
+      logic [CREDIT_W-1:0] owed_more;
+      logic                owed_nz_kept;
+      logic                owed_nz_more;
 
-      assign may_send = advertise_i[v] || (repay_i[v] && due_owed);
-      assign send     = may_send && (owed_total != '0);
+      assign due_owed     = due_q != '0;
+      assign may_send     = advertise_i[v] || (repay_i[v] && due_owed);
+      assign send_kept    = may_send && owed_nz_q[v];
+      assign send         = vc_read[v] ? may_send : send_kept;
 
-      bn_due_count #(
-          .WIDTH(CREDIT_W)
-      ) u_due (
-          .clk      (vc_clk),
-          .clear_i  (!rst_n || restart_i[v]),
-          .advance_i(1'b1),
-          .arrive_i (vc_write[v]),
-          .repay_i  (send),
-          .owed_o   (due_owed)
-      );
+      // Prepare the next values without and with a read
+      // A read adds one owed slot, which a send in the same cycle takes again.
+      assign due_kept     = due_q + CREDIT_W'(vc_write[v]) - CREDIT_W'(send_kept && due_owed);
+      assign due_less     = due_q + CREDIT_W'(vc_write[v]) - CREDIT_W'(may_send && due_owed);
+      assign owed_kept    = owed_q[v] - CREDIT_W'(send_kept);
+      assign owed_more    = owed_q[v] + CREDIT_W'(!may_send);
+      assign owed_nz_kept = (owed_q[v] > CREDIT_W'(1)) || (owed_nz_q[v] && !may_send);
+      assign owed_nz_more = owed_nz_q[v] || !may_send;
+
+      // Count the flits whose credits a sleeping sender is still due
+      // This is bn_due_count written out, so that the grant selects between settled values.
+      always_ff @(posedge vc_clk) begin
+        if (!rst_n || restart_i[v]) begin
+          due_q <= '0;
+        end else begin
+          due_q <= vc_read[v] ? due_less : due_kept;
+        end
+      end
 
       always_ff @(posedge vc_clk) begin
         if (!rst_n || restart_i[v]) begin
-          owed_r   <= CREDIT_W'(DEPTH);
-          credit_r <= 1'b0;
+          owed_r    <= CREDIT_W'(DEPTH);
+          owed_nz_r <= 1'b1;
+          credit_r  <= 1'b0;
         end else begin
-          owed_r   <= owed_total - CREDIT_W'(send);
-          credit_r <= send;
+          owed_r    <= vc_read[v] ? owed_more : owed_kept;
+          owed_nz_r <= vc_read[v] ? owed_nz_more : owed_nz_kept;
+          credit_r  <= send;
         end
       end
 
@@ -464,24 +505,24 @@ module bn_inport
       // The port drives only the registered owed flag, and the router adds the read strobe from
       // the allocator, so the credit leaves S1 without passing logic of this unit. The flag is
       // set in reset, because every slot is owed then, and the router masks it until reset ends.
-      logic owed_nz_r;
-
-      assign send     = owed_nz_r || vc_read[v];
+      // A read frees a slot that goes back in the same cycle, so only a cycle without one
+      // takes an owed slot.
+      assign send     = owed_nz_q[v] || vc_read[v];
       assign due_owed = 1'b0;
 
       always_ff @(posedge vc_clk) begin
         if (!rst_n) begin
           owed_r    <= CREDIT_W'(DEPTH);
           owed_nz_r <= 1'b1;
-        end else begin
-          owed_r    <= owed_total - CREDIT_W'(send);
-          owed_nz_r <= (owed_total - CREDIT_W'(send)) != '0;
+        end else if (!vc_read[v]) begin
+          owed_r    <= owed_q[v] - CREDIT_W'(owed_nz_q[v]);
+          owed_nz_r <= owed_q[v] > CREDIT_W'(1);
         end
       end
 
       assign credit_r       = 1'b0;
       assign credit_link[v] = send;
-      assign credit_o[v]    = owed_nz_r;
+      assign credit_o[v]    = owed_nz_q[v];
 
       // Sender state is the link's business here
       logic unused_flags;
@@ -494,28 +535,54 @@ module bn_inport
     localparam logic HALF = half_of(VC_W'(v));
 
     addr_t next_ptr;
-    logic  load_arrival;
-    logic  load_next;
+    logic  arrive_kept;
+    logic  arrive_less;
+    logic  step_less;
+    logic  front_head_kept;
+    logic  front_tail_kept;
+    port_e front_out_kept;
+    logic  front_head_less;
+    logic  front_tail_less;
+    port_e front_out_less;
 
-    assign next_ptr = ptr_step(v, rd_ptr_q[v]);
-    assign load_arrival = vc_write[v] && ((count_q[v] == '0)
-        || ((count_q[v] == CREDIT_W'(1)) && vc_read[v]));
-    assign load_next = vc_read[v] && (count_q[v] > CREDIT_W'(1));
+    assign next_ptr    = ptr_step(v, rd_ptr_q[v]);
+    assign arrive_kept = vc_write[v] && !held_q[v];
+    assign arrive_less = vc_write[v] && (count_q[v] == CREDIT_W'(1));
+    assign step_less   = count_q[v] > CREDIT_W'(1);
 
-    always_ff @(posedge vc_clk) begin
-      if (load_arrival) begin
-        front_head_r <= link_flit_i[HALF].head;
-        front_tail_r <= link_flit_i[HALF].tail;
-        front_out_r  <= lt_choice[HALF];
-      end else if (load_next) begin
-        front_head_r <= slot_head_q[HALF][next_ptr];
-        front_tail_r <= slot_tail_q[HALF][next_ptr];
-        front_out_r  <= slot_out_q[HALF][next_ptr];
+    // Choose the front without and with a read
+    always_comb begin
+      front_head_kept = front_head_q[v];
+      front_tail_kept = front_tail_q[v];
+      front_out_kept  = front_out_q[v];
+      if (arrive_kept) begin
+        front_head_kept = link_flit_i[HALF].head;
+        front_tail_kept = link_flit_i[HALF].tail;
+        front_out_kept  = lt_choice[HALF];
+      end
+
+      front_head_less = front_head_q[v];
+      front_tail_less = front_tail_q[v];
+      front_out_less  = front_out_q[v];
+      if (step_less) begin
+        front_head_less = slot_head_q[HALF][next_ptr];
+        front_tail_less = slot_tail_q[HALF][next_ptr];
+        front_out_less  = slot_out_q[HALF][next_ptr];
+      end else if (arrive_less) begin
+        front_head_less = link_flit_i[HALF].head;
+        front_tail_less = link_flit_i[HALF].tail;
+        front_out_less  = lt_choice[HALF];
       end
     end
 
+    always_ff @(posedge vc_clk) begin
+      front_head_r <= vc_read[v] ? front_head_less : front_head_kept;
+      front_tail_r <= vc_read[v] ? front_tail_less : front_tail_kept;
+      front_out_r  <= vc_read[v] ? front_out_less : front_out_kept;
+    end
+
     // Front flit toward the allocator
-    assign req_valid_o[v] = count_q[v] != '0;
+    assign req_valid_o[v] = held_q[v];
     assign req_head_o[v]  = front_head_q[v];
     assign req_tail_o[v]  = front_tail_q[v];
     assign req_out_o[v]   = front_out_q[v];
@@ -702,12 +769,8 @@ module bn_inport
   // Port idle apart from owed credits
   // The router masks the owed flags of a VC whose sender is down, because those slots wait for
   // it to come back, so restart_i does not pass through to idle_o.
-  always_comb begin
-    idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0);
-    for (int v = 0; v < NUM_VCS; v++) begin
-      idle_o    = idle_o && (count_q[v] == '0);
-      owed_o[v] = owed_q[v] != '0;
-    end
-  end
+  assign idle_o = !s2_valid_q && (la_valid_q == '0) && (credit_q == '0) && (held_q == '0);
+
+  assign owed_o = owed_nz_q;
 
 endmodule

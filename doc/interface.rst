@@ -972,27 +972,64 @@ Resets
 Reset inputs
 ~~~~~~~~~~~~
 
-Each tier has ``por_n`` and ``rst_n``. Both are asynchronous at the pin and
-are synchronized inside the tier. ``por_n`` implies ``rst_n``. The tier's
-reset sequencer drives the link reset first and the core reset ``RST_LEAD``
-cycles later, and releases both together. A reset pulse must last at least
-one clock cycle.
+Each tier has ``por_n`` and ``rst_n``. Both are asynchronous at the pin.
+Each pin passes through a synchronizer of its own, two flops with no
+asynchronous clear, and nothing else in the tier sees the pins. ``por_n``
+implies ``rst_n``. The tier's reset sequencer drives the link reset first
+and the core reset exactly ``RST_LEAD`` cycles later, and releases both
+together. Every AXI and APB port of the tier closes with the link reset and
+opens when both resets have ended.
 
-The link reset is asserted at the first rising edge after the pin falls,
-and every AXI and APB port of the tier closes at that edge. A transfer can
-still complete at that edge, and none completes from the second edge on.
-The sequencer holds the link reset for at least 2 x ``RST_LEAD`` cycles and
-the core reset for at least ``RST_LEAD`` cycles, whatever the pulse length
-and whichever reset input it was. Both are released together, no earlier
-than the third rising edge after the pin is released. After ``rst_n`` the
-ports are open again by the 18th edge after the release, and after
-``por_n`` by the 21st, because a power-on reset that finds the core reset
-asserted restarts the hold until its pin is released.
+The edges below are counted from a change of the pin, and edge 1 is the
+first rising edge of the tier clock whose setup time the change meets. A
+change inside the setup or hold window of an edge can be taken at that
+edge or at the next one, so a change that misses the setup time of edge 1
+moves every edge in the table one edge later. The figures are for
+``RST_LEAD`` = 8.
 
-A further fall of either pin while the sequencer still holds a reset
-extends the running reset and does not start a new one. The link reset
-then lasts at least 2 x ``RST_LEAD`` cycles from the first fall and ends no
-earlier than the third rising edge after the last release.
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Edge
+   * - Link reset asserted, every AXI and APB port closed
+     - 3rd after the fall
+   * - Last edge at which a transfer completes
+     - 3rd after the fall (none completes from the 4th on)
+   * - Core reset asserted
+     - 11th after the fall (3 + ``RST_LEAD``)
+   * - Ports open after ``rst_n``
+     - 21st after the fall or 4th after the release, whichever is later
+   * - Ports open after ``por_n`` released by edge 10
+     - 21st after the fall
+   * - Ports open after ``por_n`` released at edge 11 or later
+     - 20th after the release
+
+The hold is counted from the closing edge, so the ports of a short pulse
+open a fixed number of edges after the fall, and those of a long pulse a
+fixed number after the release. The link reset lasts at least
+2 x ``RST_LEAD`` + 2 cycles and the core reset at least ``RST_LEAD`` + 2
+cycles, however short the pulse. A ``por_n`` release taken at or after the
+edge at which the core reset is asserted finds the core in reset and
+restarts the hold, which is why the bound after a ``por_n`` release is
+longer.
+
+A pulse is sure to be taken when it is low for longer than one clock period
+plus the setup and hold time of the synchronizer's first flop, because it
+then spans the whole sampling window of one edge. A shorter pulse can be
+missed. If it is taken, it gives the full reset described above.
+
+A further fall of either pin while the reset runs extends it and does not
+start a new one. The ports open at the latest of the 21st edge after the
+first fall, the 4th edge after each ``rst_n`` release, and the 20th edge
+after each ``por_n`` release taken at or after the edge at which the core
+reset is asserted. This holds for every fall whose 3rd edge comes before
+the edge at which the ports would open. A fall whose 3rd edge is that edge
+keeps the ports closed and starts a new reset at once. The core reset then
+leaves reset for the ``RST_LEAD`` cycles of the new lead, and the ports open
+18 edges later. A fall whose 3rd edge comes later finds the ports open and
+starts a new reset.
 
 Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the
 SRAM slices attached to that tier. The testbench models this, and a chip must

@@ -1026,10 +1026,11 @@ first fall, the 4th edge after each ``rst_n`` release, and the 20th edge
 after each ``por_n`` release taken at or after the edge at which the core
 reset is asserted. This holds for every fall whose 3rd edge comes before
 the edge at which the ports would open. A fall whose 3rd edge is that edge
-keeps the ports closed and starts a new reset at once. The core reset then
-leaves reset for the ``RST_LEAD`` cycles of the new lead, and the ports open
-18 edges later. A fall whose 3rd edge comes later finds the ports open and
-starts a new reset.
+keeps the ports closed and starts a new reset at once. For ``rst_n`` the
+core reset then leaves reset for the ``RST_LEAD`` cycles of the new lead,
+and the ports open 18 edges later. For ``por_n`` the core stays in reset
+and the ports open 20 edges after the release. A fall whose 3rd edge comes
+later finds the ports open and starts a new reset.
 
 Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the
 SRAM slices attached to that tier. The testbench models this, and a chip must

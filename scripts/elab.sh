@@ -45,7 +45,8 @@ check tile "read_slang -f rtl/bn_tile.f --top bn_tile; hierarchy -check -top bn_
 check tile_hier "read_slang -f rtl/bn_tile.f --top bn_tile --keep-hierarchy; \
 hierarchy -check -top bn_tile; $steps"
 
-# Check the port rules of the units on the tile and the tier with their hierarchy kept
+# Check the port rules of the units on the tile and the tier with their hierarchy kept, and
+# that the tier's reset pins reach only synchronizers
 # A unit with no RAM or clock gate leaves those wrapper patterns unmatched, so that warning is
 # logged as a message.
 echo "elab   port rules"
@@ -55,7 +56,7 @@ ELAB_RULES_DIR=$rules_dir yosys -q -w "did not match any module" -l "$log_dir/ru
   -c scripts/elab_rules.tcl 2>&1 | tee "$rules_dir/report.txt" \
   | sed -e '/^ELAB_RULES_DONE/d' -e 's/^/elab   /'
 rc=$?
-if [ "$rc" -ne 0 ] || ! grep -q "^ELAB_RULES_DONE 0 0$" "$rules_dir/report.txt"; then
+if [ "$rc" -ne 0 ] || ! grep -q "^ELAB_RULES_DONE 0 0 0$" "$rules_dir/report.txt"; then
   grep -E "ERROR" "$log_dir/rules.log" | head -20
   echo "elab   FAILED port rules (exit $rc, report $rules_dir/report.txt, log $log_dir/rules.log)"
   status=1

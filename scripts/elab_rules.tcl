@@ -19,6 +19,7 @@ set stops {-$dff,$_DFF_P_,$_DFF_N_,$_DLATCH_P_,$_DLATCH_N_,bn_ram,bn_cg}
 set fifo_read {c:*u_tx.fifo_mem$rdmux*}
 set count(a) 0
 set count(b) 0
+set count(c) 0
 set start [clock seconds]
 fconfigure stdout -buffering line
 
@@ -192,6 +193,46 @@ proc check_drivers {unit instance ports} {
   }
 }
 
+# Rule c: the tier's reset pins reach only the first flop of a reset synchronizer, at its D input,
+# and that flop drives only the second flop, at its D input
+proc check_pins {} {
+  yosys design -load tier
+  yosys hierarchy -top bn_tier
+  yosys flatten
+  yosys simplemap t:\$dff
+  yosys opt_clean
+  set syncs {a:src=*rtl/lib/bn_rst_sync.sv*}
+  foreach pin {por_n rst_n} {
+    if {![llength [query i:$pin]]} {
+      error "bn_tier has no input $pin"
+    }
+
+    # Take every cell that the pin reaches other than a synchronizer flop's D input
+    yosys select -set first i:$pin {%co1:+$_DFF_P_[D]} t:* %i {*}$syncs %i
+    yosys select -set stray i:$pin %co1 t:* %i @first %d
+    foreach line [sources @stray] {
+      report c bn_tier {} "$pin reaches logic other than a synchronizer's D input at $line"
+    }
+    if {[llength [query @stray a:src %d]]} {
+      report c bn_tier {} "$pin reaches logic with no source line"
+    }
+    if {![llength [query @first]]} {
+      report c bn_tier {} "$pin reaches no synchronizer flop"
+      continue
+    }
+
+    # Take every cell that the first flop drives other than a synchronizer flop's D input
+    yosys select -set second @first %co1 w:* %i {%co1:+$_DFF_P_[D]} t:* %i {*}$syncs %i
+    yosys select -set after @first %co2 t:* %i @first %d @second %d
+    foreach line [sources @after] {
+      report c bn_tier {} "first synchronizer flop of $pin drives logic at $line"
+    }
+    if {![llength [query @second]]} {
+      report c bn_tier {} "$pin passes through one synchronizer flop only"
+    }
+  }
+}
+
 # Read the tile and the tier with their hierarchy kept
 yosys read_slang -f rtl/bn_tile.f --top bn_tile --keep-hierarchy
 yosys hierarchy -top bn_tile
@@ -246,6 +287,11 @@ prepare tile bn_tile $links
 check_resets bn_tile {}
 check_drivers bn_tile {} $links
 
+# Check the tier's reset pins
+puts "unit   bn_tier pins ([expr {[clock seconds] - $start}] s)"
+check_pins
+
 puts "rule a  $count(a) violations (link and bond outputs leave a flop or a clamp after a flop)"
 puts "rule b  $count(b) violations (no combinational path from a reset input to a unit output)"
-puts "ELAB_RULES_DONE $count(a) $count(b)"
+puts "rule c  $count(c) violations (the tier's reset pins reach only two-flop synchronizers)"
+puts "ELAB_RULES_DONE $count(a) $count(b) $count(c)"

@@ -6,17 +6,14 @@ module bn_rst_sync (
     output logic rst_out_n
 );
 
-  logic [1:0] stages;
+  logic meta;
 
-  // Assert at once, release on the second edge
-  always_ff @(posedge clk or negedge rst_in_n) begin
-    if (!rst_in_n) begin
-      stages <= 2'b00;
-    end else begin
-      stages <= {stages[0], 1'b1};
-    end
+  // Sample the pin on two plain flops
+  // Both edges of the pin pass through both flops. An asynchronous clear would let the fall
+  // reach the logic behind the synchronizer between clock edges.
+  always_ff @(posedge clk) begin
+    meta      <= rst_in_n;
+    rst_out_n <= meta;
   end
-
-  assign rst_out_n = stages[1];
 
 endmodule

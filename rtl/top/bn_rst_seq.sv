@@ -30,9 +30,7 @@ module bn_rst_seq #(
   seq_state_e               state_q;
   logic       [COUNT_W-1:0] count_q;
 
-  // Synchronize both reset inputs; power-on reset implies the functional reset
-  assign rst_req_n = rst_in_n & por_in_n;
-
+  // Synchronize each reset input on its own
   bn_rst_sync u_por_sync (
       .clk      (clk),
       .rst_in_n (por_in_n),
@@ -41,16 +39,21 @@ module bn_rst_seq #(
 
   bn_rst_sync u_rst_sync (
       .clk      (clk),
-      .rst_in_n (rst_req_n),
+      .rst_in_n (rst_in_n),
       .rst_out_n(rst_sync_n)
   );
+
+  // Combine them behind the synchronizers, as power-on reset implies the functional reset
+  // Joining the pins ahead of one synchronizer would put a gate on the pin, and the two
+  // synchronizers could then take one fall at different edges.
+  assign rst_req_n = rst_sync_n & por_sync_n;
 
   // Step the link reset ahead of the core reset, for either input
   // A power-on reset that finds the core reset asserted, the hold, or no defined state restarts
   // the hold at 0, so a cold start keeps its core in reset and the link reset still lasts
   // 2 x RST_LEAD cycles after the pin. A lead count past its end, which only random flops hold,
   // ends the lead at once.
-  assign por_hold = !por_sync_n && (!rst_n || (state_q != SEQ_RUN && state_q != SEQ_LEAD));
+  assign por_hold  = !por_sync_n && (!rst_n || (state_q != SEQ_RUN && state_q != SEQ_LEAD));
 
   always_ff @(posedge clk) begin
     if (por_hold) begin
@@ -60,7 +63,7 @@ module bn_rst_seq #(
       case (state_q)
         SEQ_RUN: begin
           count_q <= '0;
-          if (!rst_sync_n) begin
+          if (!rst_req_n) begin
             state_q <= SEQ_LEAD;
           end
         end
@@ -75,7 +78,7 @@ module bn_rst_seq #(
         SEQ_HOLD: begin
           if (count_q != COUNT_W'(2 * RST_LEAD)) begin
             count_q <= count_q + 1'b1;
-          end else if (rst_sync_n) begin
+          end else if (rst_req_n) begin
             state_q <= SEQ_RUN;
           end
         end
@@ -88,7 +91,7 @@ module bn_rst_seq #(
   // The next values of the link and core resets also leave the unit, so the few flops that close
   // the AXI and APB ports can change at the same edge as the resets without their nets on the
   // port outputs. The core reset falls at the last lead edge, RST_LEAD edges after the link reset.
-  assign rst_link_next_n = por_sync_n && state_q == SEQ_RUN && rst_sync_n;
+  assign rst_link_next_n = state_q == SEQ_RUN && rst_req_n;
   assign rst_next_n = !por_hold && (state_q == SEQ_RUN
       || (state_q == SEQ_LEAD && count_q < COUNT_W'(RST_LEAD - 1)));
 

@@ -65,7 +65,7 @@ Wrapper           Behavior
 ``bn_clk_gate``   Latch-based clock gate, or the ASAP7 ICG cell when ``BN_ASAP7`` is defined. ``gclk`` runs
                   while ``en`` or ``test_en`` is high.
 ``bn_sync2``      Two-flop synchronizer with a synchronous reset to ``RESET_VALUE``.
-``bn_rst_sync``   Synchronizer of the tier's reset pins, in ``bn_rst_seq``.
+``bn_rst_sync``   Two-flop synchronizer of a reset pin, in ``bn_rst_seq``.
 ``bn_iso_clamp``  Drives ``CLAMP_VALUE`` while ``iso_en`` is high. With ``ENABLES`` above 1, the bits are split
                   evenly into that many slices from bit 0 up, and each slice follows its own bit of ``iso_en``.
 ================  ===========================================================================================
@@ -489,8 +489,13 @@ Clocks and resets
 Each tier has one clock for all its logic. Tier clocks have one frequency
 and any phase.
 
-``por_n`` and ``rst_n`` are synchronized by ``bn_rst_seq``, which drives the
-link reset at once and the core reset ``RST_LEAD`` (8) cycles later, and
+``por_n`` and ``rst_n`` each pass through a two-flop synchronizer
+(``bn_rst_sync``) with no asynchronous clear, and are joined only behind
+the synchronizers. Nothing else in the tier sees the pins, so every flop
+behind them changes at a clock edge and the sequencer's state, its reset
+flops and the port-close flops all take a fall at the same edge. The
+sequencer (``bn_rst_seq``) drives the link reset at the edge after the
+synchronized fall and the core reset ``RST_LEAD`` (8) cycles later, and
 releases both together. The link reset lasts at least 2 x ``RST_LEAD``
 cycles whatever the pulse length, so a reset of one tier is seen by every
 other tier before the reset tier comes out. A lone power-on reset takes the
@@ -500,13 +505,12 @@ run in the lead. The sequencer also drives the next values of the link and
 core resets (``rst_link_next_n``, ``rst_next_n``), the D inputs of its
 reset flops.
 
-Control flops are reset synchronously, and only the stages of the reset
-synchronizers (``bn_rst_sync``) assert at once. A reset reaches a flop only
-at its reset. No unit output and no path between units passes an AND with a
-reset, and a signal whose flops are already held in reset is not gated with
-it again. A port that must be closed from the first cycle of a reset cannot
-use a flop on that reset, because such a flop still shows its old value in
-that cycle. It is closed instead by a small local flop loaded from the
+Control flops are reset synchronously, and no flop has an asynchronous
+clear. A reset reaches a flop only at its reset. No unit output and no path
+between units passes an AND with a reset, and a signal whose flops are
+already held in reset is not gated with it again. A port that must be
+closed from the first cycle of a reset cannot use a flop on that reset,
+because such a flop still shows its old value in that cycle. It is closed instead by a small local flop loaded from the
 sequencer's next value, which falls at the same edge as the reset and keeps
 the late, high-fanout reset net off the port outputs. These flops, and the
 few others that follow a next value, are the exceptions to the rule:

@@ -184,21 +184,6 @@ Weaknesses found and not yet fixed
 
    * - Item
      - Reason and effect
-   * - Reset pin assertion reaches flops unsynchronized
-     - ``bn_rst_sync`` clears its stages when a pin falls, so the fall
-       reaches the sequencer's state, its reset flops and the port-close
-       flops of every tile and of ``bn_csr`` at their D inputs between clock
-       edges. A fall inside the setup or hold window of an edge can be taken
-       at different edges, or metastably, by these flops, so the core reset
-       can follow the link reset by 7 or 9 cycles instead of 8 and one
-       tile's ports can accept a transfer in the first cycle of the link
-       reset. Simulation cannot show it, because the pins move at fixed
-       offsets from the clocks there. A full two-flop synchronizer before
-       the sequencer mends it and passes an elab rule that lets the pins
-       reach only synchronizers, but it moves the closing edge to the third
-       after the fall, and the testbench's reset model and scoreboard have
-       not yet been moved with it (the ``rst_ports`` and ``reset_skew``
-       pulse runs fail on it), so it is not in the RTL.
    * - A response wait over its bound with no request crossing
      - A report of ``a_rsp_wait`` firing in tile (3,0,0) of the 4x4x4 mesh
        (111 cycles against a bound of 105) after a lone ``por_n`` of tier 3

@@ -366,6 +366,29 @@ R      ``recover_poweron``, ``recover_poweron_seq``  The stack powered up 63 way
                                                      leaves recovery once, and the stack agrees on the mode.
 =====  ============================================  ================================================================================  ======
 
+Reset sequencer (dv/unit/rst_seq)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench drives the pins of one ``bn_rst_seq`` and closes a port-open
+flop from its next values, as every tile and the register block do. The pins
+change a quarter period after an edge, and the expected edges are those of
+the specification (section Reset inputs).
+
+=====  =========================  ================================================================================  ======
+Items  Test                       Checks                                                                            Result
+=====  =========================  ================================================================================  ======
+R      ``rst_seq_edges``          Long pulses on each pin: the link reset and the port-close flop change at the     Pass
+                                  3rd edge, a transfer completes at the 3rd edge and no later, the core reset
+                                  follows by exactly ``RST_LEAD``, and the ports open 4 edges after an ``rst_n``
+                                  release and 20 after a ``por_n`` release
+R      ``rst_seq_sweep``          Pulses of 1 to 40 cycles on each pin, with the ports opening at the edge that     Pass
+                                  the bounds from the fall and from the release give
+R      ``rst_seq_second_fall``    A second fall of either pin at every edge of a running ``rst_n`` reset, up to     Pass
+                                  the one that closes at the opening edge. The ports never open in between.
+R      ``rst_seq_min_pulse``      A pulse just over one period is taken at 20 phases, and a half-period pulse       Pass
+                                  between two edges is missed
+=====  =========================  ================================================================================  ======
+
 Tile rate (dv/unit/tile_rate)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -161,20 +161,6 @@ their target.
        exact clock alignment (target 8). The stream still runs at the
        slower clock's full rate.
 
-   * - ``mesh_small/reset_pulse_por_3_phase``
-     - The ports of tier 3 open 21 edges after its ``por_n`` is released,
-       which the Interface Specification (Reset inputs) allows, but the
-       test's opening bound is still 18 edges for both pins. The check is
-       to be brought to the specification. The scoreboard finds every
-       transaction right.
-
-   * - ``mesh_small/reset_pulse_pair_rst_2``
-     - A second ``rst_n`` pulse that falls while the first reset is held
-       extends it, as the Interface Specification (Reset inputs) says, but
-       the test restarts its closed window of 2 x ``RST_LEAD`` edges at
-       every fall. The check is to be brought to the specification. The
-       scoreboard finds every transaction right.
-
 Weaknesses found and not yet fixed
 ----------------------------------
 

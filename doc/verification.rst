@@ -427,6 +427,24 @@ port checkers, with a bond model that sets each tier's phase
 (``bn_bond_model``). ``mesh`` builds it at 4x4x4 and ``mesh_small`` at 2x2x4,
 from the scenarios in ``dv/top/mesh/tb_mesh_scn_*.svh``.
 
+The initiator and the slice of a node take their tier's ``por_n`` and
+``rst_n`` together, as the Integration rule of Reset inputs asks, through a
+two-flop synchronizer of their own (``bn_dev_rst_sync``). They therefore
+enter reset at the edge at which the tier closes its ports, and the
+scoreboard drops an initiator's transactions at that edge rather than at the
+fall of the pin.
+
+The reset pin model (``tb_mesh_rst_pins.svh``) follows the edge table and
+the rules for further falls in Reset inputs on each tier's own clock, and
+holds the closing and opening edges in one place. The ``reset_skew``,
+``reset_pulses`` and ``reset_pin_ports`` scenarios check against it that
+every AXI valid and ready of the tier is 0 from the edge after the closing
+edge up to the opening edge, and that every AR or AW offered in the first
+cycle after the opening edge is taken. A pin change in the same time step as
+a clock edge may be taken at that edge or the next, so the model runs both
+ways, checks closing only where both agree, and counts the resets whose
+first cycle it could not judge.
+
 The shadow-memory scoreboard accepts every outcome the Interface
 Specification allows and sees every transaction exactly once, in AXI ID
 order. A read exposed to a reset event is matched only up to its last beat
@@ -480,18 +498,17 @@ R       ``reset_first_rst_1``, ``reset_first_por_2``,                       No A
 R       ``rst_ports_rst_0``, ``rst_ports_rst_1``, ``rst_ports_rst_2``,      Each tier's resets alone at swept cycles and pulse lengths, then  See README
         ``rst_ports_rst_3``, ``rst_ports_por_0``, ``rst_ports_por_1``,      seeded random. Every AXI valid and ready is 0 in every reset
         ``rst_ports_por_2``, ``rst_ports_por_3``,                           cycle, the bond status and ``alive`` hold their reset values,
-        ``rst_ports_random_rst_1``, ``rst_ports_random_por_2`` (2x2x4)      the bond counts return to zero, and requests taken in the first
-                                                                            open cycle are answered OKAY.
+        ``rst_ports_random_rst_1``, ``rst_ports_random_por_2`` (2x2x4)      the bond counts return to zero, the ports close and open at the
+                                                                            edges of the reset pin model, and requests taken in the first
+                                                                            cycle after a reset are answered OKAY.
 R, A4   ``rst_ports_pwr_random_off``, ``rst_ports_pwr_commit_off``,         Router power-off under traffic, in the commit sweep and with a    See README
         ``rst_ports_pwr_reset_off`` (2x2x4)                                 tier reset while off. Nothing reaches a router from its commit
                                                                             to the end of its power-up reset, and no bond pointer or credit
                                                                             count moves toward it.
 R       ``reset_pin_ports`` (2x2x4)                                         Both reset pins of each tier fall at five offsets across a clock  See README
-                                                                            period, at offset tier phases and in mid-traffic. Counted at the
-                                                                            tier's clock from the first edge after the fall, every AXI valid
-                                                                            and ready of the tier is 0 and no transfer completes, until
-                                                                            2 x ``RST_LEAD`` edges and the second edge after the release
-                                                                            have passed.
+                                                                            period, at offset tier phases and in mid-traffic. The ports close
+                                                                            and open at the edges of the reset pin model, and some request is
+                                                                            offered at a closing edge.
 R       ``reset_pin_ports_busy`` (2x2x4)                                    As ``reset_pin_ports`` with traffic running from one trial into   See README
                                                                             the next, so that writes held through one reset event are
                                                                             aborted by the next
@@ -514,13 +531,12 @@ R       ``reset_alone_rst_0``, ``reset_alone_rst_2``,                       One 
         ``reset_alone_rst_3``, ``reset_alone_por_0``,                       of ``reset_skew``
         ``reset_alone_por_1``, ``reset_alone_por_3`` (2x2x4)
 R       ``reset_pulse_light_rst_0``, ``reset_pulse_stream_rst_0``,          One tier's ``rst_n`` or ``por_n`` pulsed 3 to 200 times at        See README
-        ``reset_pulse_heavy_rst_1``, ``reset_pulse_pair_rst_2``             random spacing and length, in light and heavy random traffic, in
-        (2x2x4), ``reset_pulse_por_3_phase`` (both)                         8-beat reads held 8 deep across the bond, at offset and drifting
-                                                                            phases, and in pairs whose second pulse falls inside the first
-                                                                            one's sequence. Every AXI valid and ready of the tier is 0 from
-                                                                            the third edge after a fall to edge 16 and to the third edge
-                                                                            after the release, every port opens within 18 edges of the
-                                                                            release (2x2x4), and a request taken in each first open cycle is
+        ``reset_pulse_heavy_rst_1``, ``reset_pulse_pair_rst_2``,            random spacing and length, in light and heavy random traffic, in
+        ``reset_pulse_pair_late_rst_2``, ``reset_pulse_pair_late_por_1``    8-beat reads held 8 deep across the bond, at offset and drifting
+        (2x2x4), ``reset_pulse_por_3_phase`` (both)                         phases, and in pairs whose second fall extends the first reset,
+                                                                            restarts it at its opening edge or comes after it. The ports
+                                                                            close and open at the edges of the reset pin model, a request is
+                                                                            taken in the first cycle after every reset, and each one is
                                                                             answered OKAY unless the tier's next reset drops it.
 R       ``rinit_random_errors`` (both, full at 4x4x4), ``rinit_phase``,     From random initial state: traffic with errors, tiers at fixed    See README
         ``rinit_poweron_first`` (2x2x4)                                     and drifting phases, an access in the first cycle after power-on

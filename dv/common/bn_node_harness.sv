@@ -5,7 +5,7 @@ module bn_node_harness
   import bn_dv_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic pin_rst_n,
     input int unsigned node_i,
     input int unsigned init_seed_i,
     input int unsigned slice_seed_i,
@@ -182,6 +182,15 @@ module bn_node_harness
   assign m_rresp = m_axi.rresp;
   assign m_rlast = m_axi.rlast;
 
+  // Take the tier's reset pin through the devices' own synchronizer
+  logic rst_n;
+
+  bn_dev_rst_sync u_rst_sync (
+      .clk(clk),
+      .pin_rst_n(pin_rst_n),
+      .rst_n(rst_n)
+  );
+
   bn_axi_init #(
       .ID_FROM_PORT(1'b1)
   ) u_init (
@@ -210,7 +219,7 @@ module bn_node_harness
   bn_axi_if_chk #(
       .NAME("initiator port"),
       .ID_FROM_PORT(1'b1),
-      .RESET_IDLE_LAG(2)
+      .RESET_IDLE_LAG(1)
   ) u_s_chk (
       .index_i(index_i),
       .clk(clk),
@@ -258,7 +267,7 @@ module bn_node_harness
       .NAME("slice port"),
       .ID_FROM_PORT(1'b1),
       .CHECK_ZERO_ID_LOCK(1'b1),
-      .RESET_IDLE_LAG(2)
+      .RESET_IDLE_LAG(1)
   ) u_m_chk (
       .index_i(index_i),
       .clk(clk),

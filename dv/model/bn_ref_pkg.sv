@@ -93,6 +93,7 @@ package bn_ref_pkg;
     // Reset events, recovery exits and the writes a reset event found unperformed
     time             period;
     bit              own_recovery      [NUM_NODES / TILES_PER_TIER];
+    int unsigned     tier_event        [NUM_NODES / TILES_PER_TIER];
     time             event_time        [int unsigned];
     time             event_release     [int unsigned];
     time             exit_times        [$];
@@ -468,11 +469,12 @@ package bn_ref_pkg;
       end
     endfunction
 
-    // A tier's reset pin fell; its own initiators lose their transactions
+    // A tier's reset pin fell. Every transaction in flight may now be aborted.
     function void reset_begin(int unsigned first_node, int unsigned count);
       resets_active++;
       reset_events++;
       event_time[reset_events] = $time;
+      tier_event[first_node/TILES_PER_TIER] = reset_events;
       own_recovery = '{default: 1'b0};
       for (int n = 0; n < NUM_NODES; n++) begin
         for (int i = 0; i < NUM_IDS; i++) begin
@@ -487,11 +489,19 @@ package bn_ref_pkg;
           end
         end
       end
+    endfunction
+
+    // The initiators of a tier took its reset, which reaches them through their own synchronizer
+    // a few edges after the pin. They lose their transactions, including those accepted since the
+    // pin fell.
+    function void devices_reset(int unsigned first_node, int unsigned count);
+      int unsigned gen;
+      gen = tier_event[first_node/TILES_PER_TIER];
       for (int n = int'(first_node); n < int'(first_node + count); n++) begin
         for (int i = 0; i < NUM_IDS; i++) begin
           foreach (wr_open[n][i][k]) begin
             wr_open[n][i][k].dropped  = 1'b1;
-            wr_open[n][i][k].drop_gen = reset_events;
+            wr_open[n][i][k].drop_gen = gen;
             dropped_seen++;
           end
           foreach (rd_open[n][i][k]) begin

@@ -6,6 +6,7 @@ dv/common/bn_bond_model.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_dev_rst_sync.sv
 dv/common/bn_node_harness.sv
 dv/common/bn_csr_map_pkg.sv
 dv/common/bn_apb_driver.sv

@@ -307,7 +307,7 @@ module tb_mesh
 
     bn_node_harness u_node (
         .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
+        .pin_rst_n(dev_rst_n[Z]),
         .node_i(node_id(n)),
         .init_seed_i(n + 1),
         .slice_seed_i(n + 101),
@@ -1052,6 +1052,7 @@ module tb_mesh
     check_slot_peaks(plusarg_uint("require_fill", 0) != 0);
     flow_report();
     rp_report();
+    pin_report();
     finished = 1'b1;
     if (sb.errors != 0)
       fail($sformatf("%0d scoreboard errors, first: %s", sb.errors, sb.first_error));
@@ -1072,18 +1073,17 @@ module tb_mesh
 `include "tb_mesh_flow.svh"
 `include "tb_mesh_scn_reset.svh"
 `include "tb_mesh_scn_corner.svh"
+`include "tb_mesh_rst_pins.svh"
 `include "tb_mesh_rst_ports.svh"
 `include "tb_mesh_scn_quiet.svh"
 `include "tb_mesh_scn_pulse.svh"
 
   // Hold assertions until power-on reset
   // From random initial state the reset synchronizers start random too, so every assertion stays
-  // off until the core reset has reached each tier. The count is two synchronizer edges, RST_LEAD
-  // cycles from link to core reset and one edge to load the reset values. The sequencer holds the
-  // core reset for RST_LEAD cycles on its own, so the count may outlast the power-on pulse.
-  localparam int unsigned RST_LEAD = 8;
-  localparam int unsigned POR_SYNC_EDGES = 2;
-  localparam int unsigned ASSERT_HOLD_EDGES = POR_SYNC_EDGES + RST_LEAD + 1;
+  // off until the core reset has reached each tier, one edge after the edge that asserts it. The
+  // sequencer holds the core reset for RST_LEAD cycles on its own, so the count may outlast the
+  // power-on pulse.
+  localparam int unsigned ASSERT_HOLD_EDGES = PIN_CORE_EDGE + 1;
 
   initial begin
     if (plusarg_uint("assert_after_por", 0) != 0) begin

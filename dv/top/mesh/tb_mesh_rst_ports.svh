@@ -20,8 +20,6 @@
 
   localparam int unsigned RP_REPORT_LIMIT = 20;
 
-  // Cycles by which the link reset leads the core reset (RST_LEAD of the Interface Specification)
-  localparam int unsigned RP_RST_LEAD = 8;
   int unsigned rp_leads;
   int unsigned rp_lead_errors;
   int unsigned rp_reported;
@@ -149,10 +147,10 @@
         end else if (!g_tier[z].u_tier.core_rst_n && core_q) begin
           if (judged) begin
             rp_leads++;
-            if (lead != RP_RST_LEAD) begin
+            if (lead != PIN_RST_LEAD) begin
               rp_lead_errors++;
               rp_note($sformatf("tier %0d core reset after %0d link reset cycles, expected %0d", z,
-                                lead, RP_RST_LEAD));
+                                lead, PIN_RST_LEAD));
             end
           end
           lead = 0;
@@ -397,7 +395,7 @@
         "reset ports: %0d port errors, %0d handshakes in reset, %0d bond cycles checked with %0d errors",
         rp_port_errors, rp_handshakes, bond_cycles, rp_bond_errors);
     $display("reset ports: %0d link reset leads checked against %0d cycles, %0d errors", rp_leads,
-             RP_RST_LEAD, rp_lead_errors);
+             PIN_RST_LEAD, rp_lead_errors);
     $display(
         "reset ports: %0d power-off windows, %0d cycles checked, %0d arrivals, %0d isolation errors, %0d bond moves",
         windows, window_cycles, rp_arrive_errors, rp_isolate_errors, rp_far_errors);
@@ -407,7 +405,7 @@
     check(rp_handshakes == 0, $sformatf("no AXI handshake in a reset cycle (%0d)", rp_handshakes));
     check(rp_lead_errors == 0 && rp_leads >= resets, $sformatf(
           "every core reset %0d cycles after its link reset (%0d errors, %0d leads for %0d resets)",
-          RP_RST_LEAD, rp_lead_errors, rp_leads, resets));
+          PIN_RST_LEAD, rp_lead_errors, rp_leads, resets));
     check(rp_bond_errors == 0, $sformatf("bond bits at their reset values in link reset (%0d errors)",
                                          rp_bond_errors));
     check(rp_arrive_errors == 0, $sformatf(

@@ -1,128 +1,11 @@
 // Mesh scenarios: repeated resets of one tier
 
-  // Port bounds of the Interface Specification, sections Reset inputs and Neighbor handshake.
-  // Edges are counted on the tier's own clock from the first one that samples a pin change.
-  // Closing from the third edge after a fall to edge 2 x RST_LEAD holds whether the link reset
-  // follows the pin at once or through the two synchronizer edges. The core reset ends at most
-  // 2 x RST_LEAD cycles after the release, and two edges are allowed for the synchronizer.
-  localparam int unsigned PULSE_RST_LEAD = 8;
-  localparam int unsigned PULSE_CLOSED_FROM = 3;
-  localparam int unsigned PULSE_CLOSED_AFTER_RELEASE = 3;
-  localparam int unsigned PULSE_OPEN_BOUND = 2 * PULSE_RST_LEAD + 2;
-  localparam int unsigned PULSE_REPORT_LIMIT = 20;
-
-  bit pulse_watch;
-  int unsigned pulse_open_bound;
+  // The reset pin model judges the ports at every fall and release
   bit pulse_streaming;
-  bit pulse_opened[MESH_Z];
   int unsigned pulse_falls[MESH_Z];
-  int unsigned pulse_releases[MESH_Z];
-  int unsigned pulse_cut_before_open[MESH_Z];
-  int unsigned pulse_closed_errors;
-  int unsigned pulse_late_opens;
-  int unsigned pulse_reported;
-  int unsigned pulse_edge_min;
-  int unsigned pulse_edge_max;
-  int unsigned pulse_fall_edge_min;
-  int unsigned pulse_fall_edge_max;
-  bit pulse_open_at[N][time];
   time pulse_last_release[MESH_Z];
 
-  initial begin
-    pulse_watch = 1'b0;
-    pulse_open_bound = plusarg_uint("open_bound", PULSE_OPEN_BOUND);
-    pulse_streaming = 1'b0;
-    pulse_closed_errors = 0;
-    pulse_late_opens = 0;
-    pulse_reported = 0;
-    pulse_edge_min = '1;
-    pulse_edge_max = 0;
-    pulse_fall_edge_min = '1;
-    pulse_fall_edge_max = 0;
-  end
-
-  function automatic void pulse_note(string what);
-    if (pulse_reported < PULSE_REPORT_LIMIT)
-      $display("%0t cycle %0d: RESET PULSE: %s", $time, cycle, what);
-    pulse_reported++;
-  endfunction
-
-  // Watch the ports of each tier through its falls and releases
-  for (genvar z = 0; z < MESH_Z; z++) begin : g_pulse_watch
-    int unsigned since_fall = 0;
-    int unsigned since_release = 0;
-    logic pin_q = 1'b1;
-    bit waiting = 1'b0;
-    bit node_waiting[T];
-
-    always @(posedge clk[z]) begin
-      bit closed;
-      if (pulse_watch) begin
-        // Count edges from the pin changes
-        if (!dev_rst_n[z]) begin
-          if (pin_q) begin
-            since_fall = 0;
-            if (waiting) pulse_cut_before_open[z]++;
-            pulse_falls[z]++;
-            pulse_opened[z] = 1'b0;
-            for (int t = 0; t < int'(T); t++) node_waiting[t] = 1'b1;
-          end
-          since_fall++;
-          since_release = 0;
-          waiting = 1'b1;
-        end else begin
-          if (since_fall != 0) since_fall++;
-          if (!pin_q) pulse_releases[z]++;
-          if (waiting) since_release++;
-        end
-        pin_q = dev_rst_n[z];
-
-        // Ports closed inside the bounds
-        closed = (waiting && since_fall >= PULSE_CLOSED_FROM && since_fall <= 2 * PULSE_RST_LEAD) ||
-            (!dev_rst_n[z] && since_fall >= PULSE_CLOSED_FROM) ||
-            (since_release >= 1 && since_release <= PULSE_CLOSED_AFTER_RELEASE);
-        if (closed) begin
-          for (int n = z * T; n < (z + 1) * T; n++) begin
-            if (rp_outputs(n) != '0) begin
-              pulse_closed_errors++;
-              pulse_note($sformatf(
-                         "node %0d:%s high at edge %0d after the fall and %0d after the release of tier %0d",
-                         node_id(n), rp_high(rp_outputs(n)), since_fall, since_release, z));
-            end
-          end
-        end
-
-        // First open cycle of each node after a release
-        if (since_release >= 1) begin
-          bit any_waiting;
-          any_waiting = 1'b0;
-          for (int t = 0; t < int'(T); t++) begin
-            int unsigned n;
-            n = z * T + t;
-            if (!node_waiting[t]) continue;
-            if (s_arready[n] || s_awready[n]) begin
-              node_waiting[t] = 1'b0;
-              pulse_open_at[n][$time] = 1'b1;
-              pulse_opened[z] = 1'b1;
-              if (since_release < pulse_edge_min) pulse_edge_min = since_release;
-              if (since_release > pulse_edge_max) pulse_edge_max = since_release;
-              if (since_fall < pulse_fall_edge_min) pulse_fall_edge_min = since_fall;
-              if (since_fall > pulse_fall_edge_max) pulse_fall_edge_max = since_fall;
-            end else if (pulse_open_bound != 0 && since_release == pulse_open_bound) begin
-              pulse_late_opens++;
-              pulse_note($sformatf("node %0d still closed %0d edges after the release of tier %0d",
-                                   node_id(n), since_release, z));
-            end
-            if (node_waiting[t]) any_waiting = 1'b1;
-          end
-          if (!any_waiting) begin
-            waiting = 1'b0;
-            since_release = 0;
-          end
-        end
-      end
-    end
-  end
+  initial pulse_streaming = 1'b0;
 
   // Keep every selected initiator's directed queue one read ahead, so that it holds max_reads
   // reads of len + 1 beats open to slices of the target tier
@@ -159,13 +42,18 @@
   // Pulse a tier pin once and wait until the next fall is due. A reset
   // whose ports never opened ends for the scoreboard at the next fall.
   bit pulse_pending;
+  int unsigned pulse_opens;
 
   task automatic pulse_once(int unsigned tier, bit use_por, int unsigned length,
                             int unsigned every);
+    int unsigned resets;
+    bit access_due;
     #(test_rng.range(1, PERIOD - 1));
     sb.reset_begin(tier * TIER_IDS, TIER_IDS);
     if (pulse_pending) sb.reset_end();
     pulse_pending = 1'b0;
+    pulse_falls[tier]++;
+    resets = pin_dev_resets[tier];
     if (use_por) por_n[tier] = 1'b0;
     else rst_n[tier] = 1'b0;
     $display("%0t cycle %0d: %s of tier %0d asserted for %0d cycles, next in %0d, %0d open",
@@ -178,11 +66,18 @@
     rst_n[tier] = 1'b1;
     pulse_last_release[tier] = $time;
     sb.tier_released(tier * TIER_IDS);
-    if (plusarg_uint("first_access", 1) != 0) pulse_first_access(tier);
+    access_due = plusarg_uint("first_access", 1) != 0;
     pulse_pending = 1'b1;
+    pulse_opens = pin_opens[tier];
     for (int c = int'(length); c < int'(every); c++) begin
+      // Queue the first-cycle requests once the initiators are out of their own reset. A
+      // request queued before their synchronizer takes the reset would be lost in it.
+      if (access_due && pin_dev_resets[tier] != resets && pin_dev_running[tier]) begin
+        pulse_first_access(tier);
+        access_due = 1'b0;
+      end
       @(posedge clk[0]);
-      if (pulse_pending && pulse_opened[tier]) begin
+      if (pulse_pending && pin_opens[tier] != pulse_opens) begin
         sb.reset_end();
         pulse_pending = 1'b0;
       end
@@ -209,7 +104,7 @@
       bit good;
       r = sb.accepted[i];
       n = port_of(r.txn.node);
-      if (n >= N || !pulse_open_at[n].exists(r.txn.t_start)) continue;
+      if (n >= N || !pin_first_cycle[n].exists(r.txn.t_start)) continue;
       taken++;
       if (r.completed) begin
         good = 1'b1;
@@ -220,34 +115,27 @@
           continue;
         end
         bad++;
-        $display("first open cycle: %s taken at cycle %0d, answered %p, expected OKAY",
+        $display("first cycle after a reset: %s taken at cycle %0d, answered %p, expected OKAY",
                  r.txn.describe(), sb.cycle_of(r.txn.t_start), r.txn.resp);
       end else if (r.dropped) begin
         dropped++;
       end else begin
         bad++;
-        $display("first open cycle: %s taken at cycle %0d, never answered", r.txn.describe(),
+        $display("first cycle after a reset: %s taken at cycle %0d, never answered", r.txn.describe(),
                  sb.cycle_of(r.txn.t_start));
       end
     end
 
     $display(
-        "reset pulses: tier %0d fell %0d times, released %0d times, %0d resets cut before the ports opened",
-        tier, pulse_falls[tier], pulse_releases[tier], pulse_cut_before_open[tier]);
+        "reset pulses: tier %0d fell %0d times, its reset ended %0d times, %0d of them with a request taken in the first cycle",
+        tier, pulse_falls[tier], pin_opens[tier], pin_opens_taken[tier]);
     $display(
-        "reset pulses: ports opened at edges %0d to %0d after a release, %0d to %0d after the last fall",
-        pulse_edge_max == 0 ? 0 : pulse_edge_min, pulse_edge_max,
-        pulse_fall_edge_max == 0 ? 0 : pulse_fall_edge_min, pulse_fall_edge_max);
-    $display(
-        "reset pulses: %0d requests taken in a first open cycle, %0d OKAY (%0d after the last reset), %0d dropped by a later reset, %0d wrong",
+        "reset pulses: %0d requests taken in a first cycle after a reset, %0d OKAY (%0d after the last reset), %0d dropped by a later reset, %0d wrong",
         taken, okay, last_okay, dropped, bad);
-    check(pulse_closed_errors == 0, $sformatf(
-          "every AXI valid and ready of the tier is 0 while its reset is held (%0d cycles failed)",
-          pulse_closed_errors));
-    if (pulse_open_bound != 0)
-      check(pulse_late_opens == 0, $sformatf(
-          "every port opened within %0d edges of its release (%0d did not)", pulse_open_bound,
-          pulse_late_opens));
+    if (plusarg_uint("first_access", 1) != 0)
+      check(pin_opens_taken[tier] == pin_opens[tier], $sformatf(
+            "a request taken in the first cycle after every reset of tier %0d (%0d of %0d)", tier,
+            pin_opens_taken[tier], pin_opens[tier]));
     check(taken != 0 && last_okay != 0, $sformatf(
           "requests taken in first open cycles, one after the last reset answered OKAY (%0d, %0d)",
           taken, last_okay));
@@ -292,8 +180,8 @@
     end
     pulse_pending = 1'b0;
     sb.keep_accepted = 1'b1;
+    pin_enable();
     wait_cycles(plusarg_uint("start_delay", 200));
-    pulse_watch = 1'b1;
 
     // Start the traffic
     start_traffic(quota, nodes);
@@ -334,7 +222,7 @@
     // Stop and drain
     pulse_streaming = 1'b0;
     if (pulse_pending) begin
-      while (!pulse_opened[tier]) @(posedge clk[0]);
+      while (pin_opens[tier] == pulse_opens) @(posedge clk[0]);
       sb.reset_end();
       pulse_pending = 1'b0;
     end
@@ -342,7 +230,6 @@
              tier, sb.open_count());
     wait_done();
     wait_cycles(50);
-    pulse_watch = 1'b0;
     pulse_judge(tier);
   endtask
 

@@ -1,8 +1,5 @@
 // Mesh scenarios: recovery beside Off routers and ports at the reset pins
 
-  // RST_LEAD of the Interface Specification
-  localparam int unsigned PIN_RST_LEAD = 8;
-
   // STATUS of a tier out of recovery, not held and with nothing in flight: IDLE alone
   localparam logic [31:0] STATUS_QUIET = bn_csr_map_pkg::STATUS_IDLE_MASK;
 
@@ -247,95 +244,32 @@
     check(1'b1, "traffic completed in XYZ mode after the power-off rounds");
   endtask
 
-  // AXI ports around each reset pin event. Edges of the reset tier's clock are counted from the
-  // pin's fall. A transfer may still complete at the first edge after it, and the ports must be
-  // closed from the second (Reset inputs) until
-  // both the sequencer's minimum hold of 2 x RST_LEAD and the second edge after the release have
-  // passed. +pin_close_edge moves the first checked edge.
-  bit pin_watch[MESH_Z];
-  time pin_fell[MESH_Z];
-  time pin_rose[MESH_Z];
-  bit pin_window_done[MESH_Z];
-  int unsigned pin_close_edge;
-  int unsigned pin_edges_checked;
-  int unsigned pin_errors;
-  int unsigned pin_handshakes;
-  int unsigned pin_offered_first;
-
-  initial pin_close_edge = plusarg_uint("pin_close_edge", 2);
-
-  for (genvar z = 0; z < MESH_Z; z++) begin : g_pin_watch
-    int unsigned since_fall;
-    int unsigned since_rise;
-
-    always @(posedge clk[z]) begin
-      if (!pin_watch[z]) begin
-        since_fall = 0;
-        since_rise = 0;
-      end else if ($time > pin_fell[z] && !pin_window_done[z]) begin
-        since_fall++;
-        if (pin_rose[z] != 0 && $time > pin_rose[z]) since_rise++;
-
-        // Count requests still offered at the first edge, where an open port would take them
-        if (since_fall == 1)
-          for (int n = z * T; n < (z + 1) * T; n++)
-            if (s_arvalid[n] || s_awvalid[n] || s_wvalid[n]) pin_offered_first++;
-        if (since_fall >= pin_close_edge) begin
-          pin_edges_checked++;
-          for (int n = z * T; n < (z + 1) * T; n++) begin
-            if (rp_outputs(n) != '0) begin
-              pin_errors++;
-              if (pin_errors <= RP_REPORT_LIMIT)
-                $display("%0t cycle %0d: PIN: node %0d:%s high at edge %0d after the pin fell",
-                         $time, cycle, node_id(n), rp_high(rp_outputs(n)), since_fall);
-            end
-            if (rp_transfers(n) != 0) begin
-              pin_handshakes += rp_transfers(n);
-              $display("%0t cycle %0d: PIN: node %0d took %0d AXI transfers at edge %0d after the pin fell",
-                       $time, cycle, node_id(n), rp_transfers(n), since_fall);
-            end
-          end
-        end
-        if (since_fall >= pin_close_edge + 2 * PIN_RST_LEAD - 1 && since_rise >= 2)
-          pin_window_done[z] = 1'b1;
-      end
-    end
-  end
-
   // One reset pin of one tier falls at an offset after an edge of that tier's clock, and rises
-  // after a pulse of whole cycles and a second offset
+  // after a pulse of whole cycles and a second offset. The ports are judged by the reset pin model.
   task automatic pin_pulse(int unsigned tier, bit use_por, int unsigned offset,
                            int unsigned length);
+    int unsigned opens;
     int unsigned waited;
-    bit opened;
     @(posedge clk[tier]);
     #(offset);
-    pin_fell[tier] = $time;
-    pin_rose[tier] = 0;
-    pin_window_done[tier] = 1'b0;
-    pin_watch[tier] = 1'b1;
     $display("%0t cycle %0d: %s of tier %0d falls %0d ps after its clock edge, %0d cycles", $time,
              cycle, use_por ? "por_n" : "rst_n", tier, offset, length);
+    opens = pin_opens[tier];
     sb.reset_begin(tier * TIER_IDS, TIER_IDS);
     if (use_por) por_n[tier] = 1'b0;
     else rst_n[tier] = 1'b0;
     repeat (length) @(posedge clk[tier]);
     #(test_rng.range(1, PERIOD - 1));
-    pin_rose[tier] = $time;
     por_n[tier] = 1'b1;
     rst_n[tier] = 1'b1;
     sb.tier_released(tier * TIER_IDS);
 
-    // Close the window, then end the event for the scoreboard once the ports open
-    while (!pin_window_done[tier]) @(posedge clk[tier]);
-    pin_watch[tier] = 1'b0;
+    // End the event for the scoreboard once the reset has ended
     waited = 0;
-    do begin
+    while (pin_opens[tier] == opens && waited < 200) begin
       @(posedge clk[tier]);
       waited++;
-      opened = 1'b0;
-      for (int n = tier * T; n < (tier + 1) * T; n++) if (s_arready[n] || s_awready[n]) opened = 1'b1;
-    end while (!opened && waited < 200);
+    end
     sb.reset_end();
   endtask
 
@@ -352,11 +286,7 @@
     trials = plusarg_uint("trials", 20);
     trial_drain = plusarg_uint("trial_drain", 1) != 0;
     pin_por = plusarg_uint("pin_por", 2);
-    pin_edges_checked = 0;
-    pin_errors = 0;
-    pin_handshakes = 0;
-    pin_offered_first = 0;
-    for (int z = 0; z < int'(MESH_Z); z++) pin_watch[z] = 1'b0;
+    pin_enable();
     wait_cycles(plusarg_uint("start_delay", 200));
 
     // Reset each trial in mid-traffic, and drain before the next unless told otherwise
@@ -373,14 +303,8 @@
     end
     wait_done();
 
-    $display("reset pins: %0d trials, %0d tier edges checked from edge %0d after the fall, %0d requests valid at the first edge",
-             trials, pin_edges_checked, pin_close_edge, pin_offered_first);
-    check(pin_errors == 0, $sformatf(
-          "every AXI ready and valid 0 from edge %0d after a reset pin falls until its hold ends (%0d errors)",
-          pin_close_edge, pin_errors));
-    check(pin_handshakes == 0, $sformatf("no AXI transfer while a reset pin is down (%0d)",
-                                         pin_handshakes));
-    check(pin_offered_first != 0, "some request was valid at the first edge after a fall");
+    $display("reset pins: %0d trials", trials);
+    check(pin_offered_close != 0, "some request was valid at a closing edge");
   endtask
 
   // Run a scenario of this group, if the name is one of them

@@ -33,17 +33,26 @@
   int unsigned skew_failed_points;
   string skew_failed_list;
 
-  // Find each node's first open cycle after its tier's pins rise, from its port alone
+  // Find each node's first cycle after its tier's reset. The reset pin model gives it once it
+  // runs, because the ports of a short pulse are still open when the pins rise. At power-on the
+  // port alone shows it.
   for (genvar n = 0; n < N; n++) begin : g_skew_watch
     localparam int unsigned Z = n / T;
     int unsigned edges;
+    time low_at = 0;
 
     always @(posedge clk[Z]) begin
       if (!dev_rst_n[Z]) begin
         edges = 0;
+        low_at = $time;
       end else if (skew_watch && skew_open[n] == 0) begin
         edges++;
-        if (s_arready[n] || s_awready[n]) begin
+        if (pin_check && pin_started[Z]) begin
+          if (pin_first_at[n] > low_at) begin
+            skew_open[n] = pin_first_at[n];
+            skew_open_edge[n] = pin_first_at[n] == $time ? edges : edges - 1;
+          end
+        end else if (s_arready[n] || s_awready[n]) begin
           skew_open[n] = $time;
           skew_open_edge[n] = edges;
         end
@@ -105,6 +114,7 @@
   // of a clock picked by a variable in a forked process.
   bit skew_go[MESH_Z];
   bit skew_tell;
+  int unsigned skew_opens[MESH_Z];
 
   for (genvar z = 0; z < MESH_Z; z++) begin : g_skew_release
     initial begin
@@ -137,7 +147,12 @@
             @(posedge clk[z]);
             waited++;
             opened = 1'b0;
-            for (int n = z * T; n < (z + 1) * T; n++) if (s_arready[n] || s_awready[n]) opened = 1'b1;
+            if (pin_check && pin_started[z]) begin
+              opened = pin_opens[z] != skew_opens[z];
+            end else begin
+              for (int n = z * T; n < (z + 1) * T; n++)
+                if (s_arready[n] || s_awready[n]) opened = 1'b1;
+            end
           end while (!opened && waited < 200);
           sb.reset_end();
         end
@@ -295,6 +310,7 @@
     nodes = '0;
     for (int z = 0; z < MESH_Z; z++) if (mask[z]) nodes |= tier_nodes(z);
     point = 0;
+    pin_enable();
 
     // Judge the power-on point
     if (plusarg_uint("skew_first", 0) != 0) begin
@@ -328,7 +344,10 @@
       #(test_rng.range(1, PERIOD - 1));
       $display("%0t cycle %0d: skew point %0d: reset asserted on tiers %b with %0d transactions open",
                $time, cycle, point, mask, sb.open_count());
-      for (int z = 0; z < MESH_Z; z++) if (mask[z]) sb.reset_begin(z * TIER_IDS, TIER_IDS);
+      for (int z = 0; z < MESH_Z; z++) begin
+        skew_opens[z] = pin_opens[z];
+        if (mask[z]) sb.reset_begin(z * TIER_IDS, TIER_IDS);
+      end
       if (skew_use_por) por_n = por_n & ~mask;
       rst_n = rst_n & ~mask;
       if (axis != "pulse") wait_cycles(plusarg_uint("reset_len", 24));

@@ -7,6 +7,7 @@ dv/common/bn_clk_gen.sv
 dv/common/bn_axi_init.sv
 dv/common/bn_axi_slice.sv
 dv/common/bn_axi_if_chk.sv
+dv/common/bn_dev_rst_sync.sv
 dv/common/bn_node_harness.sv
 dv/top/noc/tb_noc.sv
 dv/common/bn_chk_count.cpp

@@ -230,7 +230,7 @@ module tb_noc;
 
     bn_node_harness u_node (
         .clk(clk[Z]),
-        .rst_n(dev_rst_n[Z]),
+        .pin_rst_n(dev_rst_n[Z]),
         .node_i(node_id(n)),
         .init_seed_i(n + 1),
         .slice_seed_i(n + 101),

@@ -426,8 +426,13 @@ module tb_recover;
 
   // Power-on reset of some tiers while the others run
   task automatic por_tiers(input logic [TIERS-1:0] tiers, input int unsigned cycles);
+    // Move the pins off every tier's edge when the sequencer takes them
+    // Its synchronizer has no asynchronous clear, so a pulse that changes at an edge may be
+    // taken one edge short or missed, as in silicon.
+    if (use_seq) #3;
     por_n = ~tiers;
     repeat (cycles) @(posedge clk[0]);
+    if (use_seq) #3;
     por_n = '1;
   endtask
 

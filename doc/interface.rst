@@ -1034,7 +1034,11 @@ later finds the ports open and starts a new reset.
 
 Integration rule: a tier's ``rst_n`` also resets the AXI initiators and the
 SRAM slices attached to that tier. The testbench models this, and a chip must
-do the same.
+do the same. These devices must take the pin through a two-flop synchronizer
+into a synchronous reset, as the tier does, so that their reset takes effect
+at the 3rd edge after the fall, the edge at which the ports close. A device
+reset earlier can still see a transfer complete at the 1st to 3rd edge, and
+one that restarts a burst there breaks the AXI rules at an open port.
 
 .. list-table::
    :header-rows: 1

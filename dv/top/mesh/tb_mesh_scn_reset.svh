@@ -40,14 +40,16 @@
     localparam int unsigned Z = n / T;
     int unsigned edges;
     time low_at = 0;
+    bit modeled = 1'b0;
 
     always @(posedge clk[Z]) begin
       if (!dev_rst_n[Z]) begin
         edges = 0;
         low_at = $time;
+        modeled = pin_started[Z];
       end else if (skew_watch && skew_open[n] == 0) begin
         edges++;
-        if (pin_check && pin_started[Z]) begin
+        if (pin_check && modeled) begin
           if (pin_first_at[n] > low_at) begin
             skew_open[n] = pin_first_at[n];
             skew_open_edge[n] = pin_first_at[n] == $time ? edges : edges - 1;

@@ -55,8 +55,10 @@ module bn_vlink
   // The router's side is the registered enable of bn_pwr, because the router's own clock enable
   // settles too late for this gate. A stopped router that is clocked for an arrival or a flag
   // change is idle and hands the link nothing in that cycle. What the arrival starts reaches the
-  // link once bn_pwr has returned the router to Active.
-  assign link_en = !rst_n || router_run_i || !tx_quiet || !rx_quiet;
+  // link once bn_pwr has returned the router to Active. A credit or flit that the link hands a
+  // stopped router still moves the link's own counters, so it turns the clock on itself.
+  assign link_en = !rst_n || router_run_i || !tx_quiet || !rx_quiet || to_router.valid
+      || (from_router.credit != '0);
 
   bn_clk_gate u_cg (
       .clk    (clk),

@@ -207,7 +207,15 @@ Weaknesses found and not yet fixed
        (``mesh/rsp_wait_por3_drift`` keeps one). The late-flit term of the
        bound was added from reasoning about non-eager senders, not from the
        trace of that head, and an owner whose flits are present but keep
-       losing its input's arbiter to another VC is not counted.
+       losing its input's arbiter to another VC is not counted. The term
+       also allows only D\ :sub:`i` - 1 cycles for the flits ahead of a
+       head in its own input VC. ``bn_inport`` keeps each VC in order, so
+       when those flits belong to an earlier packet that leaves on another
+       output, toward a router that is short of credits or on an output
+       shared by two VCs, the head waits behind them for longer, and the
+       checker charges that delay to no term. With a busy Local output,
+       that delay can take a head at a corner router past its bound with no
+       request crossing.
    * - Depth of the formal proofs
      - The input port in its three forms, the allocator and the route
        function are proved without a depth bound (Verification Plan,

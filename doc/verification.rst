@@ -1366,7 +1366,9 @@ also left, up to the departure of its next flit. These cycles are the
 sender's, and those of the head's output during its wait are added to its
 bound. At the last router, whose receiver is the initiator and returns every
 credit at once, the bound is then the term with only the sender's delay
-added. Heads whose wait passes their own router term are counted but do not
+added. Note that the flits ahead of the head in its own input VC may leave on
+another output, whose receiver is a router, and the term still allows them
+only D\ :sub:`i` - 1 cycles. Heads whose wait passes their own router term are counted but do not
 fail, because inside the mesh that term's condition is not discharged. ``a_rsp_wait`` is judged only
 for a head during whose wait no request flit left the router, because the
 term assumes responses alone on the switch. The other heads are measured

@@ -46,6 +46,7 @@ module bn_rsp_wait_chk
     longint unsigned        requests;
     int unsigned            ahead;
     longint unsigned        late[NUM_PORTS];
+    longint unsigned        behind;
   } arrival_t;
 
   // Compare heads without the route fields, which each router rewrites
@@ -135,6 +136,13 @@ module bn_rsp_wait_chk
   logic starved[NUM_PORTS][2];
   longint unsigned late_q[NUM_PORTS];
 
+  // Count the cycles in which each input VC is stuck behind a packet that has left
+  // The input keeps each VC in order, so a head waits behind the rest of an earlier packet whose
+  // head already went to another output, and those flits leave at that output's pace. The router
+  // term allows them one cycle each (D - 1), so every cycle in which such a packet holds the front
+  // of the VC and sends nothing is added to the bound of each head waiting behind it.
+  longint unsigned behind_q[NUM_PORTS][2];
+
   // Follow each response head from its input to its output
   arrival_t waiting[NUM_PORTS][2][$];
   longint unsigned cycle_q;
@@ -145,7 +153,11 @@ module bn_rsp_wait_chk
     cycle_q = 0;
     started = 1'b0;
     requests_q = 0;
-    for (int p = 0; p < NUM_PORTS; p++) late_q[p] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      late_q[p] = 0;
+      behind_q[p][0] = 0;
+      behind_q[p][1] = 0;
+    end
   end
 
   always @(posedge clk) begin
@@ -165,6 +177,16 @@ module bn_rsp_wait_chk
         end
       end
     end else begin
+      // Count the inputs whose front packet has left its head and stands still
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int w = 0; w < 2; w++) begin
+          if (owned[o][w] && waiting[owner_port[o][w]][owner_vc[o][w]].size() != 0
+              && !(out_valid[o] && out_vc[o] == {1'b1, 1'(w)} && !out_flit[o].head)) begin
+            behind_q[owner_port[o][w]][owner_vc[o][w]]++;
+          end
+        end
+      end
+
       // Follow the body flits of the packets that own an output VC
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (out_valid[o] && out_vc[o][1] && !out_flit[o].head) begin
@@ -207,12 +229,14 @@ module bn_rsp_wait_chk
             hdr_t hdr;
             int unsigned wait_cycles;
             int unsigned late;
+            int unsigned behind;
             int unsigned term;
             int unsigned bound;
             arrived = waiting[found_port][found_vc].pop_front();
             hdr = hdr_t'(out_flit[o].payload);
             wait_cycles = int'(cycle_q - arrived.cycle);
             late = int'(late_q[o] - arrived.late[o]);
+            behind = int'(behind_q[found_port][found_vc] - arrived.behind);
 
             // Take the packet's flits off its input VC while it owns the output VC
             if (held[found_port][found_vc] != 0) held[found_port][found_vc]--;
@@ -224,7 +248,7 @@ module bn_rsp_wait_chk
 
             // Give this router its own term and every later router and link pair its largest
             term = router_bound(found_port, o, arrived.ahead, $countones(present));
-            bound = term + late + LINK_BOUND * distance(hdr.dst.z, node.z) +
+            bound = term + late + behind + LINK_BOUND * distance(hdr.dst.z, node.z) +
                 LATER_BOUND * (distance(hdr.dst.x, node.x) + distance(hdr.dst.y, node.y) +
                                distance(hdr.dst.z, node.z));
             if (bn_chk_total("rsp_wait_disturbed") == arrived.disturbed) begin
@@ -236,6 +260,10 @@ module bn_rsp_wait_chk
               if (late != 0) begin
                 bn_chk_count("rsp_wait_late");
                 raise_largest("rsp_wait_late_largest", late);
+              end
+              if (behind != 0) begin
+                bn_chk_count("rsp_wait_behind");
+                raise_largest("rsp_wait_behind_largest", behind);
               end
               if (requests_q != arrived.requests) begin
                 bn_chk_count("rsp_wait_mixed");
@@ -273,6 +301,7 @@ module bn_rsp_wait_chk
           arrived.requests = requests_q;
           arrived.ahead = waiting[p][in_vc[p][0]].size();
           arrived.late = late_q;
+          arrived.behind = behind_q[p][in_vc[p][0]];
           waiting[p][in_vc[p][0]].push_back(arrived);
         end
       end
@@ -311,6 +340,9 @@ module bn_rsp_wait_chk
       $display(
           "bn_rsp_wait_chk: %0d heads waited on an output that waited for late flits, up to %0d cycles",
           bn_chk_total("rsp_wait_late"), bn_chk_total("rsp_wait_late_largest"));
+      $display(
+          "bn_rsp_wait_chk: %0d heads waited behind a packet whose head had left, up to %0d cycles",
+          bn_chk_total("rsp_wait_behind"), bn_chk_total("rsp_wait_behind_largest"));
     end
   end
 

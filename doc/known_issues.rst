@@ -203,19 +203,18 @@ Weaknesses found and not yet fixed
      - A report of ``a_rsp_wait`` firing in tile (3,0,0) of the 4x4x4 mesh
        (111 cycles against a bound of 105) after a lone ``por_n`` of tier 3
        under random traffic with tier phases and drift was not reproduced
-       in about 90 seeds of that stimulus at 4x4x4 and 2x2x4
-       (``mesh/rsp_wait_por3_drift`` keeps one). The late-flit term of the
-       bound was added from reasoning about non-eager senders, not from the
-       trace of that head, and an owner whose flits are present but keep
-       losing its input's arbiter to another VC is not counted. The term
-       also allows only D\ :sub:`i` - 1 cycles for the flits ahead of a
-       head in its own input VC. ``bn_inport`` keeps each VC in order, so
-       when those flits belong to an earlier packet that leaves on another
-       output, toward a router that is short of credits or on an output
-       shared by two VCs, the head waits behind them for longer, and the
-       checker charges that delay to no term. With a busy Local output,
-       that delay can take a head at a corner router past its bound with no
-       request crossing.
+       in about 116 runs of that stimulus at 4x4x4 and 2x2x4, with seeds, phases
+       and drift varied (``mesh/rsp_wait_por3_drift`` keeps one). No trace
+       of that head was kept. A gap in the bound that could explain it is
+       now closed: a head waits behind the rest of an earlier packet of its
+       own input VC whose head has already left, at that packet's output
+       pace, and the checker adds the cycles in which such a packet holds
+       the front of the VC without sending. That charge can overlap the
+       allowance for other senders when the earlier packet leaves on the
+       head's own output, so the bound is looser there. The late-flit term
+       was added from reasoning about non-eager senders, not from the
+       trace, and an owner whose flits are present but keep losing its
+       input's arbiter to another VC is still not counted.
    * - Depth of the formal proofs
      - The input port in its three forms, the allocator and the route
        function are proved without a depth bound (Verification Plan,

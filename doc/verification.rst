@@ -1366,10 +1366,15 @@ also left, up to the departure of its next flit. These cycles are the
 sender's, and those of the head's output during its wait are added to its
 bound. At the last router, whose receiver is the initiator and returns every
 credit at once, the bound is then the term with only the sender's delay
-added. Note that the flits ahead of the head in its own input VC may leave on
-another output, whose receiver is a router, and the term still allows them
-only D\ :sub:`i` - 1 cycles. Heads whose wait passes their own router term are counted but do not
-fail, because inside the mesh that term's condition is not discharged. ``a_rsp_wait`` is judged only
+added. The input keeps each VC in order, so a head also waits behind the
+rest of an earlier packet whose head has already left, on any output. Those
+flits leave at that output's pace (a receiver short of credits, or an output
+shared by two VCs), while the term allows them D\ :sub:`i` - 1 cycles, one
+each. The checker therefore counts, for every input VC, the cycles in which
+such a packet holds the front of the VC and sends no flit, and those of the
+head's VC during its wait are added to its bound as well. Heads whose wait
+passes their own router term are counted but do not fail, because inside
+the mesh that term's condition is not discharged. ``a_rsp_wait`` is judged only
 for a head during whose wait no request flit left the router, because the
 term assumes responses alone on the switch. The other heads are measured
 and counted, with those over the bound. A head is judged only if no tile
@@ -1377,8 +1382,9 @@ was in reset, asleep, waking, or beside a sleeping or holding neighbor or a
 link that is down between its arrival and its departure. At the end of a
 run the checker prints the heads judged, the largest wait, the largest
 share of a router term, the heads over their term and the heads that
-waited while requests crossed the router, and the heads whose output waited
-for late flits with the largest such delay. The figures of the
+waited while requests crossed the router, the heads whose output waited
+for late flits and the heads that waited behind a packet that had left, each
+with the largest such delay. The figures of the
 mesh runs are in the README.
 
 Cover points

@@ -75,7 +75,7 @@ Missed targets
        largest flop groups. The tile cannot be laid out whole.
    * - Tile link outputs before placement
      - Setup met at 400 MHz, slow corner
-     - -36.1 ps on the flat tile (TNS -17,618.7 ps), +888.5 ps between
+     - -47.1 ps on the flat tile (TNS -14,002.6 ps), +859.0 ps between
        registers
      - ``make synth``
      - Every link and bond output leaves a flop or a clamp after a flop.
@@ -87,7 +87,7 @@ Missed targets
        by unit (syn/README.rst).
    * - Bond entry read in the tier
      - Setup met at 400 MHz, slow corner
-     - -40.3 ps with tile models (TNS -312,385.8 ps), from the far read
+     - -54.9 ps with tile models (TNS -254,506.3 ps), from the far read
        pointer (``bond_down_bwd_i``) to the bond entry (``bond_down_fwd_o``)
      - ``make synth``
      - The select of the entry in the sending tile has 400 ps between the
@@ -95,18 +95,17 @@ Missed targets
        input drive and the 6 fF load on the tile's ports it no longer fits.
    * - Tile units under the tile budgets and loads
      - Within budget
-     - ``bn_inport`` -112.2 ps, ``bn_pwr`` -85.3 ps, ``bn_alloc``
-       -60.0 ps, ``bn_xbar_out`` -49.0 ps, ``bn_vlink`` -40.6 ps, each unit
-       timed alone before placement
+     - ``bn_inport`` -117.4 ps, ``bn_alloc`` -63.3 ps, ``bn_vlink``
+       -59.8 ps, ``bn_xbar_out`` -59.6 ps, each unit timed alone before
+       placement
      - ``make synth``
      - The unit netlists come from the tile synthesis, which buffers no
        unit port for the drive and loads that ``make synth`` now applies
-       to it. ``bn_pwr`` drives ``links_on_o`` (82 fF) and ``sleep_o``
-       (37 fF) straight from their flops, later than the 150 ps that a
-       registered output has, while its isolation copies meet it. ``bn_inport``
-       misses from ``grant_i`` to the credit due count, ``bn_xbar_out``
-       from a VC's credit count to ``credit_nz_o``, ``bn_vlink`` on the
-       bond entry read of the Up link (``bwd_i`` to ``fwd_o``),
+       to it. ``bn_inport`` misses from ``grant_i`` to the credit due
+       count, ``bn_xbar_out`` from a VC's credit count to
+       ``credit_nz_o``, ``bn_vlink`` on the
+       bond entry read of the Up link (``bwd_i`` to ``fwd_o``) and from
+       the returned credit count to ``from_router.credit`` of the Down link,
        and ``bn_alloc`` from ``out_credit_new_i`` to ``in_grant_o``. Every
        reset path of every unit meets its budget. No unit has been laid
        out under these loads yet.
@@ -122,9 +121,10 @@ Missed targets
        setup and -11.5 ps hold, the late bond entry into the landing flops),
        ``bn_inport_local`` (-47.7 ps setup at its loaded outputs, -2.9 ps
        hold at BC) and ``bn_vlink`` (-215.6 ps, the router clock enable into
-       the link data path's clock gate, still fed from another unit late in
-       the cycle). ``bn_ni_init`` was stopped twice in detailed routing by
-       the out-of-memory killer (17.6 GB with three threads, 15.7 GB with
+       the link data path's clock gate). These two figures come from an
+       earlier RTL, and the present ``bn_pwr`` and ``bn_vlink`` have not
+       been laid out. ``bn_ni_init`` was stopped twice in detailed routing
+       by the out-of-memory killer (17.6 GB with three threads, 15.7 GB with
        two), at -1.5 ps after global routing. ``bn_csr``, ``bn_cost``,
        ``bn_xbar_out`` and ``bn_ni_tgt`` were not laid out under the present
        constraints. syn/README.rst gives every figure and path.

@@ -68,10 +68,10 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 36.1 ps, on the read of a bond entry from the far read pointer (`down_bwd_i` to `down_fwd_o`). The isolation copies of `bn_pwr`, each over at most 20 clamps, reach the link outputs with +120.2 ps. +888.5 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: -40.3 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-112.2 ps), `bn_pwr` (-85.3 ps, `links_on_o` straight from its flop), `bn_alloc` (-60.0 ps), `bn_xbar_out` (-49.0 ps) and `bn_vlink` (-40.6 ps) miss (syn/README.rst) | `make synth` |
-| Tile size | about 60,000 cells (plan) | 256,179 cells, 38,072 flops, 199 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 16,429,584 cells, 2,442,040 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | with the measured port loads and input drive, two units pass: `bn_route` (+112.0 ps setup at WC) and `bn_inport` (+3.1 ps). Routed with no DRC violation but failing: `bn_pwr` (-35.6 ps, `links_on_o` from one flop), `bn_alloc` (-27.2 ps), `bn_inport_vert` (-48.0 ps setup, -11.5 ps hold), `bn_inport_local` (-47.7 ps setup, -2.9 ps hold at BC) and `bn_vlink` (-215.6 ps, the router clock enable into the link's data path clock gate). `bn_ni_init` reached detailed routing twice and was stopped by the out-of-memory killer (-1.5 ps after global routing). `bn_csr`, `bn_cost`, `bn_xbar_out` and `bn_ni_tgt` were not laid out under these constraints (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 47.1 ps, on the read of a bond entry from the far read pointer (`down_bwd_i` to `down_fwd_o`). The isolation copies of `bn_pwr`, each over at most 20 clamps, reach the link outputs with +120.2 ps. +859.0 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: -54.9 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-117.4 ps), `bn_alloc` (-63.3 ps), `bn_vlink` (-59.8 ps) and `bn_xbar_out` (-59.6 ps) miss (syn/README.rst) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 256,119 cells, 38,210 flops, 201 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 16,425,744 cells, 2,450,872 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | with the measured port loads and input drive, two units pass: `bn_route` (+112.0 ps setup at WC) and `bn_inport` (+3.1 ps). Routed with no DRC violation but failing: `bn_pwr` (-35.6 ps, `links_on_o` from one flop), `bn_alloc` (-27.2 ps), `bn_inport_vert` (-48.0 ps setup, -11.5 ps hold), `bn_inport_local` (-47.7 ps setup, -2.9 ps hold at BC) and `bn_vlink` (-215.6 ps, the router clock enable into the link's data path clock gate). The `bn_pwr` and `bn_vlink` figures are from an earlier RTL and were not repeated on the present one. `bn_ni_init` reached detailed routing twice and was stopped by the out-of-memory killer (-1.5 ps after global routing). `bn_csr`, `bn_cost`, `bn_xbar_out` and `bn_ni_tgt` were not laid out under these constraints (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.300 or more: the 0.30 step of mesh/sat_uniform_target carries its load on the present RTL. The full sweep gave 0.483 and 0.485 on two seeds (0.653 on the 2x2x4 mesh). Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `make test`, mesh/sat_uniform_target; `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"` |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst). Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |

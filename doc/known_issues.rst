@@ -68,74 +68,71 @@ Missed targets
        ``make coverage``, which has to be run on its own.
    * - Tile size
      - About 60,000 cells and 40 to 60 macros (plan)
-     - 254,996 cells, 38,094 flops, 201 clock gates, 63 register-file macros
+     - 255,647 cells, 38,302 flops, 201 clock gates, 63 register-file macros
      - ``make synth``
      - The 256-bit request queues of ``bn_ni_init``, the per-slot route
        fields of ``bn_inport`` and the cost tables of ``bn_cost`` are the
        largest flop groups. The tile cannot be laid out whole.
    * - Tile link outputs before placement
      - Setup met at 400 MHz, slow corner
-     - -47.1 ps on the flat tile (TNS -14,002.6 ps), +859.0 ps between
+     - -15.6 ps on the flat tile (TNS -5,791.1 ps), +904.1 ps between
        registers
      - ``make synth``
      - Every link and bond output leaves a flop or a clamp after a flop.
        The miss is the read of a bond entry, from the far read pointer
-       (``down_bwd_i``) to the entry (``down_fwd_o``), as in the tier
+       (``up_bwd_i``) to the entry (``up_fwd_o``), as in the tier
        below. The isolation copies of ``bn_pwr``, each over at most 20
-       clamps, reach the link outputs with +120.2 ps. No placed timing of
+       clamps, reach the link outputs with +118.3 ps. No placed timing of
        the whole tile exists, because ``make pnr`` lays the tile out unit
        by unit (syn/README.rst).
    * - Bond entry read in the tier
      - Setup met at 400 MHz, slow corner
-     - -54.9 ps with tile models (TNS -254,506.3 ps), from the far read
-       pointer (``bond_down_bwd_i``) to the bond entry (``bond_down_fwd_o``)
+     - -17.5 ps with tile models (TNS -126,515.4 ps), from the far read
+       pointer (``bond_up_bwd_i``) to the bond entry (``bond_up_fwd_o``)
      - ``make synth``
      - The select of the entry in the sending tile has 400 ps between the
        pointer's input delay and the entry's settle time, and with the
        input drive and the 6 fF load on the tile's ports it no longer fits.
    * - Tile units under the tile budgets and loads
      - Within budget
-     - ``bn_inport`` -117.4 ps, ``bn_alloc`` -63.3 ps, ``bn_vlink``
-       -59.8 ps, ``bn_xbar_out`` -59.6 ps, each unit timed alone before
+     - ``bn_inport`` -119.7 ps, ``bn_vlink`` -39.5 ps, ``bn_alloc``
+       -21.0 ps, ``bn_xbar_out`` -8.9 ps, each unit timed alone before
        placement
      - ``make synth``
      - The unit netlists come from the tile synthesis, which buffers no
-       unit port for the drive and loads that ``make synth`` now applies
-       to it. ``bn_inport`` misses from ``grant_i`` to the credit due
-       count, ``bn_xbar_out`` from a VC's credit count to
-       ``credit_nz_o``, ``bn_vlink`` on the
-       bond entry read of the Up link (``bwd_i`` to ``fwd_o``) and from
-       the returned credit count to ``from_router.credit`` of the Down link,
-       and ``bn_alloc`` from ``out_credit_new_i`` to ``in_grant_o``. Every
-       reset path of every unit meets its budget. No unit has been laid
-       out under these loads yet. These figures were measured before
-       ``credit_nz_o`` left a flop and before the allocator's clock gates
-       were enabled from the waiting requests, and have not been re-run.
-       The vertical credit still reaches ``out_credit_new_i`` through the
-       compare of the returned gray count in ``bn_vlink``, and the grant
-       still reaches the credit due count of ``bn_inport`` through logic,
-       so the three-unit path from ``bn_vlink`` through ``bn_alloc`` to
-       ``bn_inport`` remains. A register on the vertical credit would add a
-       cycle to the vertical credit loop.
+       unit port for the drive and loads that ``make synth`` applies to
+       it. ``bn_inport`` misses from ``grant_i`` to the front and owed
+       flags of a VC, ``bn_vlink`` on the bond entry read of the Up link
+       (``bwd_i`` to ``fwd_o``) and from the session flag to
+       ``from_router.credit`` of the Down link, ``bn_alloc`` from
+       ``out_credit_new_i`` to ``in_grant_o`` and ``bn_xbar_out`` from
+       ``idle_ports_i`` to ``idle_o``. The vertical credit reaches
+       ``out_credit_new_i`` through the compare of the returned gray count
+       in ``bn_vlink``, and the grant reaches the flags of ``bn_inport``
+       through a select, so the path from ``bn_vlink`` through ``bn_alloc``
+       to ``bn_inport`` still crosses three units in one cycle. A flop on
+       the vertical credit would add a cycle to the vertical credit loop,
+       whose target is 8 cycles. Every reset path of every unit meets its
+       budget.
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC
-     - ``bn_route`` and ``bn_inport`` pass with the measured port loads and
-       input drive
+     - ``bn_route`` passes. On the present RTL and tables ``bn_pwr`` misses
+       by -13.0 ps and ``bn_ni_tgt`` by -31.7 ps setup and -3.0 ps hold
      - ``make pnr``, ``make pnr PNR_RETIME=1``
-     - Routed with no DRC violation and failing timing: ``bn_pwr`` (-35.6 ps,
-       ``links_on_o`` drives 81 fF from one flop), ``bn_alloc`` (-27.2 ps,
-       ``out_credit_new_i`` to ``in_grant_o``), ``bn_inport_vert`` (-48.0 ps
-       setup and -11.5 ps hold, the late bond entry into the landing flops),
-       ``bn_inport_local`` (-47.7 ps setup at its loaded outputs, -2.9 ps
-       hold at BC) and ``bn_vlink`` (-215.6 ps, the router clock enable into
-       the link data path's clock gate). These two figures come from an
-       earlier RTL, and the present ``bn_pwr`` and ``bn_vlink`` have not
-       been laid out. ``bn_ni_init`` was stopped twice in detailed routing
-       by the out-of-memory killer (17.6 GB with three threads, 15.7 GB with
-       two), at -1.5 ps after global routing. ``bn_csr``, ``bn_cost``,
-       ``bn_xbar_out`` and ``bn_ni_tgt`` were not laid out under the present
-       constraints. syn/README.rst gives every figure and path.
+     - ``bn_pwr`` misses on an isolation copy that drives 29.8 fF through
+       one buffer to its port. ``bn_ni_tgt`` misses on a path through logic
+       from ``m_rvalid`` to ``to_router_wake`` and on hold at a
+       register-file macro pin at BC. The present ``bn_alloc``,
+       ``bn_inport_vert``, ``bn_vlink``, ``bn_inport`` and
+       ``bn_inport_local`` have not been laid out to the end. Their last
+       layouts, of an earlier RTL, gave -27.2 ps, -48.0 ps (-11.5 ps hold),
+       -215.6 ps, +3.1 ps and -47.7 ps (-2.9 ps hold). ``bn_ni_init`` was
+       stopped twice in detailed routing by the out-of-memory killer
+       (17.6 GB with three threads, 15.7 GB with two), at -1.5 ps after
+       global routing, and needs about 18 GB with nothing beside it.
+       ``bn_csr``, ``bn_cost`` and ``bn_xbar_out`` were not laid out under
+       measured loads. syn/README.rst gives every figure and path.
    * - Response progress on the 2x2x2 mesh
      - A proved bound for the response class
      - A per-router bound derived from the RTL, 142 to 165 cycles for
@@ -194,6 +191,23 @@ Weaknesses found and not yet fixed
        was added from reasoning about non-eager senders, not from the
        trace, and an owner whose flits are present but keep losing its
        input's arbiter to another VC is still not counted.
+   * - Reset checks that read the design
+     - ``reset_first_*`` times its stimulus from the reset sequencer's
+       state and judges by the tier's internal port-open flag, and
+       ``rst_ports_*`` reads the internal link and core resets, so neither
+       is derived from the specification alone. The reset pin model of the
+       mesh testbench does not check W, or a ready without a request, in
+       the first open cycle, and the APB checker and the power-controller
+       model take the raw pin, so APB closing is not judged against the
+       model.
+   * - Reset synchronizer placement
+     - The two flops of each reset pin's synchronizer are ordinary flops.
+       ASAP7 has no synchronizer cell, and no constraint keeps the two
+       stages close together.
+   * - Late response wait charge
+     - The charge for a head held behind an earlier packet of its own VC
+       reached 189 cycles at 4x4x4, so the response wait assertion is weak
+       for heads behind a slow earlier packet.
    * - Depth of the formal proofs
      - The input port in its three forms, the allocator and the route
        function are proved without a depth bound (Verification Plan,

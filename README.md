@@ -68,10 +68,10 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 47.1 ps, on the read of a bond entry from the far read pointer (`down_bwd_i` to `down_fwd_o`). The isolation copies of `bn_pwr`, each over at most 20 clamps, reach the link outputs with +120.2 ps. +859.0 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: -54.9 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-117.4 ps), `bn_alloc` (-63.3 ps), `bn_vlink` (-59.8 ps) and `bn_xbar_out` (-59.6 ps) miss (syn/README.rst) | `make synth` |
-| Tile size | about 60,000 cells (plan) | 256,119 cells, 38,210 flops, 201 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 16,425,744 cells, 2,450,872 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | with the measured port loads and input drive, two units pass: `bn_route` (+112.0 ps setup at WC) and `bn_inport` (+3.1 ps). Routed with no DRC violation but failing: `bn_pwr` (-35.6 ps, `links_on_o` from one flop), `bn_alloc` (-27.2 ps), `bn_inport_vert` (-48.0 ps setup, -11.5 ps hold), `bn_inport_local` (-47.7 ps setup, -2.9 ps hold at BC) and `bn_vlink` (-215.6 ps, the router clock enable into the link's data path clock gate). The `bn_pwr` and `bn_vlink` figures are from an earlier RTL and were not repeated on the present one. `bn_ni_init` reached detailed routing twice and was stopped by the out-of-memory killer (-1.5 ps after global routing). `bn_csr`, `bn_cost`, `bn_xbar_out` and `bn_ni_tgt` were not laid out under these constraints (syn/README.rst, doc/known_issues.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 15.6 ps, on the read of a bond entry from the far read pointer (`up_bwd_i` to `up_fwd_o`). The isolation copies of `bn_pwr`, each over at most 20 clamps, reach the link outputs with +118.3 ps. +904.1 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: -17.5 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-119.7 ps), `bn_vlink` (-39.5 ps), `bn_alloc` (-21.0 ps) and `bn_xbar_out` (-8.9 ps) miss (syn/README.rst) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 255,647 cells, 38,302 flops, 201 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 16,395,472 cells, 2,456,760 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | on the present RTL and tables: `bn_pwr` -13.0 ps setup (an isolation copy to its port) and `bn_ni_tgt` -31.7 ps setup (`m_rvalid` to `to_router_wake`) and -3.0 ps hold at BC, both routed with no DRC violation; `bn_route` passes (+112.0 ps) on its present RTL under earlier tables. From layouts of an earlier RTL: `bn_inport` passed (+3.1 ps), and `bn_alloc` (-27.2 ps), `bn_inport_vert` (-48.0 ps, -11.5 ps hold), `bn_inport_local` (-47.7 ps, -2.9 ps hold) and `bn_vlink` (-215.6 ps) failed. The present `bn_alloc`, `bn_inport_vert`, `bn_vlink`, `bn_inport` and `bn_inport_local` have not been laid out to the end. `bn_ni_init` was stopped twice in detailed routing by the out-of-memory killer. `bn_csr`, `bn_cost` and `bn_xbar_out` were not laid out under measured loads (syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.300 or more: the 0.30 step of mesh/sat_uniform_target carries its load on the present RTL. The full sweep gave 0.483 and 0.485 on two seeds (0.653 on the 2x2x4 mesh). Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `make test`, mesh/sat_uniform_target; `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"` |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst). Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
@@ -79,8 +79,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation. Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 125 cycles on the 4x4x4 mesh, 41 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 68 cycles on the 4x4x4 mesh (20 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
-| Router flop-cycles under enable, 5% load | 15% or less | 12.94% on the present RTL (20,491 of 20,509 router flops behind clock gates; 54.50% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 5% load. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops | `make enable-count` |
-| Tile power, slow corner, 5% load | reported | 82.5 mW for one tile on the present RTL (63.7 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
+| Router flop-cycles under enable, 5% load | 15% or less | 12.94% (20,491 of 20,509 router flops behind clock gates; 54.50% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 5% load. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops. Measured before the allocator's clock gates were enabled from the waiting requests and the vertical link's gate from the registered router enable, and not re-run on the present RTL | `make enable-count` |
+| Tile power, slow corner, 5% load | reported | 82.5 mW for one tile, measured before the clock enable changes of the allocator and the vertical link and not re-run (63.7 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle, 18 to an active tile; the 4x4x4 whole-mesh power-off run (`make test-full`, mesh/pwr_wake_off) was not re-run on the present RTL | `make test`, tile_pwr/tile_off_fast |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 243 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |

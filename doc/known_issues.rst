@@ -60,8 +60,10 @@ Missed targets
        shown.
    * - CI run time on two cores
      - 30 minutes
-     - Not measured on the present tree. A run of the same RTL pinned to
-       two cores took 58 min 32 s while layouts loaded the machine
+     - Not measured on the present tree. On eight cores shared with three
+       unit layouts, ``.ci/run`` of the present RTL took 43 min 42 s. A run
+       of an earlier RTL pinned to two cores took 58 min 32 s while layouts
+       loaded the machine
      - ``.ci/run`` pinned to two cores
      - Nearly all of it is CPU time in Verilator, the compiler and the test
        runs, and the mutants and the test step end last. CI does not run

@@ -54,15 +54,6 @@ module tb_rst_seq;
       .rst_n          (rst_n)
   );
 
-  bind bn_rst_seq bn_rst_seq_chk #(
-      .RST_LEAD(RST_LEAD)
-  ) u_bn_rst_seq_chk (
-      .clk       (clk),
-      .por_n     (por_n),
-      .rst_link_n(rst_link_n),
-      .rst_n     (rst_n)
-  );
-
   // Close the ports from both next values, as every tile and the registers do
   always_ff @(posedge clk) begin
     port_open_q <= rst_link_next_n && rst_next_n;

@@ -19,7 +19,8 @@ Features not yet built
    * - Formal proof on the 2x2x2 mesh
      - The whole mesh is checked only by bounded model checking, to 17 solver
        steps (cycle 8), before any flit crosses a tier or a 9-flit packet
-       crosses a router (``mesh_bmc``, ``make formal-full``). Conservation and
+       crosses a router (``mesh_bmc``, ``make formal-full``), and that proof
+       has not been run on the present RTL. Conservation and
        no loss per link rest on the composition of the unit and link proofs
        instead (Verification Plan, section Composition of the proofs).
 
@@ -60,10 +61,8 @@ Missed targets
        shown.
    * - CI run time on two cores
      - 30 minutes
-     - Not measured on the present tree. On eight cores shared with three
-       unit layouts, ``.ci/run`` of the present RTL took 43 min 42 s. A run
-       of an earlier RTL pinned to two cores took 58 min 32 s while layouts
-       loaded the machine
+     - Not measured on two cores. On eight cores shared with three unit
+       layouts, ``.ci/run`` of the present RTL took 43 min 42 s
      - ``.ci/run`` pinned to two cores
      - Nearly all of it is CPU time in Verilator, the compiler and the test
        runs, and the mutants and the test step end last. CI does not run
@@ -94,7 +93,7 @@ Missed targets
      - ``make synth``
      - The select of the entry in the sending tile has 400 ps between the
        pointer's input delay and the entry's settle time, and with the
-       input drive and the 6 fF load on the tile's ports it no longer fits.
+       input drive and the 6 fF load on the tile's ports it does not fit.
    * - Tile units under the tile budgets and loads
      - Within budget
      - ``bn_inport`` -119.7 ps, ``bn_vlink`` -39.5 ps, ``bn_alloc``
@@ -183,15 +182,14 @@ Weaknesses found and not yet fixed
        under random traffic with tier phases and drift was not reproduced
        in about 116 runs of that stimulus at 4x4x4 and 2x2x4, with seeds, phases
        and drift varied (``mesh/rsp_wait_por3_drift`` keeps one). No trace
-       of that head was kept. A gap in the bound that could explain it is
-       now closed: a head waits behind the rest of an earlier packet of its
-       own input VC whose head has already left, at that packet's output
-       pace, and the checker adds the cycles in which such a packet holds
-       the front of the VC without sending. That charge can overlap the
-       allowance for other senders when the earlier packet leaves on the
-       head's own output, so the bound is looser there. The late-flit term
-       was added from reasoning about non-eager senders, not from the
-       trace, and an owner whose flits are present but keep losing its
+       of that head was kept. A head also waits behind the rest of an
+       earlier packet of its own input VC whose head has already left, at
+       that packet's output pace, so the checker adds the cycles in which
+       such a packet holds the front of the VC without sending. That charge
+       can overlap the allowance for other senders when the earlier packet
+       leaves on the head's own output, so the bound is looser there. The
+       late-flit term comes from reasoning about non-eager senders, not from
+       the trace, and an owner whose flits are present but keep losing its
        input's arbiter to another VC is still not counted.
    * - Reset checks that read the design
      - ``reset_first_*`` times its stimulus from the reset sequencer's
@@ -236,10 +234,10 @@ Weaknesses found and not yet fixed
        late bond, which reaches the first flits after the link comes up in
        about cycle 20. With a late bond the bond conservation rules are also
        bounded at 64 steps, and ``fifo_fill`` at 80 steps (cycle 39). Drift
-       is run for the FIFO occupancy only. The whole mesh is at 17 steps, on an
-       earlier RTL, and ``mesh_bmc`` was not re-run on the present one.
-       A fault that needs fuller buffers, longer packets or more cycles in
-       the router or the mesh is outside these depths.
+       is run for the FIFO occupancy only. The depth of the whole mesh is
+       given under Features not yet built. A fault that needs fuller
+       buffers, longer packets or more cycles in the router or the mesh is
+       outside these depths.
    * - Switch allocation wait in the allocator proof
      - ``alloc_switch_prove`` assumes that a granted or high-bidding VC
        keeps its flit and credit until it moves, which the other unit
@@ -255,26 +253,23 @@ Weaknesses found and not yet fixed
        (``dv/formal/bn_fv_regfile.sv``), not with the PDK's views.
    * - Response progress across the mesh
      - The composed figure of 1,940 cycles holds only where every router's
-       receivers return credits within their loop, its senders are eager
-       and no request uses the switch. Inside the mesh the receivers are
-       routers, an upstream router sends within 100 cycles
-       (``alloc_switch_prove``) and requests share the switch. In the
-       ``mesh_small`` runs two response heads waited one cycle longer than
-       their own router's term, both leaving the target NI's router toward
-       another router in mixed traffic, and in the 4x4x4 runs 338 heads waited
-       longer than their router's term (up to 311 cycles, 278 % of it) and 5
-       longer than the whole remaining-path bound, every one while request
-       flits crossed the router. ``bn_rsp_wait_chk`` fails a run only on a
-       wait over the remaining-path bound during which no request crossed
-       the router, and counts the others, so in mixed traffic it measures
-       and does not judge. Because the upstream router or link pair is not
-       an eager sender, the checker also adds to each head's bound the
-       cycles in which an output VC of its output waited for late flits of
-       its packet. The
-       link pair proofs' formal receiver returns a credit two cycles after
-       it drains a flit at the earliest, while ``bn_inport`` returns it in
-       the cycle of the read, and the allocator's tail flag to the output
-       stage (``sa_tail``) is plain wiring in no proof.
+       receivers return credits within their loop, its senders are eager and
+       no request uses the switch. Inside the mesh the receivers are routers,
+       an upstream router sends within 100 cycles (``alloc_switch_prove``)
+       and requests share the switch. In the mesh runs some response heads
+       waited longer than their own router's term, and at 4x4x4 some longer
+       than the whole remaining-path bound, every one while request flits
+       crossed the router (README, Response wait at one router).
+       ``bn_rsp_wait_chk`` fails a run only on a wait over the remaining-path
+       bound during which no request crossed the router, and counts the
+       others, so in mixed traffic it measures and does not judge. Because
+       the upstream router or link pair is not an eager sender, the checker
+       also adds to each head's bound the cycles in which an output VC of its
+       output waited for late flits of its packet. The link pair proofs'
+       formal receiver returns a credit two cycles after it drains a flit at
+       the earliest, while ``bn_inport`` returns it in the cycle of the read,
+       and the allocator's tail flag to the output stage (``sa_tail``) is
+       plain wiring in no proof.
    * - Formal coverage of power, reset and modes
      - Every proof holds power management Active and resets both ends once.
        Sleep, power-off, wake, a link brought up again after a far reset,
@@ -332,8 +327,8 @@ Weaknesses found and not yet fixed
        ``vert_off`` too. A far-tier reset during the far router's drain is
        also taken for a power-off. A tier reset that catches a draining
        router is counted with no claim on the credits. The checker runs on
-       the router's gated clock. The 4x4x4 lists were not run with the
-       vertical rules.
+       the router's gated clock. The 4x4x4 runs of ``tests_full.txt`` have
+       not been run with the vertical rules.
    * - Horizontal handshake at the top level
      - ``bn_tier_link_chk`` checks rule P3 link by link, which covers every
        ``hold`` only because one ``sleep`` drives every link of a router,
@@ -344,8 +339,9 @@ Weaknesses found and not yet fixed
      - Accepted approximation. V[d] takes the least neighbor over the set
        for a packet entering from Local, so a router can advertise a path
        that a packet arriving through another port may not take. A table
-       per arrival port gave no measurable gain under uniform traffic
-       (README, Routing against selection), so the table stays as it is.
+       per arrival port saturated at 0.483 and 0.482 in the 4x4x4 uniform
+       sweep (``SAT_SPLIT=1 make saturation``), against 0.483 and 0.485
+       without it, so the table stays as it is.
    * - Selection mode after a lone ``por_n``
      - Only the routing mode crosses the bond, so a tier that leaves
        ``por_n`` alone runs cost selection until software writes ``MODE``
@@ -376,8 +372,8 @@ Weaknesses found and not yet fixed
    * - Power-off runs on the mesh
      - The mesh runs lower ``OFF_THRESHOLD`` (800 or 400 at 2x2x4, 4,000 at
        4x4x4) through the register port, except ``mesh/pwr_wake_off``. The
-       4x4x4 power-off runs are in ``tests_full.txt`` and were run by hand,
-       and the ``pwr_phase`` and ``pwr_reset_first`` runs exist only at
+       4x4x4 power-off runs are in ``tests_full.txt`` and have not been run
+       on the present RTL, and the ``pwr_phase`` and ``pwr_reset_first`` runs exist only at
        2x2x4.
    * - Late-write check after a reset
      - The testbench cannot see inside the NI, so it takes the first rising

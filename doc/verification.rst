@@ -5,7 +5,7 @@ Bastnasite-NoC is verified at three levels. The hardest units (the route
 function, the allocator, the router, the cost unit, the vertical link, both
 NIs, the power controller, the recovery controller and the register block)
 have testbenches of their own. Tiles, tile pairs and stacks are run at their
-ports. The 2x2x4 mesh runs every top-level scenario on every landing, and
+ports. The 2x2x4 mesh runs every top-level scenario in every CI run, and
 the 4x4x4 mesh runs the acceptance cases. Bound checkers carry the
 concurrent assertions into every build, SymbiYosys proves the flow rules of
 the router and link units, and a mutant table tests the tests.
@@ -490,6 +490,8 @@ A1, R   ``full_reset`` (both)                                               Full
                                                                             the first cycle after reset
 A1, R   ``tier_reset_0``, ``tier_reset_1``, ``tier_reset_2``,               Each tier's ``rst_n`` alone and one tier's ``por_n`` in           See README
         ``tier_reset_3`` (both), ``tier_por_2`` (2x2x4)                     mid-traffic, then traffic from the first cycle after reset
+R       ``rsp_wait_por3_drift`` (4x4x4)                                     ``por_n`` of tier 3 alone under random traffic, with tier phases  Pass
+                                                                            and drift, and the response wait checker on
 R       ``poweron_first_access`` (both), ``poweron_first_access_all``       Traffic from the first cycle after power-on, every initiator      See README
         (4x4x4)                                                             presenting a request in that cycle in the ``_all`` run
 R       ``reset_first_rst_1``, ``reset_first_por_2``,                       No AXI transfer completes and no valid leaves a closed port in    See README
@@ -844,6 +846,8 @@ R      ``pair_reset_first``, ``stack_reset_first``   ``bn_rst_seq`` and ``bn_rec
                                                      ``por_n``, a reset of another tier over the bond and the router domain reset
                                                      after Off. After each, a write and a read presented in the first cycle are taken
                                                      and complete OKAY, and both epochs are as the Interface Specification states.
+R      ``stack_reset_beside_off``                    One tile reset alone while the other is Off (DR-22). The reset tile comes up      Pass
+                                                     and goes Off again, a recovery ends, and traffic then crosses both ways.
 =====  ============================================  ================================================================================  ======
 
 Mesh scenarios

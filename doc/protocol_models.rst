@@ -147,8 +147,8 @@ neighbor, and a wake that waits for the power controller.
      - With ``hold`` waiting for every credit home, an off router answers
        while its cost entry is still in flight (run with the cost sideband
        on). The deadlock form, two routers that abort a drain toward each
-       other and wait on their NIs' credits, needs NI flags with a delay and
-       was found by an earlier, larger version of the model
+       other and wait on their NIs' credits, needs NI flags with a delay,
+       which the shipped model leaves out
    * - ``bn_pwr``, ``HOLD_IGNORES_CREDIT``
      - found
      - A router that has just woken lends a credit to a neighbor it still
@@ -199,7 +199,7 @@ neighbor, and a wake that waits for the power controller.
      - A clock-gated router that captures only after a wake loses a flit
        sent without one
 
-Each variant turns one earlier rule back on (a ``false`` switch at the top of
+Each variant turns one rejected rule back on (a ``false`` switch at the top of
 the model is set ``true``), and ``make model`` requires that the model finds
 the fault. This keeps the checks honest as the models change. The multi-
 threaded search may report either of the two faults of ``LOCAL_RECOVERY``.

@@ -261,10 +261,10 @@ DR-21  Two 9-flit writes reach a     Serious   A receiver keeps returning  mesh_
        credit while ``sleep`` is 1,            ``hold`` stays 1 until the
        ``sleep`` never falls, and              far ``sleep`` falls
        both writes hang.
-DR-22  Tier 2 is reset while tier 1  Serious   Recovery takes its idle     mesh_small                    See README
-       is Off, and recovery waits              test from the tile idle     ``reset_beside_off``
-       for links that nothing wakes            rule, so a link down
-                                               beside a sleeping end is
+DR-22  Tier 2 is reset while tier 1  Serious   Recovery takes its idle     mesh_small                    Unit runs pass. Top
+       is Off, and recovery waits              test from the tile idle     ``reset_beside_off``;         level: see README
+       for links that nothing wakes            rule, so a link down        tile_stack
+                                               beside a sleeping end is    ``stack_reset_beside_off``
                                                idle
 =====  ============================  ========  ==========================  ============================  ========================
 

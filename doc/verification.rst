@@ -490,7 +490,7 @@ A1, R   ``full_reset`` (both)                                               Full
                                                                             the first cycle after reset
 A1, R   ``tier_reset_0``, ``tier_reset_1``, ``tier_reset_2``,               Each tier's ``rst_n`` alone and one tier's ``por_n`` in           See README
         ``tier_reset_3`` (both), ``tier_por_2`` (2x2x4)                     mid-traffic, then traffic from the first cycle after reset
-R       ``rsp_wait_por3_drift`` (4x4x4)                                     ``por_n`` of tier 3 alone under random traffic, with tier phases  Pass
+R       ``rsp_wait_por3_drift`` (4x4x4)                                     ``por_n`` of tier 3 alone in random traffic, with tier phases     Pass
                                                                             and drift, and the response wait checker on
 R       ``poweron_first_access`` (both), ``poweron_first_access_all``       Traffic from the first cycle after power-on, every initiator      See README
         (4x4x4)                                                             presenting a request in that cycle in the ``_all`` run
@@ -508,9 +508,9 @@ R, A4   ``rst_ports_pwr_random_off``, ``rst_ports_pwr_commit_off``,         Rout
                                                                             to the end of its power-up reset, and no bond pointer or credit
                                                                             count moves toward it.
 R       ``reset_pin_ports`` (2x2x4)                                         Both reset pins of each tier fall at five offsets across a clock  See README
-                                                                            period, at offset tier phases and in mid-traffic. The ports close
-                                                                            and open at the edges of the reset pin model, and some request is
-                                                                            offered at a closing edge.
+                                                                            period, at offset tier phases and in mid-traffic. The ports
+                                                                            close and open at the edges of the reset pin model, and some
+                                                                            request is offered at a closing edge.
 R       ``reset_pin_ports_busy`` (2x2x4)                                    As ``reset_pin_ports`` with traffic running from one trial into   See README
                                                                             the next, so that writes held through one reset event are
                                                                             aborted by the next

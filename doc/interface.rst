@@ -24,7 +24,7 @@ Parameters and constants
      - Meaning
    * - ``MESH_X``, ``MESH_Y``, ``MESH_Z``
      - 4, 4, 4
-     - Mesh size, 2 to 4 in each dimension. The planned formal proofs use
+     - Mesh size, 2 to 4 in each dimension. The formal proofs use
        2x2x2.
    * - ``MAP_BASE``
      - ``0x8000_0000``

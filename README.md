@@ -108,7 +108,7 @@ make ci
 
 It runs five steps side by side: `make test` (every unit and top-level test on fixed seeds with assertions on, ending in a line `N passed, N failed`), `make mutants-ci` (the 30 rows of dv/mutants/mutants.tsv), `make formal`, `make lint` (Verilator -Wall and slang on the tile, tier and mesh builds and on the flat layout wrappers in syn/flat) and `make elab` (Yosys reads the design, and the tile again with its hierarchy kept, and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net). The formal target runs the SymbiYosys proofs of dv/formal/proofs.txt: the unit proofs by induction (input buffers in their three forms, allocator, route function, output stage and the vertical link pair at two phases), and bounded proofs of credit conservation, no loss or duplication, class isolation and response progress on one router placed at any node of the 2x2x2 mesh and of the link pair's packet rules. It needs sby, yosys-smtbmc, yosys-abc, yices-smt2 and bitwuzla on PATH. Tests in dv/known_failing.txt are run and reported but do not fail the target. CI calls `make ci` through `.ci/run`, which installs the packages it needs first and stops if a tool is missing.
 
-`make elab` also checks two rules at the unit ports (scripts/elab_rules.tcl), because the unit budgets and the link split in syn/README.rst rely on them. Every output bit of a horizontal link or of the bond, at `bn_vlink` and at `bn_tile`, must leave a flop or an isolation clamp (`bn_iso_clamp`, also inside `bn_link_iso`) after a flop. The one exception is the entry of the vertical link's crossing FIFO, which the far tier's read pointer selects across the bond in the same cycle. No reset input (`rst_n`, `rst_link_n`, `router_rst_n_i`, `por_n` and any input named `*rst*_n` or `*rst*_n_i`) may reach an output of `bn_vlink`, `bn_alloc`, `bn_inport`, `bn_xbar_out`, `bn_ni_init`, `bn_ni_tgt`, `bn_pwr`, `bn_cost`, `bn_route`, `bn_csr` or `bn_tile` without passing a flop. Each instance of a unit is flattened down to its RAM and clock-gate wrappers, which end a path like a flop, and split into single-bit cells, and Yosys follows the combinational cones from the outputs and the resets. Every violation is printed with its unit, instance, output bits and the source lines of the logic on the way, followed by a count per rule, and the step fails on any violation.
+`make elab` also checks two rules at the unit ports (scripts/elab_rules.tcl), because the unit budgets and the link split in syn/README.rst rely on them. Every output bit of a horizontal link or of the bond, at `bn_vlink` and at `bn_tile`, must leave a flop or an isolation clamp (`bn_iso_clamp`, also inside `bn_link_iso`) after a flop. The one exception is the entry of the vertical link's crossing FIFO, which the far tier's read pointer selects across the bond in the same cycle. No reset input (`rst_n`, `rst_link_n`, `router_rst_n_i`, `por_n` and any input named `*rst*_n` or `*rst*_n_i`) may reach an output of `bn_vlink`, `bn_alloc`, `bn_inport`, `bn_xbar_out`, `bn_ni_init`, `bn_ni_tgt`, `bn_pwr`, `bn_cost`, `bn_route`, `bn_csr` or `bn_tile` without passing a flop. A third rule holds in `bn_tier`: each reset pin (`por_n`, `rst_n`) reaches only the D input of the first flop of a reset synchronizer, and that flop drives only the second. Each instance of a unit is flattened down to its RAM and clock-gate wrappers, which end a path like a flop, and split into single-bit cells, and Yosys follows the combinational cones from the outputs and the resets. Every violation is printed with its unit, instance, output bits and the source lines of the logic on the way, followed by a count per rule, and the step fails on any violation.
 
 CI does not run `make coverage`, so that `.ci/run` fits a two-core machine. Run it yourself before a release and after you change the RTL or a test list. It builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. `make test-coverage` runs `make test` and `make coverage` as one run, so that the unit and 2x2x4 mesh builds serve both. The coverage figures in the results table name the run they come from.
 

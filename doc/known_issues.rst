@@ -384,7 +384,8 @@ Weaknesses found and not yet fixed
        with an error was not reached there.
    * - Register counter checks
      - Counter wrap at 2^32 is not reached in simulation. ``POISON_COUNT``
-       is checked only to be 0 in runs without a reset, and per-router
+       is checked only to be 0 in runs without a reset, because the
+       testbench cannot see which packets a link cut, and per-router
        ``ROUTED_FLITS`` is exact only in XYZ mode.
    * - Power-on fault seen once at 4x4x4
      - An early 4x4x4 run answered requests issued in the first cycle after

@@ -662,10 +662,6 @@ A4, I1  ``mode_write_off``                                                  ``MO
                                                                             wakes exactly the routers of its path in the new mode.
 ======  ==================================================================  ================================================================  ==========
 
-Counter wrap at 2^32 is not reached, and ``POISON_COUNT`` is checked only in
-runs without a reset, because the testbench cannot see which packets a link
-cut.
-
 Other top-level testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -112,7 +112,7 @@ It runs five steps side by side: `make test` (every unit and top-level test on f
 
 CI does not run `make coverage`, so that `.ci/run` fits a two-core machine. Run it yourself before a release and after you change the RTL or a test list. It builds the unit testbenches and the 2x2x4 mesh with Verilator's line and cover-property counters, runs their tests, and fails if the line or branch coverage of the RTL under rtl/ (the bound checkers left out) is under 90% or a cover point of the test plan is never hit. Exclusions and their reasons are in dv/coverage/exclusions.txt. `make test-coverage` runs `make test` and `make coverage` as one run, so that the unit and 2x2x4 mesh builds serve both. The coverage figures in the results table name the run they come from.
 
-The parallel jobs follow the core count (`nproc`) and the free memory, whichever allows fewer: one job per core and per 2 GB of available memory. `JOBS` builds and `JOBS` test runs go at a time, and in `make ci` the mutants and the proofs get a third of the jobs each. Builds, lint and elab run at a lower priority than the test runs and proofs, whose time limits are in wall time. Every build compiles through ccache, with its cache in `build/ccache`, so a mutant's build takes the objects of every compile unit that its fault leaves unchanged from the test step or an earlier mutant. Set `OBJCACHE=` on the make command line to compile without it. The test runner holds `/tmp/bn_mesh444.lock` while it builds the 4x4x4 mesh or `noc_elab_full`, so that only one of these builds runs on a machine at a time, and the `built` line of each says how long it waited for the lock. The mesh testbenches and the `noc_elab` testbenches verilate `bn_tile` once as a library for all their nodes, and a run builds one library for all the testbenches whose `tile.f` lists the same sources. `noc_elab_full` lists the same tile sources as the 4x4x4 mesh and `noc_elab_z4` the same as the 2x2x4 mesh, the saturation monitor included, so they link the libraries of the mesh builds. `noc_elab` (2x2x2) and `noc_elab_z4` (2x2x4) build one testbench at two sizes, set by the `MESH_Z` parameter of `tb_noc_elab`. `noc_elab`, `noc_elab_z4`, `noc_elab_full` and `tile_rate` run briefly and are compiled at -O0. The other testbenches compile the RTL at -O1 and their own modules at -O0. The CI run times are in the results table and in the Verification Plan, section CI run time.
+The parallel jobs follow the core count (`nproc`) and the free memory, whichever allows fewer: one job per core and per 2 GB of available memory. `JOBS` builds and `JOBS` test runs go at a time, and in `make ci` the mutants and the proofs get a third of the jobs each. Builds, lint and elab run at a lower priority than the test runs and proofs, whose time limits are in wall time. Every build compiles through ccache, with its cache in `build/ccache`, so a mutant's build takes the objects of every compile unit that its fault leaves unchanged from the test step or an earlier mutant. Set `OBJCACHE=` on the make command line to compile without it. The test runner holds `/tmp/bn_mesh444.lock` while it builds the 4x4x4 mesh or `noc_elab_full`, so that only one of these builds runs on a machine at a time, and the `built` line of each says how long it waited for the lock. The mesh testbenches and the `noc_elab` testbenches verilate `bn_tile` once as a library for all their nodes, and a run builds one library for all the testbenches whose `tile.f` lists the same sources. `noc_elab_full` lists the same tile sources as the 4x4x4 mesh and `noc_elab_z4` the same as the 2x2x4 mesh, the saturation monitor included, so they link the libraries of the mesh builds. `noc_elab` (2x2x2) and `noc_elab_z4` (2x2x4) build one testbench at two sizes, set by the `MESH_Z` parameter of `tb_noc_elab`. `noc_elab`, `noc_elab_z4`, `noc_elab_full` and `tile_rate` run briefly and are compiled at -O0. The other testbenches compile the RTL at -O1 and their own modules at -O0. The CI run time is in the results table, and the Verification Plan (section CI run time) says how it is measured.
 
 Other targets, outside CI:
 

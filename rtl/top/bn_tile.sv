@@ -276,13 +276,19 @@ module bn_tile
 
   // Isolation enables
   // Every link output port has its own copies of the isolation flop in bn_pwr, one for each
-  // ISO_SLICE_W bits or fewer of its clamped half. A copy then drives at most 20 clamps (about
-  // 30 fF) straight from its flop within the 200 ps that bn_pwr has for a registered output.
+  // slice of its clamped half. A horizontal link clamp settles at the tile edge within the 200 ps
+  // that bn_pwr has for a registered output, and a flop takes about 150 ps at the slow corner to
+  // drive 20 clamps with their wire, so those slices are halved to ISO_HORIZ_SLICE_W bits (about
+  // 15 fF). The Up, Down and NI clamps have slack and keep ISO_SLICE_W bits a copy.
+  localparam int unsigned ISO_HORIZ_SLICE_W = 10;
   localparam int unsigned ISO_SLICE_W = 20;
+  localparam int unsigned ISO_HFWD_COPIES =
+      ($bits(link_fwd_t) + ISO_HORIZ_SLICE_W - 1) / ISO_HORIZ_SLICE_W;
+  localparam int unsigned ISO_BWD_COPIES =
+      ($bits(link_bwd_t) + ISO_HORIZ_SLICE_W - 1) / ISO_HORIZ_SLICE_W;
   localparam int unsigned ISO_FWD_COPIES = ($bits(link_fwd_t) + ISO_SLICE_W - 1) / ISO_SLICE_W;
-  localparam int unsigned ISO_BWD_COPIES = ($bits(link_bwd_t) + ISO_SLICE_W - 1) / ISO_SLICE_W;
   localparam int unsigned ISO_FWD = 0;
-  localparam int unsigned ISO_BWD = ISO_FWD + NUM_HORIZ * ISO_FWD_COPIES;
+  localparam int unsigned ISO_BWD = ISO_FWD + NUM_HORIZ * ISO_HFWD_COPIES;
   localparam int unsigned ISO_UP = ISO_BWD + NUM_HORIZ * ISO_BWD_COPIES;
   localparam int unsigned ISO_DOWN = ISO_UP + ISO_FWD_COPIES;
   localparam int unsigned ISO_INIT = ISO_DOWN + ISO_FWD_COPIES;
@@ -423,9 +429,9 @@ module bn_tile
 
     bn_iso_clamp #(
         .WIDTH  ($bits(link_fwd_t)),
-        .ENABLES(ISO_FWD_COPIES)
+        .ENABLES(ISO_HFWD_COPIES)
     ) u_iso_fwd (
-        .iso_en(iso_copy[ISO_FWD+d*ISO_FWD_COPIES+:ISO_FWD_COPIES]),
+        .iso_en(iso_copy[ISO_FWD+d*ISO_HFWD_COPIES+:ISO_HFWD_COPIES]),
         .d     (fwd_raw),
         .q     (fwd_iso)
     );

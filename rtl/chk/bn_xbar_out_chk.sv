@@ -13,6 +13,7 @@ module bn_xbar_out_chk
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               busy_q,
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_q,
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               credit_nz_o,
+    input logic  [NUM_PORTS-1:0]                            home_q,
     input logic  [NUM_PORTS-1:0][NUM_VCS-1:0]               sent,
     input logic  [NUM_PORTS-1:0]                            s2_valid_q,
     input logic  [NUM_PORTS-1:0][   VC_W-1:0]               s2_vc_q,
@@ -84,6 +85,12 @@ module bn_xbar_out_chk
         grant_tail_i[o]
     ))))
     else $error("bn_xbar_out_chk %m: output %0d tail flag differs between S1 and S2", o);
+
+    // The registered home flag tells the idle term whether every count is at the depth
+    a_home_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        home_q[o] == (count_q[o] == {NUM_VCS{CREDIT_W'(DEPTH)}}))
+    else $error("bn_xbar_out_chk %m: output %0d home flag differs from its counts", o);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       // Credits stay within the downstream depth
@@ -166,6 +173,7 @@ bind bn_xbar_out bn_xbar_out_chk u_bn_xbar_out_chk (
     .busy_q      (busy_q),
     .count_q     (count_q),
     .credit_nz_o (credit_nz_o),
+    .home_q      (home_q),
     .sent        (sent),
     .s2_valid_q  (s2_valid_q),
     .s2_vc_q     (s2_vc_q),

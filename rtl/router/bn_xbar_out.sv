@@ -31,8 +31,14 @@ module bn_xbar_out
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               busy_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] count_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               nonzero_q;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               sent;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               closed;
+
+  // Keep the grant decode apart from the VC state
+  // The allocation and tail inputs settle late, so they must meet only the last gates of the busy
+  // flag rather than a cone that synthesis balances without the input delays.
+  (* keep *) logic [NUM_PORTS-1:0][NUM_VCS-1:0]    sent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               full_next;
+  logic [NUM_PORTS-1:0]                            home_q;
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -92,6 +98,37 @@ module bn_xbar_out
         end else begin
           nonzero <= nonzero_next;
         end
+      end
+
+      // Test the next count against the depth
+      localparam logic [CREDIT_W-1:0] DEPTH = CREDIT_W'(out_depth(port_e'(o)));
+      logic full;
+
+      assign full_next[o][v] = full;
+
+      always_comb begin
+        if (credit_i[o][v] == sent[o][v]) begin
+          full = (count == DEPTH);
+        end else if (credit_i[o][v]) begin
+          full = (count == DEPTH - 1'b1);
+        end else begin
+          full = (count == DEPTH + 1'b1);
+        end
+      end
+    end
+
+    // Register every credit of the output as home
+    // The flag equals the compare of the counts in every cycle, so the late session and ready
+    // inputs meet only flops on their way to idle_o.
+    logic home;
+
+    assign home_q[o] = home;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !ready_i[o]) begin
+        home <= 1'b0;
+      end else begin
+        home <= (full_next[o] == '1);
       end
     end
   end
@@ -212,15 +249,13 @@ module bn_xbar_out
   // An output whose receiver is not ready is a mesh edge and never gets its credits. A vertical
   // output with no bond session is left out as well, because after a tier reset its credits come
   // back only with the next session, and that waits for the far router to wake.
-  always_comb begin
-    idle_o = (s2_valid_q == '0) && (out_valid_q == '0);
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (ready_i[o] && idle_ports_i[o]) begin
-          idle_o = idle_o && (count_q[o][v] == CREDIT_W'(out_depth(port_e'(o))));
-        end
-      end
-    end
-  end
+  // The terms that settle early are kept apart from the session input, because synthesis balances
+  // the whole cone without the input delays and put idle_ports_i four gates from idle_o.
+  (* keep *) logic [NUM_PORTS-1:0] owed;
+  (* keep *) logic                 quiet;
+
+  assign owed   = ready_i & ~home_q;
+  assign quiet  = (s2_valid_q == '0) && (out_valid_q == '0);
+  assign idle_o = quiet && ((idle_ports_i & owed) == '0);
 
 endmodule

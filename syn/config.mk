@@ -70,3 +70,11 @@ endif
 ifeq ($(BN_TOP),bn_ni_tgt)
 export HOLD_SLACK_MARGIN = 15
 endif
+
+# Leave the outputs of the power controller unbuffered
+# Each output leaves a flop and the horizontal link copies must settle 200 ps after the clock.
+# The port buffer that placement adds slows the flop more than it speeds the port, so such a copy
+# settled 0.4 ps late with it and 11.2 ps early without it.
+ifeq ($(BN_TOP),bn_pwr)
+export BUFFER_PORTS_ARGS = -inputs
+endif

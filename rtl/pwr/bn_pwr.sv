@@ -3,9 +3,10 @@
 module bn_pwr
   import bn_pkg::*;
 #(
-    // Copies of the isolation enable, one for each slice of up to 20 clamps in the tile (the
-    // defaults are the tile's, so the unit is laid out alone as it is used)
-    parameter int unsigned ISO_COPIES   = 132,
+    // Copies of the isolation enable, one for each slice of up to 10 clamps of a horizontal link
+    // and up to 20 of the other links in the tile (the defaults are the tile's, so the unit is
+    // laid out alone as it is used)
+    parameter int unsigned ISO_COPIES   = 196,
     // Copies of the link flag and of sleep for the vertical links
     parameter int unsigned VLINK_COPIES = 2,
     // Copies of the link flag and of sleep for the link ports and isolation cells of the tile
@@ -292,6 +293,9 @@ module bn_pwr
   // link takes its own copy of the link flag, and the link flag and sleep have one copy for each
   // group of link ports, so no one flop drives more than about 20 loads. The copies are loaded
   // like the flops they copy and are kept apart in synthesis.
+  // A horizontal link clamp must settle within 200 ps of the clock, and even the strongest flop
+  // of the library takes about 150 ps at the slow corner to drive 20 clamps with their wire, so
+  // those copies carry 10 clamps each.
   for (genvar c = 0; c < ISO_COPIES; c++) begin : g_iso_copy
     (* keep *)
     always_ff @(posedge clk) begin

@@ -735,11 +735,11 @@ Power controller ports
                                                        link registers as its own copy of ``router_rst_n_o``
    ``iso_o``                   out   1                 Isolation of the router domain edges that have no copy of their own (the NI
                                                        and vertical link credits toward the router and the status)
-   ``iso_copy_o``              out   ``ISO_COPIES``    Copies of ``iso_o`` (132 in the tile). Each horizontal forward half, the Up
-                                                       and Down outputs and each NI output get 16 copies, one for each slice of
-                                                       at most 20 bits of the port's clamps, and each horizontal backward half
-                                                       gets one. Every link output leaves a flop and its clamp, and no copy
-                                                       drives more than 20 clamps
+   ``iso_copy_o``              out   ``ISO_COPIES``    Copies of ``iso_o`` (196 in the tile). Each horizontal forward half gets 32
+                                                       copies, one for each slice of at most 10 bits of its clamps, and each
+                                                       horizontal backward half gets one. The Up and Down outputs and each NI
+                                                       output get 16, one for each slice of at most 20 bits. Every link output
+                                                       leaves a flop and its clamp
    ``sleep_o``                 out   1                 ``sleep`` toward both NIs
    ``sleep_copy_o``            out   ``SLEEP_COPIES``  Copies of ``sleep_o`` (4 in the tile), one for each horizontal link
    ``vlink_sleep_o``           out   ``VLINK_COPIES``  Copies of ``sleep_o``, one for the bond of each vertical link

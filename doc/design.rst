@@ -49,7 +49,8 @@ Module         Contents
 
 Units talk through SystemVerilog interfaces with modports (``bn_link_if``
 between routers and NIs, ``bn_axi_if`` at the NIs). Every RAM, clock gate,
-synchronizer and isolation clamp is a wrapper under ``rtl/lib``:
+synchronizer, isolation clamp and cell-built multiplexer is a wrapper under
+``rtl/lib``:
 
 ================  ===========================================================================================
 Wrapper           Behavior
@@ -64,6 +65,10 @@ Wrapper           Behavior
                   and the bound checker flags it. Used for the input buffers and the NI read-data array.
 ``bn_clk_gate``   Latch-based clock gate, or the ASAP7 ICG cell when ``BN_ASAP7`` is defined. ``gclk`` runs
                   while ``en`` or ``test_en`` is high.
+``bn_late_mux``   Drives ``in1`` while ``sel_early`` and ``sel_late`` are both high, else ``in0``. With
+                  ``BN_ASAP7`` it is built from cells (one AND-OR cell a bit, one select gate of each
+                  polarity), so logic synthesis cannot fold a late ``sel_late`` into the logic in front of
+                  it. Used for the per-VC next state of the input ports, selected by the switch grant.
 ``bn_sync2``      Two-flop synchronizer with a synchronous reset to ``RESET_VALUE``.
 ``bn_rst_sync``   Two-flop synchronizer of a reset pin, in ``bn_rst_seq``.
 ``bn_iso_clamp``  Drives ``CLAMP_VALUE`` while ``iso_en`` is high. With ``ENABLES`` above 1, the bits are split

@@ -10,6 +10,7 @@ rtl/lib/bn_ram_1r1w.sv
 rtl/lib/bn_ram_macros.sv
 rtl/lib/bn_ram_1p.sv
 rtl/lib/bn_clk_gate.sv
+rtl/lib/bn_late_mux.sv
 rtl/lib/bn_sync2.sv
 rtl/lib/bn_rst_sync.sv
 rtl/lib/bn_iso_clamp.sv

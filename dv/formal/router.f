@@ -6,6 +6,7 @@ rtl/if/bn_link_if.sv
 rtl/lib/bn_ram_1r1w.sv
 rtl/lib/bn_ram_macros.sv
 rtl/lib/bn_clk_gate.sv
+rtl/lib/bn_late_mux.sv
 rtl/lib/bn_due_count.sv
 rtl/router/bn_route.sv
 rtl/router/bn_alloc_rr.sv

@@ -350,32 +350,47 @@ module bn_inport
   // Wake toward the chosen next hop
   assign wake_o = wake_q;
 
-  // Per-VC pointers and counts
-  // The grant arrives late in the cycle, so every register that it moves takes both of its
-  // next values from the port's own flops and the link, and the grant only selects one.
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    logic                 vc_clk;
-    addr_t                wr_ptr_r;
-    addr_t                rd_ptr_r;
-    logic  [CREDIT_W-1:0] count_r;
-    logic                 held_r;
-    logic  [CREDIT_W-1:0] owed_r;
-    logic                 owed_nz_r;
-    logic                 credit_r;
-    logic                 front_head_r;
-    logic                 front_tail_r;
-    port_e                front_out_r;
+  // Per-VC registers that a grant moves
+  typedef struct packed {
+    addr_t               rd_ptr;
+    logic [CREDIT_W-1:0] count;
+    logic                held;
+    logic [CREDIT_W-1:0] owed;
+    logic                owed_nz;
+  } vc_state_t;
 
-    assign wr_ptr_q[v] = wr_ptr_r;
-    assign rd_ptr_q[v] = rd_ptr_r;
-    assign count_q[v] = count_r;
-    assign held_q[v] = held_r;
-    assign owed_q[v] = owed_r;
-    assign owed_nz_q[v] = owed_nz_r;
-    assign credit_q[v] = credit_r;
-    assign front_head_q[v] = front_head_r;
-    assign front_tail_q[v] = front_tail_r;
-    assign front_out_q[v] = front_out_r;
+  typedef struct packed {
+    logic  head;
+    logic  tail;
+    port_e out;
+  } front_t;
+
+  // Per-VC pointers, counts and front flit
+  // The grant arrives late in the cycle, so each VC works out its next state both without a read
+  // (kept) and with one (less), from its own flops and the link, and the grant only selects.
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    logic      vc_clk;
+    addr_t     wr_ptr_r;
+    vc_state_t state_q;
+    vc_state_t kept;
+    vc_state_t less;
+    vc_state_t kept_reset;
+    vc_state_t less_reset;
+    vc_state_t state_next;
+    front_t    front_q;
+    front_t    front_kept;
+    front_t    front_less;
+    front_t    front_next;
+
+    assign wr_ptr_q[v]     = wr_ptr_r;
+    assign rd_ptr_q[v]     = state_q.rd_ptr;
+    assign count_q[v]      = state_q.count;
+    assign held_q[v]       = state_q.held;
+    assign owed_q[v]       = state_q.owed;
+    assign owed_nz_q[v]    = state_q.owed_nz;
+    assign front_head_q[v] = front_q.head;
+    assign front_tail_q[v] = front_q.tail;
+    assign front_out_q[v]  = front_q.out;
 
     // Clock the VC while a slot is lent, a flit is held, a credit is owed or on its way
     // A sender that was seen down has all its credits owed, so its VC stops until it is seen up
@@ -403,7 +418,7 @@ module bn_inport
         .gclk(vc_clk)
     );
 
-    // Advance the pointers
+    // Advance the write pointer
     always_ff @(posedge vc_clk) begin
       if (!rst_n) begin
         wr_ptr_r <= vc_base(v);
@@ -412,38 +427,17 @@ module bn_inport
       end
     end
 
-    always_ff @(posedge vc_clk) begin
-      if (!rst_n) begin
-        rd_ptr_r <= vc_base(v);
-      end else if (vc_read[v]) begin
-        rd_ptr_r <= ptr_step(v, rd_ptr_q[v]);
-      end
-    end
-
-    // Count the held flits
+    // Step the read pointer and count the held flits
     // The held flag is the count's nonzero test in a flop of its own, so the request leaves a
     // flop.
-    logic [CREDIT_W-1:0] count_kept;
-    logic [CREDIT_W-1:0] count_less;
-    logic                held_kept;
-    logic                held_less;
+    assign kept.rd_ptr = rd_ptr_q[v];
+    assign less.rd_ptr = ptr_step(v, rd_ptr_q[v]);
+    assign kept.count  = count_q[v] + CREDIT_W'(vc_write[v]);
+    assign less.count  = count_q[v] + CREDIT_W'(vc_write[v]) - CREDIT_W'(1);
+    assign kept.held   = vc_write[v] || held_q[v];
+    assign less.held   = vc_write[v] || (count_q[v] > CREDIT_W'(1));
 
-    assign count_kept = count_q[v] + CREDIT_W'(vc_write[v]);
-    assign count_less = count_q[v] + CREDIT_W'(vc_write[v]) - CREDIT_W'(1);
-    assign held_kept  = vc_write[v] || held_q[v];
-    assign held_less  = vc_write[v] || (count_q[v] > CREDIT_W'(1));
-
-    always_ff @(posedge vc_clk) begin
-      if (!rst_n) begin
-        count_r <= '0;
-        held_r  <= 1'b0;
-      end else begin
-        count_r <= vc_read[v] ? count_less : count_kept;
-        held_r  <= vc_read[v] ? held_less : held_kept;
-      end
-    end
-
-    logic send;
+    logic restart;
 
     if (CREDIT_REG) begin : g_credit_reg
       // Return one credit a cycle while the sender may take it
@@ -452,54 +446,58 @@ module bn_inport
       // A sender that asks to sleep still gets the credits of flits it sent here (due), so a
       // drain that was aborted can finish its packets. Slots it was never lent wait until it is
       // awake, because it may commit with the output toward this input not counted as up.
+      // The due count is bn_due_count written out, so that the grant selects between settled
+      // values. A read adds one owed slot, which a send in the same cycle takes again.
       logic                may_send;
       logic                send_kept;
       logic [CREDIT_W-1:0] due_q;
       logic [CREDIT_W-1:0] due_kept;
       logic [CREDIT_W-1:0] due_less;
-      logic [CREDIT_W-1:0] owed_kept;
-      logic [CREDIT_W-1:0] owed_more;
-      logic                owed_nz_kept;
-      logic                owed_nz_more;
+      logic                credit_r;
+      logic [  CREDIT_W:0] return_kept;
+      logic [  CREDIT_W:0] return_less;
+      logic [  CREDIT_W:0] return_next;
 
+      assign restart      = restart_i[v];
       assign due_owed     = due_q != '0;
       assign may_send     = advertise_i[v] || (repay_i[v] && due_owed);
       assign send_kept    = may_send && owed_nz_q[v];
-      assign send         = vc_read[v] ? may_send : send_kept;
 
-      // Prepare the next values without and with a read
-      // A read adds one owed slot, which a send in the same cycle takes again.
+      assign kept.owed    = owed_q[v] - CREDIT_W'(send_kept);
+      assign less.owed    = owed_q[v] + CREDIT_W'(!may_send);
+      assign kept.owed_nz = (owed_q[v] > CREDIT_W'(1)) || (owed_nz_q[v] && !may_send);
+      assign less.owed_nz = owed_nz_q[v] || !may_send;
+
+      // Count the due flits and send the credit, cleared in reset and on a restart
       assign due_kept     = due_q + CREDIT_W'(vc_write[v]) - CREDIT_W'(send_kept && due_owed);
       assign due_less     = due_q + CREDIT_W'(vc_write[v]) - CREDIT_W'(may_send && due_owed);
-      assign owed_kept    = owed_q[v] - CREDIT_W'(send_kept);
-      assign owed_more    = owed_q[v] + CREDIT_W'(!may_send);
-      assign owed_nz_kept = (owed_q[v] > CREDIT_W'(1)) || (owed_nz_q[v] && !may_send);
-      assign owed_nz_more = owed_nz_q[v] || !may_send;
 
-      // Count the flits whose credits a sleeping sender is still due
-      // This is bn_due_count written out, so that the grant selects between settled values.
-      always_ff @(posedge vc_clk) begin
-        if (!rst_n || restart_i[v]) begin
-          due_q <= '0;
-        end else begin
-          due_q <= vc_read[v] ? due_less : due_kept;
+      always_comb begin
+        return_kept = {due_kept, send_kept};
+        return_less = {due_less, may_send};
+        if (!rst_n || restart) begin
+          return_kept = '0;
+          return_less = '0;
         end
       end
 
+      bn_late_mux #(
+          .WIDTH(CREDIT_W + 1)
+      ) u_return_select (
+          .sel_early(grant_vc_i == VC_W'(v)),
+          .sel_late (grant_i),
+          .in0      (return_kept),
+          .in1      (return_less),
+          .out      (return_next)
+      );
+
       always_ff @(posedge vc_clk) begin
-        if (!rst_n || restart_i[v]) begin
-          owed_r    <= CREDIT_W'(DEPTH);
-          owed_nz_r <= 1'b1;
-          credit_r  <= 1'b0;
-        end else begin
-          owed_r    <= vc_read[v] ? owed_more : owed_kept;
-          owed_nz_r <= vc_read[v] ? owed_nz_more : owed_nz_kept;
-          credit_r  <= send;
-        end
+        {due_q, credit_r} <= return_next;
       end
 
-      assign credit_link[v] = credit_q[v];
-      assign credit_o[v]    = credit_q[v];
+      assign credit_q[v]    = credit_r;
+      assign credit_link[v] = credit_r;
+      assign credit_o[v]    = credit_r;
     end else begin : g_credit_owed
       // Return a credit for every slot at once, as the vertical link does its own lending
       // The port drives only the registered owed flag, and the router adds the read strobe from
@@ -507,21 +505,15 @@ module bn_inport
       // set in reset, because every slot is owed then, and the router masks it until reset ends.
       // A read frees a slot that goes back in the same cycle, so only a cycle without one
       // takes an owed slot.
-      assign send     = owed_nz_q[v] || vc_read[v];
-      assign due_owed = 1'b0;
+      assign restart        = 1'b0;
+      assign due_owed       = 1'b0;
+      assign kept.owed      = owed_q[v] - CREDIT_W'(owed_nz_q[v]);
+      assign less.owed      = owed_q[v];
+      assign kept.owed_nz   = owed_q[v] > CREDIT_W'(1);
+      assign less.owed_nz   = owed_nz_q[v];
 
-      always_ff @(posedge vc_clk) begin
-        if (!rst_n) begin
-          owed_r    <= CREDIT_W'(DEPTH);
-          owed_nz_r <= 1'b1;
-        end else if (!vc_read[v]) begin
-          owed_r    <= owed_q[v] - CREDIT_W'(owed_nz_q[v]);
-          owed_nz_r <= owed_q[v] > CREDIT_W'(1);
-        end
-      end
-
-      assign credit_r       = 1'b0;
-      assign credit_link[v] = send;
+      assign credit_q[v]    = 1'b0;
+      assign credit_link[v] = owed_nz_q[v] || vc_read[v];
       assign credit_o[v]    = owed_nz_q[v];
 
       // Sender state is the link's business here
@@ -538,12 +530,6 @@ module bn_inport
     logic  arrive_kept;
     logic  arrive_less;
     logic  step_less;
-    logic  front_head_kept;
-    logic  front_tail_kept;
-    port_e front_out_kept;
-    logic  front_head_less;
-    logic  front_tail_less;
-    port_e front_out_less;
 
     assign next_ptr    = ptr_step(v, rd_ptr_q[v]);
     assign arrive_kept = vc_write[v] && !held_q[v];
@@ -552,33 +538,57 @@ module bn_inport
 
     // Choose the front without and with a read
     always_comb begin
-      front_head_kept = front_head_q[v];
-      front_tail_kept = front_tail_q[v];
-      front_out_kept  = front_out_q[v];
+      front_kept = front_q;
       if (arrive_kept) begin
-        front_head_kept = link_flit_i[HALF].head;
-        front_tail_kept = link_flit_i[HALF].tail;
-        front_out_kept  = lt_choice[HALF];
+        front_kept = '{link_flit_i[HALF].head, link_flit_i[HALF].tail, lt_choice[HALF]};
       end
 
-      front_head_less = front_head_q[v];
-      front_tail_less = front_tail_q[v];
-      front_out_less  = front_out_q[v];
+      front_less = front_q;
       if (step_less) begin
-        front_head_less = slot_head_q[HALF][next_ptr];
-        front_tail_less = slot_tail_q[HALF][next_ptr];
-        front_out_less  = slot_out_q[HALF][next_ptr];
+        front_less = '{
+            slot_head_q[HALF][next_ptr],
+            slot_tail_q[HALF][next_ptr],
+            slot_out_q[HALF][next_ptr]
+        };
       end else if (arrive_less) begin
-        front_head_less = link_flit_i[HALF].head;
-        front_tail_less = link_flit_i[HALF].tail;
-        front_out_less  = lt_choice[HALF];
+        front_less = '{link_flit_i[HALF].head, link_flit_i[HALF].tail, lt_choice[HALF]};
       end
     end
 
+    // Apply the resets to both next states, so the grant stays the last select
+    always_comb begin
+      kept_reset = kept;
+      less_reset = less;
+      if (!rst_n) begin
+        kept_reset.rd_ptr = vc_base(v);
+        kept_reset.count  = '0;
+        kept_reset.held   = 1'b0;
+        less_reset.rd_ptr = vc_base(v);
+        less_reset.count  = '0;
+        less_reset.held   = 1'b0;
+      end
+      if (!rst_n || restart) begin
+        kept_reset.owed    = CREDIT_W'(DEPTH);
+        kept_reset.owed_nz = 1'b1;
+        less_reset.owed    = CREDIT_W'(DEPTH);
+        less_reset.owed_nz = 1'b1;
+      end
+    end
+
+    // Select with the grant right before the flops
+    bn_late_mux #(
+        .WIDTH($bits(front_t) + $bits(vc_state_t))
+    ) u_select (
+        .sel_early(grant_vc_i == VC_W'(v)),
+        .sel_late (grant_i),
+        .in0      ({front_kept, kept_reset}),
+        .in1      ({front_less, less_reset}),
+        .out      ({front_next, state_next})
+    );
+
     always_ff @(posedge vc_clk) begin
-      front_head_r <= vc_read[v] ? front_head_less : front_head_kept;
-      front_tail_r <= vc_read[v] ? front_tail_less : front_tail_kept;
-      front_out_r  <= vc_read[v] ? front_out_less : front_out_kept;
+      state_q <= state_next;
+      front_q <= front_next;
     end
 
     // Front flit toward the allocator
@@ -762,9 +772,9 @@ module bn_inport
 
   assign flit_valid_o = s2_valid_q;
 
-  // The credit as the sender sees it is read by the bound checker only
-  logic unused_credit_link;
-  assign unused_credit_link = ^credit_link;
+  // The credit as the sender sees it and the read strobes are read by the bound checkers only
+  logic unused_checked;
+  assign unused_checked = ^{credit_link, vc_read};
 
   // Port idle apart from owed credits
   // The router masks the owed flags of a VC whose sender is down, because those slots wait for

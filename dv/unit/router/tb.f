@@ -4,6 +4,7 @@ rtl/lib/bn_ram_1r1w.sv
 rtl/lib/bn_ram_macros.sv
 rtl/chk/bn_ram_1r1w_chk.sv
 rtl/lib/bn_clk_gate.sv
+rtl/lib/bn_late_mux.sv
 rtl/lib/bn_due_count.sv
 rtl/router/bn_router_pkg.sv
 rtl/router/bn_route.sv

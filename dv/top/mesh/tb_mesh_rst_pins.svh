@@ -151,7 +151,6 @@
   int unsigned pin_reset_length_max;
 
   initial begin
-    pin_check = 1'b0;
     pin_reported = 0;
     pin_reset_length_min = '1;
     pin_reset_length_max = 0;
@@ -164,6 +163,215 @@
   function automatic void pin_note(string what);
     if (pin_reported < PIN_REPORT_LIMIT) $display("%0t cycle %0d: RESET PIN: %s", $time, cycle, what);
     pin_reported++;
+  endfunction
+
+  // Model state at the last edge of each tier, for stimulus timed from the model. Read it one
+  // step after the edge, because the model updates in a process of the same edge.
+  longint pin_edge_now[MESH_Z];
+  longint pin_fall_edge[MESH_Z];
+  longint pin_open_due[MESH_Z];
+  int unsigned pin_first_offered[MESH_Z];
+
+  // Register values that a read of an open port must return, per tier. A value is known once a
+  // judged transfer has written or read it, and a reset of the tier sets it to its reset value.
+  typedef enum int unsigned {
+    PIN_APB_CLOSED,
+    PIN_APB_OPEN,
+    PIN_APB_FIRST,
+    PIN_APB_UNJUDGED
+  } pin_apb_verdict_e;
+
+  localparam logic [31:0] PIN_COST_CFG_MASK = bn_csr_map_pkg::COST_CFG_DECAY_SHIFT_MASK |
+      bn_csr_map_pkg::COST_CFG_CLAMP_MASK | bn_csr_map_pkg::COST_CFG_HYST_MASK;
+
+  logic [31:0] pin_apb_hold[MESH_Z];
+  logic [31:0] pin_apb_cost[MESH_Z];
+  bit pin_apb_hold_known[MESH_Z];
+  bit pin_apb_cost_known[MESH_Z];
+  bit pin_apb_reset_due[MESH_Z];
+  bit pin_apb_por_due[MESH_Z];
+  longint pin_apb_last_edge[MESH_Z];
+  longint pin_apb_last_after_fall[MESH_Z];
+  pin_apb_verdict_e pin_apb_last_verdict[MESH_Z];
+  bit pin_apb_last_good[MESH_Z];
+  int unsigned pin_apb_closed_count;
+  int unsigned pin_apb_open_count;
+  int unsigned pin_apb_first_count;
+  int unsigned pin_apb_unjudged;
+  int unsigned pin_apb_learned;
+  int unsigned pin_apb_errors;
+
+  initial begin
+    pin_apb_closed_count = 0;
+    pin_apb_open_count = 0;
+    pin_apb_first_count = 0;
+    pin_apb_unjudged = 0;
+    pin_apb_learned = 0;
+    pin_apb_errors = 0;
+    for (int z = 0; z < MESH_Z; z++) begin
+      pin_apb_hold_known[z] = 1'b0;
+      pin_apb_cost_known[z] = 1'b0;
+      pin_apb_reset_due[z] = 1'b0;
+      pin_apb_por_due[z] = 1'b0;
+      pin_apb_last_edge[z] = 0;
+      pin_first_offered[z] = 0;
+      pin_open_due[z] = PIN_NEVER;
+    end
+  end
+
+  function automatic string pin_apb_text(int unsigned z);
+    return $sformatf("%s %03h pwdata %08h pstrb %h: pready %b pslverr %b prdata %08h",
+                     pwrite[z] ? "write" : "read", paddr[z], pwdata[z], pstrb[z], pready[z],
+                     pslverr[z], prdata[z]);
+  endfunction
+
+  function automatic void pin_apb_fail(int unsigned z, longint after_fall, string what);
+    pin_apb_errors++;
+    pin_apb_last_good[z] = 1'b0;
+    pin_note($sformatf("tier %0d APB at edge %0d after the fall: %s (%s)", z, after_fall, what,
+                       pin_apb_text(z)));
+  endfunction
+
+  // Value that a read of an open port must return, if the model knows it
+  function automatic bit pin_apb_expect(int unsigned z, logic [11:0] addr,
+                                        output logic [31:0] value);
+    value = '0;
+    case (addr)
+      bn_csr_map_pkg::REG_ID: value = bn_csr_map_pkg::ID_VALUE;
+      bn_csr_map_pkg::REG_VERSION: value = bn_csr_map_pkg::VERSION_RESET;
+      bn_csr_map_pkg::REG_GEOMETRY: value = csr_geometry(z);
+      bn_csr_map_pkg::REG_HOLD: begin
+        value = pin_apb_hold[z];
+        return pin_apb_hold_known[z];
+      end
+      bn_csr_map_pkg::REG_COST_CFG: begin
+        value = pin_apb_cost[z];
+        return pin_apb_cost_known[z];
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Registers whose reset value is 0 and which change on their own while the tier runs
+  function automatic bit pin_apb_reset_counter(logic [11:0] addr);
+    if (addr == bn_csr_map_pkg::REG_PWR_STATE || addr == bn_csr_map_pkg::REG_DECERR_COUNT ||
+        addr == bn_csr_map_pkg::REG_POISON_COUNT || addr == bn_csr_map_pkg::REG_STALE_COUNT)
+      return 1'b1;
+    for (int t = 0; t < T; t++)
+      if (addr == bn_csr_map_pkg::REG_ROUTED_FLITS + 12'(4 * t) ||
+          addr == bn_csr_map_pkg::REG_SLEEP_CYCLES + 12'(4 * t))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Judge the register port in the cycle that ends at edge seen. A transfer while the ports are
+  // closed answers PSLVERR, reads 0 and changes nothing. An open port answers from the register
+  // values, and a reset gives the non-sticky ones, and after por_n the sticky ones too, their
+  // reset values by the first open cycle.
+  function automatic void pin_apb_edge(int unsigned z, longint seen, longint after_fall, bit closed,
+                                       bit open, bit first, bit por_low);
+    bit legal_write;
+    bit known;
+    logic [31:0] value;
+
+    // Note a reset, then apply it at the first open edge
+    if (por_low) pin_apb_por_due[z] = 1'b1;
+    if (closed) pin_apb_reset_due[z] = 1'b1;
+    if (open && pin_apb_reset_due[z]) begin
+      pin_apb_hold[z] = '0;
+      pin_apb_hold_known[z] = 1'b1;
+      if (pin_apb_por_due[z]) begin
+        pin_apb_cost[z] = bn_csr_map_pkg::COST_CFG_RESET;
+        pin_apb_cost_known[z] = 1'b1;
+      end
+      pin_apb_reset_due[z] = 1'b0;
+      pin_apb_por_due[z] = 1'b0;
+    end
+    if (!(psel[z] && penable[z])) return;
+
+    // Forget what a transfer that is not judged may have written
+    legal_write = pwrite[z] && paddr[z][1:0] == 2'b00 && pstrb[z] == 4'hF;
+    if (!pin_check || !(closed || open)) begin
+      if (pwrite[z] && paddr[z] == bn_csr_map_pkg::REG_HOLD) pin_apb_hold_known[z] = 1'b0;
+      if (pwrite[z] && paddr[z] == bn_csr_map_pkg::REG_COST_CFG) pin_apb_cost_known[z] = 1'b0;
+      if (pin_check) begin
+        pin_apb_unjudged++;
+        pin_apb_last_edge[z] = seen;
+        pin_apb_last_after_fall[z] = after_fall;
+        pin_apb_last_verdict[z] = PIN_APB_UNJUDGED;
+        pin_apb_last_good[z] = 1'b1;
+      end
+      return;
+    end
+
+    pin_apb_last_edge[z] = seen;
+    pin_apb_last_after_fall[z] = after_fall;
+    pin_apb_last_good[z] = 1'b1;
+    if (pready[z] !== 1'b1) pin_apb_fail(z, after_fall, "pready low in an access phase");
+
+    // Closed: error, zero data, no effect
+    if (closed) begin
+      pin_apb_closed_count++;
+      pin_apb_last_verdict[z] = PIN_APB_CLOSED;
+      if (pslverr[z] !== 1'b1)
+        pin_apb_fail(z, after_fall, "transfer to a closed port not answered PSLVERR");
+      if (!pwrite[z] && prdata[z] !== '0)
+        pin_apb_fail(z, after_fall, "read of a closed port not 0");
+      return;
+    end
+
+    // Open: the register rules
+    pin_apb_open_count++;
+    pin_apb_last_verdict[z] = first ? PIN_APB_FIRST : PIN_APB_OPEN;
+    if (first) pin_apb_first_count++;
+    if (pwrite[z]) begin
+      case (paddr[z])
+        bn_csr_map_pkg::REG_ID, bn_csr_map_pkg::REG_VERSION, bn_csr_map_pkg::REG_GEOMETRY:
+        if (pslverr[z] !== 1'b1)
+          pin_apb_fail(z, after_fall, "write to a read-only register not answered PSLVERR");
+        bn_csr_map_pkg::REG_HOLD: begin
+          if (legal_write) begin
+            if (pslverr[z] !== 1'b0)
+              pin_apb_fail(z, after_fall, "write to HOLD of an open port answered PSLVERR");
+            pin_apb_hold[z] = pwdata[z] & bn_csr_map_pkg::HOLD_INJECT_MASK;
+            pin_apb_hold_known[z] = 1'b1;
+          end
+        end
+        bn_csr_map_pkg::REG_COST_CFG: begin
+          if (legal_write) begin
+            if (pslverr[z] !== 1'b0)
+              pin_apb_fail(z, after_fall, "write to COST_CFG of an open port answered PSLVERR");
+            pin_apb_cost[z] = pwdata[z] & PIN_COST_CFG_MASK;
+            pin_apb_cost_known[z] = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+      return;
+    end
+    known = pin_apb_expect(z, paddr[z], value);
+
+    // Counters and PWR_STATE are reset by rst_n too, so the first open cycle reads 0
+    if (first && pin_apb_reset_counter(paddr[z])) begin
+      known = 1'b1;
+      value = '0;
+    end
+    if (known) begin
+      if (pslverr[z] !== 1'b0)
+        pin_apb_fail(z, after_fall, "read of a defined register of an open port answered PSLVERR");
+      else if (prdata[z] !== value)
+        pin_apb_fail(z, after_fall, $sformatf("read returned %08h, expected %08h", prdata[z],
+                                              value));
+    end else if (paddr[z] == bn_csr_map_pkg::REG_HOLD && pslverr[z] === 1'b0) begin
+      pin_apb_hold[z] = prdata[z];
+      pin_apb_hold_known[z] = 1'b1;
+      pin_apb_learned++;
+    end else if (paddr[z] == bn_csr_map_pkg::REG_COST_CFG && pslverr[z] === 1'b0) begin
+      pin_apb_cost[z] = prdata[z];
+      pin_apb_cost_known[z] = 1'b1;
+      pin_apb_learned++;
+    end
   endfunction
 
   // Pin changes of every tier, so that a change in the same time step as a clock edge can be
@@ -223,6 +431,7 @@
       bit por_low;
       bit rst_low;
       bit closed;
+      bit open;
       bit first_late;
       bit first_early;
       longint late_close;
@@ -238,8 +447,21 @@
 
       pin_started[z] = late.started;
       closed = pin_closed(late, edge_count) && pin_closed(early, edge_count);
+      open = !pin_closed(late, edge_count) && !pin_closed(early, edge_count);
       first_late = pin_first(late, edge_count, late_close);
       first_early = pin_first(early, edge_count, early_close);
+
+      // Publish the edge for stimulus that is timed from the model
+      pin_edge_now[z] = edge_count;
+      pin_fall_edge[z] = late.first;
+      pin_open_due[z] = late.active ? pin_open_edge(late) : PIN_NEVER;
+
+      // Register port and bond against the same edges
+      if (late.started) begin
+        pin_apb_edge(z, edge_count, edge_count - late.first + 1, closed, open,
+                     first_late && first_early, late.por_low);
+        rp_tier_edge(z, closed, open, first_late && first_early);
+      end
 
       if (pin_check && late.started) begin
         // Every valid and ready of the tier 0 while both models hold it closed
@@ -270,6 +492,10 @@
         end
 
         // In the first cycle after the reset every request offered is taken
+        if (first_late && first_early) begin
+          for (int n = z * T; n < (z + 1) * T; n++)
+            if (s_arvalid[n] || s_awvalid[n]) pin_first_offered[z]++;
+        end
         if (first_late) begin
           bit taken;
           int unsigned length;
@@ -335,6 +561,13 @@
                                          pin_handshakes));
     check(pin_late_errors == 0, $sformatf(
           "every request offered in the first cycle after a reset taken (%0d not)", pin_late_errors));
+    $display(
+        "reset pins: APB transfers judged %0d closed, %0d open, %0d of them in a first open cycle, %0d left unjudged at an uncertain edge, %0d register values learned",
+        pin_apb_closed_count, pin_apb_open_count, pin_apb_first_count, pin_apb_unjudged,
+        pin_apb_learned);
+    check(pin_apb_errors == 0, $sformatf(
+          "every APB transfer answered as the reset pin model and the register rules give (%0d errors)",
+          pin_apb_errors));
     check(opens != 0 && pin_opens_judged != 0, $sformatf(
           "resets ended and judged in their first cycle (%0d, %0d)", opens, pin_opens_judged));
   endfunction

@@ -1,11 +1,9 @@
 // Mesh checks: ports, bond and arrivals in reset
 
   // Enabled with +rst_port_check=1. The monitors judge each cycle from the values that the clock
-  // edge ending it samples, so a cycle counts as in reset when the tier's link or core reset was
-  // asserted during it.
+  // edge ending it samples. The reset pin model gives the cycles in which a tier's ports are
+  // closed, which are those of its link reset.
   bit rp_check;
-  int unsigned rp_port_errors;
-  int unsigned rp_handshakes;
   int unsigned rp_bond_errors;
   int unsigned rp_arrive_errors;
   int unsigned rp_isolate_errors;
@@ -24,9 +22,11 @@
   int unsigned rp_lead_errors;
   int unsigned rp_reported;
 
+  // The reset pin model judges the AXI ports in reset for these checks
   initial begin
     rp_check = plusarg_uint("rst_port_check", 0) != 0;
     rp_reported = 0;
+    if (rp_check && plusarg_uint("rst_port_resets", 0) != 0) pin_enable();
   end
 
   function automatic void rp_note(string what);
@@ -106,42 +106,133 @@
     return 1'b1;
   endfunction
 
-  for (genvar z = 0; z < MESH_Z; z++) begin : g_rst_ports
-    logic link_q = 1'b0;
-    logic link_qq = 1'b0;
-    logic rst_q = 1'b0;
-    bit ran = 1'b0;
-    logic any_q = 1'b0;
+  // Port and bond state of each tier at its last edge, for the checks below
+  bit rp_ran[MESH_Z];
+  bit rp_any_q[MESH_Z];
+  bit rp_closed_q[MESH_Z];
+  bit rp_closed_qq[MESH_Z];
+  logic [T-1:0][23:0] rp_up_counts_q[MESH_Z];
+  logic [T-1:0][23:0] rp_down_counts_q[MESH_Z];
+
+  initial begin
+    for (int z = 0; z < MESH_Z; z++) begin
+      rp_ran[z] = 1'b0;
+      rp_any_q[z] = 1'b0;
+      rp_closed_q[z] = 1'b0;
+      rp_closed_qq[z] = 1'b0;
+    end
+  end
+
+  // Judge the bond of tier z in the cycle that ends at the present edge. The reset pin model
+  // gives the edges, and closed and open are both 0 at an edge that a pin change at the same
+  // instant leaves uncertain, which is not judged.
+  function automatic void rp_tier_edge(int unsigned z, bit closed, bit open, bit first);
+    bond_tier_t status;
+    bit any_out;
+    any_out = 1'b0;
+    for (int n = z * T; n < (z + 1) * T; n++) if (rp_outputs(n) != '0) any_out = 1'b1;
+
+    // Count the resets of a running tier and whether a port was busy just before
+    if (rp_check && closed) begin
+      rp_reset_cycles[z]++;
+      if (!rp_closed_q[z] && rp_ran[z]) begin
+        rp_resets[z]++;
+        if (rp_any_q[z]) rp_busy_before[z]++;
+      end
+    end
+
+    // Bond bits at their reset values once the link reset has had one edge
+    if (rp_check && closed && rp_closed_q[z]) begin
+      rp_bond_cycles[z]++;
+      if (z + 1 < MESH_Z) begin
+        status = bond_tier_t'(up_tier_o[z]);
+        if (!status.in_reset || !status.busy || status.held_busy) begin
+          rp_bond_errors++;
+          rp_note($sformatf("tier %0d in link reset sends up in_reset %0d busy %0d held_busy %0d",
+                            z, status.in_reset, status.busy, status.held_busy));
+        end
+      end
+      if (z > 0) begin
+        status = bond_tier_t'(down_tier_o[z]);
+        if (!status.in_reset || !status.busy || status.held_busy) begin
+          rp_bond_errors++;
+          rp_note($sformatf("tier %0d in link reset sends down in_reset %0d busy %0d held_busy %0d",
+                            z, status.in_reset, status.busy, status.held_busy));
+        end
+      end
+      for (int t = 0; t < T; t++) begin
+        logic [23:0] up_now;
+        logic [23:0] down_now;
+        up_now   = rp_counts(up_fwd_o[z][t], up_bwd_o[z][t]);
+        down_now = rp_counts(down_fwd_o[z][t], down_bwd_o[z][t]);
+        if (up_fwd_o[z][t][RP_FWD_ALIVE] || up_bwd_o[z][t][RP_BWD_ALIVE] ||
+            down_fwd_o[z][t][RP_FWD_ALIVE] || down_bwd_o[z][t][RP_BWD_ALIVE]) begin
+          rp_bond_errors++;
+          rp_note($sformatf("tier %0d tile %0d in link reset drives alive on the bond", z, t));
+        end
+        // The first edge of the link reset may still write, read and lend once, because the
+        // link stays up until alive falls at that edge. Later edges only hold or clear.
+        if (rp_closed_qq[z] ? up_now != rp_up_counts_q[z][t] && up_now != '0 :
+                              !rp_stepped(rp_up_counts_q[z][t], up_now)) begin
+          rp_bond_errors++;
+          rp_note($sformatf(
+                  "tier %0d tile %0d up bond pointers or credits %h to %h at %s edge of a link reset",
+                  z, t, rp_up_counts_q[z][t], up_now, rp_closed_qq[z] ? "a later" : "the first"));
+        end
+        if (rp_closed_qq[z] ? down_now != rp_down_counts_q[z][t] && down_now != '0 :
+                              !rp_stepped(rp_down_counts_q[z][t], down_now)) begin
+          rp_bond_errors++;
+          rp_note($sformatf(
+                  "tier %0d tile %0d down bond pointers or credits %h to %h at %s edge of a link reset",
+                  z, t, rp_down_counts_q[z][t], down_now,
+                  rp_closed_qq[z] ? "a later" : "the first"));
+        end
+      end
+    end
+
+    // Pointers and credit counts are back at zero by the last cycle of the link reset
+    if (rp_check && first && rp_closed_q[z]) begin
+      for (int t = 0; t < T; t++) begin
+        if (rp_up_counts_q[z][t] != '0 || rp_down_counts_q[z][t] != '0) begin
+          rp_bond_errors++;
+          rp_note($sformatf("tier %0d tile %0d leaves link reset with bond counts %h %h", z, t,
+                            rp_up_counts_q[z][t], rp_down_counts_q[z][t]));
+        end
+      end
+    end
+
+    // Keep this edge for the next one
+    for (int t = 0; t < T; t++) begin
+      rp_up_counts_q[z][t]   = rp_counts(up_fwd_o[z][t], up_bwd_o[z][t]);
+      rp_down_counts_q[z][t] = rp_counts(down_fwd_o[z][t], down_bwd_o[z][t]);
+    end
+    if (open) rp_ran[z] = 1'b1;
+    rp_closed_qq[z] = rp_closed_q[z];
+    rp_closed_q[z] = closed;
+    rp_any_q[z] = any_out;
+  endfunction
+
+  // Every core reset of a running tier follows exactly RST_LEAD link reset cycles. No port shows
+  // the core reset apart from the link reset, because every port is already closed by the link
+  // reset when the core reset is asserted, so this check reads the two resets inside the tier.
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_rst_lead
     logic core_q = 1'b1;
+    bit ran = 1'b0;
     bit judged = 1'b0;
+    logic rst_q = 1'b0;
     int unsigned lead = 0;
-    logic [T-1:0][23:0] up_counts_q;
-    logic [T-1:0][23:0] down_counts_q;
 
     always @(posedge clk[z]) begin
       logic in_link;
       logic in_rst;
-      logic any_out;
-      bond_tier_t status;
       in_link = !g_tier[z].u_tier.rst_link_n;
       in_rst  = in_link || !g_tier[z].u_tier.core_rst_n;
-      any_out = 1'b0;
-      for (int n = z * T; n < (z + 1) * T; n++) if (rp_outputs(n) != '0) any_out = 1'b1;
-
       if (rp_check && in_rst) begin
-        // AXI ports closed from the first cycle to the last
-        rp_reset_cycles[z]++;
         if (in_link && g_tier[z].u_tier.core_rst_n) rp_lead_cycles[z]++;
         if (!rst_q) begin
           judged = ran;
           lead = 0;
         end
-        if (!rst_q && ran) begin
-          rp_resets[z]++;
-          if (any_q) rp_busy_before[z]++;
-        end
-
-        // Every core reset of a running tier follows exactly RST_LEAD link reset cycles
         if (in_link && g_tier[z].u_tier.core_rst_n) begin
           lead++;
         end else if (!g_tier[z].u_tier.core_rst_n && core_q) begin
@@ -155,91 +246,10 @@
           end
           lead = 0;
         end
-        for (int n = z * T; n < (z + 1) * T; n++) begin
-          if (rp_outputs(n) != '0) begin
-            rp_port_errors++;
-            rp_note($sformatf("node %0d:%s high in a cycle of tier %0d's %s%s", node_id(n),
-                              rp_high(rp_outputs(n)), z, in_link ? "link reset" : "core reset",
-                              rst_q ? "" : " (its first cycle)"));
-          end
-          if (rp_transfers(n) != 0) begin
-            rp_handshakes += rp_transfers(n);
-            rp_note($sformatf("node %0d: %0d AXI handshakes in reset", node_id(n), rp_transfers(n)
-                              ));
-          end
-        end
-      end
-
-      // Bond bits at their reset values once the link reset has had one edge
-      if (rp_check && in_link && link_q) begin
-        rp_bond_cycles[z]++;
-        if (z + 1 < MESH_Z) begin
-          status = bond_tier_t'(up_tier_o[z]);
-          if (!status.in_reset || !status.busy || status.held_busy) begin
-            rp_bond_errors++;
-            rp_note($sformatf("tier %0d in link reset sends up in_reset %0d busy %0d held_busy %0d",
-                              z, status.in_reset, status.busy, status.held_busy));
-          end
-        end
-        if (z > 0) begin
-          status = bond_tier_t'(down_tier_o[z]);
-          if (!status.in_reset || !status.busy || status.held_busy) begin
-            rp_bond_errors++;
-            rp_note($sformatf(
-                    "tier %0d in link reset sends down in_reset %0d busy %0d held_busy %0d", z,
-                    status.in_reset, status.busy, status.held_busy));
-          end
-        end
-        for (int t = 0; t < T; t++) begin
-          logic [23:0] up_now;
-          logic [23:0] down_now;
-          up_now   = rp_counts(up_fwd_o[z][t], up_bwd_o[z][t]);
-          down_now = rp_counts(down_fwd_o[z][t], down_bwd_o[z][t]);
-          if (up_fwd_o[z][t][RP_FWD_ALIVE] || up_bwd_o[z][t][RP_BWD_ALIVE] ||
-              down_fwd_o[z][t][RP_FWD_ALIVE] || down_bwd_o[z][t][RP_BWD_ALIVE]) begin
-            rp_bond_errors++;
-            rp_note($sformatf("tier %0d tile %0d in link reset drives alive on the bond", z, t));
-          end
-          // The first edge of the link reset may still write, read and lend once, because the
-          // link stays up until alive falls at that edge. Later edges only hold or clear.
-          if (link_qq ? up_now != up_counts_q[t] && up_now != '0 :
-                        !rp_stepped(up_counts_q[t], up_now)) begin
-            rp_bond_errors++;
-            rp_note($sformatf(
-                    "tier %0d tile %0d up bond pointers or credits %h to %h at %s edge of a link reset",
-                    z, t, up_counts_q[t], up_now, link_qq ? "a later" : "the first"));
-          end
-          if (link_qq ? down_now != down_counts_q[t] && down_now != '0 :
-                        !rp_stepped(down_counts_q[t], down_now)) begin
-            rp_bond_errors++;
-            rp_note($sformatf(
-                    "tier %0d tile %0d down bond pointers or credits %h to %h at %s edge of a link reset",
-                    z, t, down_counts_q[t], down_now, link_qq ? "a later" : "the first"));
-          end
-        end
-      end
-
-      // Pointers and credit counts are back at zero by the last cycle of the link reset
-      if (rp_check && !in_link && link_q) begin
-        for (int t = 0; t < T; t++) begin
-          if (up_counts_q[t] != '0 || down_counts_q[t] != '0) begin
-            rp_bond_errors++;
-            rp_note($sformatf("tier %0d tile %0d leaves link reset with bond counts %h %h", z, t,
-                              up_counts_q[t], down_counts_q[t]));
-          end
-        end
-      end
-
-      for (int t = 0; t < T; t++) begin
-        up_counts_q[t]   <= rp_counts(up_fwd_o[z][t], up_bwd_o[z][t]);
-        down_counts_q[t] <= rp_counts(down_fwd_o[z][t], down_bwd_o[z][t]);
       end
       if (!in_rst) ran = 1'b1;
-      link_q <= in_link;
-      link_qq <= link_q;
       rst_q  <= in_rst;
       core_q <= g_tier[z].u_tier.core_rst_n;
-      any_q  <= any_out;
     end
   end
 
@@ -391,18 +401,12 @@
     $display(
         "reset ports: %0d resets (per tier%s), %0d with a valid or ready high in the cycle before, %0d reset cycles checked, %0d of them in the link-reset lead",
         resets, per_tier, busy, reset_cycles, lead_cycles);
-    $display(
-        "reset ports: %0d port errors, %0d handshakes in reset, %0d bond cycles checked with %0d errors",
-        rp_port_errors, rp_handshakes, bond_cycles, rp_bond_errors);
+    $display("reset ports: %0d bond cycles checked with %0d errors", bond_cycles, rp_bond_errors);
     $display("reset ports: %0d link reset leads checked against %0d cycles, %0d errors", rp_leads,
              PIN_RST_LEAD, rp_lead_errors);
     $display(
         "reset ports: %0d power-off windows, %0d cycles checked, %0d arrivals, %0d isolation errors, %0d bond moves",
         windows, window_cycles, rp_arrive_errors, rp_isolate_errors, rp_far_errors);
-    check(rp_port_errors == 0, $sformatf(
-          "every AXI valid and ready 0 in every cycle of a link or core reset (%0d errors)",
-          rp_port_errors));
-    check(rp_handshakes == 0, $sformatf("no AXI handshake in a reset cycle (%0d)", rp_handshakes));
     check(rp_lead_errors == 0 && rp_leads >= resets, $sformatf(
           "every core reset %0d cycles after its link reset (%0d errors, %0d leads for %0d resets)",
           PIN_RST_LEAD, rp_lead_errors, rp_leads, resets));

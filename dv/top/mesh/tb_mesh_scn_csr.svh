@@ -673,113 +673,105 @@
   endtask
 
   // Ports around a reset: a closed port takes nothing, and the first open cycle carries an AXI
-  // request and an APB write on every tier that was reset
-  bit rfa_armed[MESH_Z];
+  // request and an APB write on every tier that was reset. The reset pin model times the APB
+  // stimulus and judges every port.
   bit rfa_go[MESH_Z];
-  bit rfa_use_por;
   int unsigned rfa_opens[MESH_Z];
-  int unsigned rfa_first_valid[MESH_Z];
-  int unsigned rfa_first_taken[MESH_Z];
+  int unsigned rfa_offered[MESH_Z];
   int unsigned rfa_first_apb[MESH_Z];
   int unsigned rfa_first_apb_ok[MESH_Z];
-  int unsigned rfa_closed_taken[MESH_Z];
   int unsigned rfa_lead_refused[MESH_Z];
+  longint rfa_lead_after_fall[MESH_Z];
+  longint rfa_armed_edge[MESH_Z];
   logic [31:0] rfa_value[MESH_Z];
 
+  localparam int unsigned RFA_LEAD_EDGE = 6;
+  localparam int unsigned RFA_WAIT_LIMIT = 400;
+
+  // Read in the link-reset lead, then write so that the access phase is the first open cycle.
+  // A transfer started one step after edge k has its access phase in the cycle that ends at
+  // edge k + 2.
   for (genvar z = 0; z < MESH_Z; z++) begin : g_rfa
-    logic open_q;
-
-    // Watch the tier's ports at every edge
-    always @(posedge clk[z]) begin
-      open_q <= g_tier[z].u_tier.port_open;
-      if (rfa_armed[z]) begin
-        for (int n = z * T; n < (z + 1) * T; n++) begin
-          if (!g_tier[z].u_tier.port_open && ((s_arvalid[n] && s_arready[n]) ||
-              (s_awvalid[n] && s_awready[n]) || (s_wvalid[n] && s_wready[n]) || m_awvalid[n] ||
-              m_wvalid[n] || m_arvalid[n] || s_bvalid[n] || s_rvalid[n]))
-            rfa_closed_taken[z]++;
-        end
-        if (g_tier[z].u_tier.port_open && !open_q) begin
-          rfa_opens[z]++;
-          for (int n = z * T; n < (z + 1) * T; n++) begin
-            if (s_arvalid[n] || s_awvalid[n]) rfa_first_valid[z]++;
-            if ((s_arvalid[n] && s_arready[n]) || (s_awvalid[n] && s_awready[n]))
-              rfa_first_taken[z]++;
-          end
-          if (psel[z] && penable[z]) begin
-            rfa_first_apb[z]++;
-            if (!pslverr[z]) rfa_first_apb_ok[z]++;
-          end
-        end
-      end
-    end
-
-    // Read in the link-reset lead, then time a write so its access phase is the first open cycle.
-    // The write starts on the falling edge before the sequencer leaves its hold; only the timing
-    // of the stimulus comes from the sequencer, and the monitor above judges the cycle.
     initial begin
       rfa_go[z] = 1'b0;
       forever begin
         logic [31:0] data;
         bit err;
+        int unsigned waited;
         wait (rfa_go[z]);
-        if (!rfa_use_por) begin
-          do @(negedge clk[z]);
-          while (!(!g_tier[z].u_tier.rst_link_n && g_tier[z].u_tier.core_rst_n));
-          g_apb[z].u_drv.transfer(1'b0, bn_csr_map_pkg::REG_ID, 32'h0, 4'h0, data, err);
-          if (err && data == 32'h0) rfa_lead_refused[z]++;
-        end
-        do @(negedge clk[z]);
-        while (!(g_tier[z].u_tier.u_rst_seq.state_q == 2'd2 &&
-                 g_tier[z].u_tier.u_rst_seq.count_q == 5'd16 &&
-                 g_tier[z].u_tier.u_rst_seq.rst_sync_n));
+
+        // Read at the lead edge once the model has taken the fall
+        waited = 0;
+        do begin
+          @(posedge clk[z]);
+          #1;
+          waited++;
+        end while (!(pin_fall_edge[z] > rfa_armed_edge[z] &&
+                     pin_edge_now[z] + 2 >= pin_fall_edge[z] + longint'(RFA_LEAD_EDGE) - 1) &&
+                   waited < RFA_WAIT_LIMIT);
+        g_apb[z].u_drv.transfer(1'b0, bn_csr_map_pkg::REG_ID, 32'h0, 4'h0, data, err);
+        rfa_lead_after_fall[z] = pin_apb_last_after_fall[z];
+        if (pin_apb_last_verdict[z] == PIN_APB_CLOSED && pin_apb_last_good[z] &&
+            pin_apb_last_after_fall[z] > longint'(PIN_CLOSE_EDGE) &&
+            pin_apb_last_after_fall[z] <= longint'(PIN_CORE_EDGE) && err && data == 32'h0)
+          rfa_lead_refused[z]++;
+
+        // Write in the first open cycle
+        waited = 0;
+        do begin
+          @(posedge clk[z]);
+          #1;
+          waited++;
+        end while (!(pin_open_due[z] != PIN_NEVER && pin_edge_now[z] + 1 >= pin_open_due[z]) &&
+                   waited < RFA_WAIT_LIMIT);
         g_apb[z].u_drv.transfer(1'b1, bn_csr_map_pkg::REG_GATE_THRESHOLD, rfa_value[z], 4'hF,
                                 data, err);
+        if (pin_apb_last_verdict[z] == PIN_APB_FIRST) begin
+          rfa_first_apb[z]++;
+          if (!err) rfa_first_apb_ok[z]++;
+        end
         rfa_go[z] = 1'b0;
       end
     end
   end
 
-  // Arm the port watchers and the first-cycle writes of the tiers in mask
-  task automatic rfa_arm(logic [MESH_Z-1:0] mask, bit use_por);
-    rfa_use_por = use_por;
+  // Arm the first-cycle accesses of the tiers in mask
+  task automatic rfa_arm(logic [MESH_Z-1:0] mask);
+    pin_enable();
     for (int z = 0; z < int'(MESH_Z); z++) begin
-      rfa_armed[z] = 1'b0;
-      rfa_opens[z] = 0;
-      rfa_first_valid[z] = 0;
-      rfa_first_taken[z] = 0;
+      rfa_opens[z] = pin_opens[z];
+      rfa_offered[z] = pin_first_offered[z];
       rfa_first_apb[z] = 0;
       rfa_first_apb_ok[z] = 0;
-      rfa_closed_taken[z] = 0;
       rfa_lead_refused[z] = 0;
+      rfa_lead_after_fall[z] = 0;
+      rfa_armed_edge[z] = pin_edge_now[z];
       rfa_value[z] = 32'h0000_0100 + 32'(z);
     end
-    for (int z = 0; z < int'(MESH_Z); z++) begin
-      if (!mask[z]) continue;
-      rfa_armed[z] = 1'b1;
-      rfa_go[z] = 1'b1;
-    end
+    for (int z = 0; z < int'(MESH_Z); z++) if (mask[z]) rfa_go[z] = 1'b1;
   endtask
 
-  // Wait for the first-cycle writes, then judge each reset tier
+  // Wait for the first-cycle writes, then judge each reset tier. The pin model judges every AXI
+  // port while closed and in the first open cycle at the end of the test.
   task automatic rfa_judge(logic [MESH_Z-1:0] mask);
     for (int z = 0; z < int'(MESH_Z); z++) while (rfa_go[z]) @(posedge clk[z]);
     wait_cycles(4);
-    for (int z = 0; z < int'(MESH_Z); z++) rfa_armed[z] = 1'b0;
     for (int z = 0; z < int'(MESH_Z); z++) begin
+      int unsigned opens;
+      int unsigned offered;
       if (!mask[z]) continue;
-      $display("%0t: tier %0d first open cycle: %0d of %0d initiator ports offered, %0d taken",
-               $time, z, rfa_first_valid[z], T, rfa_first_taken[z]);
-      check(rfa_opens[z] == 1, $sformatf("tier %0d ports opened once (%0d)", z, rfa_opens[z]));
-      check(rfa_closed_taken[z] == 0, $sformatf(
-            "tier %0d ports quiet while closed (%0d transfers)", z, rfa_closed_taken[z]));
-      check(rfa_first_valid[z] != 0, $sformatf("tier %0d AXI request in the first open cycle", z));
+      opens = pin_opens[z] - rfa_opens[z];
+      offered = pin_first_offered[z] - rfa_offered[z];
+      $display("%0t: tier %0d first open cycle: %0d of %0d initiator ports offered a request",
+               $time, z, offered, T);
+      check(opens == 1, $sformatf("tier %0d ports opened once (%0d)", z, opens));
+      check(offered != 0, $sformatf("tier %0d AXI request in the first open cycle", z));
       check(rfa_first_apb[z] == 1 && rfa_first_apb_ok[z] == 1, $sformatf(
             "tier %0d APB write in the first open cycle accepted (%0d access, %0d ok)", z,
             rfa_first_apb[z], rfa_first_apb_ok[z]));
-      if (!rfa_use_por)
-        check(rfa_lead_refused[z] == 1, $sformatf(
-              "tier %0d APB read in the link-reset lead answered PSLVERR with 0", z));
+      check(rfa_lead_refused[z] == 1, $sformatf(
+            "tier %0d APB read in the link-reset lead (edge %0d after the fall) answered PSLVERR with 0",
+            z, rfa_lead_after_fall[z]));
       csr_expect(z, bn_csr_map_pkg::REG_GATE_THRESHOLD, rfa_value[z],
                  "GATE_THRESHOLD written in the first open cycle");
     end
@@ -798,7 +790,7 @@
     wait_cycles(plusarg_uint("reset_at", 150));
 
     // Arm the watchers, then reset while traffic runs
-    rfa_arm(mask, use_por);
+    rfa_arm(mask);
     pulse_reset(mask, use_por, plusarg_uint("reset_len", 20));
     start_traffic(quota, '1);
     rfa_judge(mask);

@@ -39,6 +39,191 @@
     end
   endtask
 
+  // Register port transfers across each pulse with +apb_sweep=1. The fall is placed mid-cycle
+  // after edge zero of the reset tier, so that both pin models take it at edge zero + 1. A stream
+  // of transfers runs from edge zero or zero + 1, by the parity of the pulse, through the reset,
+  // skipping one cycle so that one transfer lands in the first open cycle. That transfer reads a
+  // register with a reset value or writes COST_CFG, in turn over the pulses. A transfer started
+  // one step after edge k has its access phase in the cycle that ends at edge k + 2.
+  localparam int unsigned PULSE_APB_OFFSETS = 26;
+  localparam int unsigned PULSE_APB_AFTER = 3;
+  localparam int unsigned PULSE_APB_LIMIT = 400;
+
+  bit pulse_apb;
+  bit pulse_apb_go[MESH_Z];
+  bit pulse_apb_zero_set[MESH_Z];
+  longint pulse_apb_zero[MESH_Z];
+  int unsigned pulse_apb_from[MESH_Z];
+  int unsigned pulse_apb_streams[MESH_Z];
+  int unsigned pulse_apb_first[MESH_Z];
+  int unsigned pulse_apb_closed_at[PULSE_APB_OFFSETS];
+  int unsigned pulse_apb_open_at[PULSE_APB_OFFSETS];
+
+  initial pulse_apb = 1'b0;
+
+  for (genvar z = 0; z < MESH_Z; z++) begin : g_pulse_apb
+    initial begin
+      pulse_apb_go[z] = 1'b0;
+      pulse_apb_streams[z] = 0;
+      pulse_apb_first[z] = 0;
+      forever begin
+        int unsigned op;
+        int unsigned after;
+        int unsigned waited;
+        bit first_done;
+        wait (pulse_apb_go[z]);
+        @(posedge clk[z]);
+        #1;
+        pulse_apb_zero[z] = pin_edge_now[z] + 2;
+        pulse_apb_zero_set[z] = 1'b1;
+        op = 0;
+        after = 0;
+        waited = 0;
+        first_done = 1'b0;
+        while (pin_edge_now[z] + 2 < pulse_apb_zero[z] + longint'(pulse_apb_from[z])) begin
+          @(posedge clk[z]);
+          #1;
+        end
+
+        // Transfers until a few after the first open cycle and past the swept offsets
+        while (waited < PULSE_APB_LIMIT &&
+               !(first_done && after >= PULSE_APB_AFTER &&
+                 pin_edge_now[z] + 2 >= pulse_apb_zero[z] + longint'(PULSE_APB_OFFSETS))) begin
+          longint access;
+          longint due;
+          bit reset_taken;
+          bit write;
+          logic [11:0] addr;
+          logic [31:0] wdata;
+          logic [31:0] rdata;
+          bit err;
+          access = pin_edge_now[z] + 2;
+          reset_taken = pin_fall_edge[z] > pulse_apb_zero[z];
+          due = reset_taken ? pin_open_due[z] : PIN_NEVER;
+          waited++;
+
+          // Skip a cycle so that the next transfer lands in the first open cycle
+          if (due != PIN_NEVER && access == due) begin
+            @(posedge clk[z]);
+            #1;
+            continue;
+          end
+
+          // Pick the transfer. The first open cycle reads HOLD or COST_CFG, and the transfers
+          // after it read both and release the injection hold.
+          write = 1'b0;
+          wdata = '0;
+          if (due != PIN_NEVER && access == due + 1) begin
+            case (pulse_apb_streams[z] % 7)
+              0: addr = bn_csr_map_pkg::REG_HOLD;
+              1: addr = bn_csr_map_pkg::REG_COST_CFG;
+              2: addr = bn_csr_map_pkg::REG_STALE_COUNT;
+              3: addr = bn_csr_map_pkg::REG_ROUTED_FLITS;
+              4: addr = bn_csr_map_pkg::REG_SLEEP_CYCLES + 12'(4 * (T - 1));
+              5: addr = bn_csr_map_pkg::REG_PWR_STATE;
+              default: begin
+                write = 1'b1;
+                addr  = bn_csr_map_pkg::REG_COST_CFG;
+                wdata = pin_apb_cost[z] == bn_csr_map_pkg::COST_CFG_RESET ? 32'h0002_1004 :
+                    bn_csr_map_pkg::COST_CFG_RESET;
+              end
+            endcase
+          end else if (due != PIN_NEVER && access > due + 1) begin
+            case (after)
+              0: addr = bn_csr_map_pkg::REG_COST_CFG;
+              1: addr = bn_csr_map_pkg::REG_HOLD;
+              2: begin
+                write = 1'b1;
+                addr  = bn_csr_map_pkg::REG_HOLD;
+              end
+              default: addr = after % 2 == 0 ? bn_csr_map_pkg::REG_ID : bn_csr_map_pkg::REG_HOLD;
+            endcase
+            after++;
+          end else begin
+            case (op % 5)
+              0: addr = bn_csr_map_pkg::REG_HOLD;
+              1: begin
+                write = 1'b1;
+                addr  = bn_csr_map_pkg::REG_COST_CFG;
+                wdata = pin_apb_cost[z] == bn_csr_map_pkg::COST_CFG_RESET ? 32'h0002_1004 :
+                    bn_csr_map_pkg::COST_CFG_RESET;
+              end
+              2: addr = bn_csr_map_pkg::REG_COST_CFG;
+              3: begin
+                write = 1'b1;
+                addr  = bn_csr_map_pkg::REG_HOLD;
+                wdata = 32'h1;
+              end
+              default: addr = bn_csr_map_pkg::REG_ID;
+            endcase
+            op++;
+          end
+          g_apb[z].u_drv.transfer(write, addr, wdata, write ? 4'hF : 4'h0, rdata, err);
+
+          // Count the judged transfers by their edge after the fall
+          if (pin_apb_last_edge[z] == access && pin_apb_last_verdict[z] != PIN_APB_UNJUDGED) begin
+            int offset;
+            offset = int'(access - pulse_apb_zero[z]);
+            if (offset < int'(PULSE_APB_OFFSETS)) begin
+              if (pin_apb_last_verdict[z] == PIN_APB_CLOSED) pulse_apb_closed_at[offset]++;
+              else pulse_apb_open_at[offset]++;
+            end
+            if (pin_apb_last_verdict[z] == PIN_APB_FIRST) begin
+              pulse_apb_first[z]++;
+              first_done = 1'b1;
+            end
+          end
+          if (due != PIN_NEVER && access >= due + 1) first_done = 1'b1;
+        end
+        pulse_apb_streams[z]++;
+        pulse_apb_go[z] = 1'b0;
+      end
+    end
+  end
+
+  // Start the register stream of the next pulse and wait for the edge to fall after
+  task automatic pulse_apb_start(int unsigned tier);
+    while (pulse_apb_go[tier]) @(posedge clk[0]);
+    pulse_apb_from[tier] = pulse_falls[tier] % 2;
+    pulse_apb_zero_set[tier] = 1'b0;
+    pulse_apb_go[tier] = 1'b1;
+    wait (pulse_apb_zero_set[tier]);
+    do begin
+      @(posedge clk[tier]);
+      #1;
+    end while (pin_edge_now[tier] < pulse_apb_zero[tier]);
+    #(test_rng.range(PERIOD / 8, PERIOD - PERIOD / 8) - 1);
+  endtask
+
+  // Judge the coverage of the register streams
+  task automatic pulse_apb_judge(int unsigned tier);
+    string closed_text;
+    string open_text;
+    int unsigned missing;
+    if (!pulse_apb) return;
+    while (pulse_apb_go[tier]) @(posedge clk[0]);
+    closed_text = "";
+    open_text = "";
+    missing = 0;
+    for (int d = 0; d < PULSE_APB_OFFSETS; d++) begin
+      closed_text = {closed_text, $sformatf(" %0d", pulse_apb_closed_at[d])};
+      open_text = {open_text, $sformatf(" %0d", pulse_apb_open_at[d])};
+      if (pulse_apb_closed_at[d] + pulse_apb_open_at[d] == 0) missing++;
+    end
+    $display("reset pulses: APB transfers judged closed at edges 0 to %0d after the fall:%s",
+             PULSE_APB_OFFSETS - 1, closed_text);
+    $display("reset pulses: APB transfers judged open at edges 0 to %0d after the fall:%s",
+             PULSE_APB_OFFSETS - 1, open_text);
+    $display("reset pulses: %0d register streams, %0d with a transfer in the first open cycle",
+             pulse_apb_streams[tier], pulse_apb_first[tier]);
+    check(missing == 0, $sformatf(
+          "an APB transfer judged at every edge 0 to %0d after the fall (%0d edges without)",
+          PULSE_APB_OFFSETS - 1, missing));
+    check(pulse_apb_streams[tier] != 0 && pulse_apb_first[tier] == pulse_apb_streams[tier],
+          $sformatf("an APB transfer judged in the first open cycle of every reset (%0d of %0d)",
+                    pulse_apb_first[tier], pulse_apb_streams[tier]));
+  endtask
+
   // Pulse a tier pin once and wait until the next fall is due. A reset
   // whose ports never opened ends for the scoreboard at the next fall.
   bit pulse_pending;
@@ -48,7 +233,8 @@
                             int unsigned every);
     int unsigned resets;
     bit access_due;
-    #(test_rng.range(1, PERIOD - 1));
+    if (pulse_apb) pulse_apb_start(tier);
+    else #(test_rng.range(1, PERIOD - 1));
     sb.reset_begin(tier * TIER_IDS, TIER_IDS);
     if (pulse_pending) sb.reset_end();
     pulse_pending = 1'b0;
@@ -183,6 +369,13 @@
     pin_enable();
     wait_cycles(plusarg_uint("start_delay", 200));
 
+    // Give the register model its starting values with judged writes
+    pulse_apb = plusarg_uint("apb_sweep", 0) != 0 && !pairs;
+    if (pulse_apb) begin
+      apb_write_ok(tier, bn_csr_map_pkg::REG_HOLD, 32'h0);
+      apb_write_ok(tier, bn_csr_map_pkg::REG_COST_CFG, bn_csr_map_pkg::COST_CFG_RESET);
+    end
+
     // Start the traffic
     start_traffic(quota, nodes);
     if (plusarg_uint("stream", 0) != 0) begin
@@ -231,6 +424,7 @@
     wait_done();
     wait_cycles(50);
     pulse_judge(tier);
+    pulse_apb_judge(tier);
   endtask
 
   // Run a scenario of this group, if the name is one of them

@@ -1069,7 +1069,7 @@
     check(sb.open_count() != 0, "transactions open at the reset");
 
     // Reset with accesses in the first open cycle, then traffic everywhere
-    rfa_arm(mask, use_por);
+    rfa_arm(mask);
     pulse_reset(mask, use_por, plusarg_uint("reset_len", 20));
     for (int n = 0; n < N; n++)
       gen_target[n] = tier_ids(0) | tier_ids(1) | tier_ids(2) | tier_ids(3);

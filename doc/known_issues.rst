@@ -194,14 +194,24 @@ Weaknesses found and not yet fixed
        trace, and an owner whose flits are present but keep losing its
        input's arbiter to another VC is still not counted.
    * - Reset checks that read the design
-     - ``reset_first_*`` times its stimulus from the reset sequencer's
-       state and judges by the tier's internal port-open flag, and
-       ``rst_ports_*`` reads the internal link and core resets, so neither
-       is derived from the specification alone. The reset pin model of the
-       mesh testbench does not check W, or a ready without a request, in
-       the first open cycle, and the APB checker and the power-controller
-       model take the raw pin, so APB closing is not judged against the
-       model.
+     - Two reset checks still read signals inside the tier, because no
+       port shows what they check. ``rst_ports_*`` checks that the core
+       reset follows the link reset by ``RST_LEAD`` cycles from the two
+       internal resets, since every port is already closed by the link
+       reset. The power-off windows of ``rst_ports_pwr_*`` read the
+       horizontal links between routers of one tier.
+   * - Reset pin model coverage
+     - The model starts at the first rise of both pins, so the ports are
+       not judged during the first power-on reset. It does not check W, or
+       a ready without a request, in the first open cycle. Its register
+       model knows ``ID``, ``VERSION``, ``GEOMETRY``, ``HOLD`` and
+       ``COST_CFG``, and the counters and ``PWR_STATE`` only in the first
+       open cycle, so other reads of an open port are not judged. The
+       Interface Specification gives no reset value for the fields of
+       ``STATUS``, which a read in the first open cycle samples in the last
+       reset cycle, and bounds the time a tier takes to adopt the running
+       ``MODE`` after ``por_n`` only approximately. The power-controller
+       model takes the raw pin.
    * - Reset synchronizer placement
      - The two flops of each reset pin's synchronizer are ordinary flops.
        ASAP7 has no synchronizer cell, and no constraint keeps the two

@@ -445,6 +445,20 @@ a clock edge may be taken at that edge or the next, so the model runs both
 ways, checks closing only where both agree, and counts the resets whose
 first cycle it could not judge.
 
+The same model judges the APB port at the edge that ends each access phase.
+A transfer that ends while the ports are closed must answer PSLVERR, read 0
+and change nothing. One that ends while they are open follows the access
+rules, against a register model of ``ID``, ``VERSION``, ``GEOMETRY``,
+``HOLD`` and ``COST_CFG`` that takes every judged write and returns ``HOLD``
+to its reset value after each reset, and ``COST_CFG`` too after ``por_n``.
+In the first open cycle the counters and ``PWR_STATE`` must read 0. The
+bond checks of ``rst_ports_*`` and the stimulus of ``reset_first_*`` take
+their edges from the model as well. Only the check that the core reset
+follows the link reset by ``RST_LEAD`` cycles reads the two resets inside
+the tier, because every port is already closed when the core reset is
+asserted, and the power-off windows of ``rst_ports_pwr_*`` read the
+horizontal links inside the tier.
+
 The shadow-memory scoreboard accepts every outcome the Interface
 Specification allows and sees every transaction exactly once, in AXI ID
 order. A read exposed to a reset event is matched only up to its last beat
@@ -493,8 +507,9 @@ A1, R   ``tier_reset_0``, ``tier_reset_1``, ``tier_reset_2``,               Each
 R       ``poweron_first_access`` (both), ``poweron_first_access_all``       Traffic from the first cycle after power-on, every initiator      See README
         (4x4x4)                                                             presenting a request in that cycle in the ``_all`` run
 R       ``reset_first_rst_1``, ``reset_first_por_2``,                       No AXI transfer completes and no valid leaves a closed port in    See README
-        ``reset_first_rst_all`` (2x2x4), ``reset_first_por_all`` (both)     reset, an APB read in the lead answers PSLVERR, and the first
-                                                                            open cycle takes an AXI request and an APB write
+        ``reset_first_rst_all`` (2x2x4), ``reset_first_por_all`` (both)     reset, an APB read at the 6th edge after the fall answers
+                                                                            PSLVERR with 0, and the first open cycle takes an AXI request
+                                                                            and an APB write, all timed and judged by the reset pin model
 R       ``rst_ports_rst_0``, ``rst_ports_rst_1``, ``rst_ports_rst_2``,      Each tier's resets alone at swept cycles and pulse lengths, then  See README
         ``rst_ports_rst_3``, ``rst_ports_por_0``, ``rst_ports_por_1``,      seeded random. Every AXI valid and ready is 0 in every reset
         ``rst_ports_por_2``, ``rst_ports_por_3``,                           cycle, the bond status and ``alive`` hold their reset values,
@@ -506,9 +521,9 @@ R, A4   ``rst_ports_pwr_random_off``, ``rst_ports_pwr_commit_off``,         Rout
                                                                             to the end of its power-up reset, and no bond pointer or credit
                                                                             count moves toward it.
 R       ``reset_pin_ports`` (2x2x4)                                         Both reset pins of each tier fall at five offsets across a clock  See README
-                                                                            period, at offset tier phases and in mid-traffic. The ports close
-                                                                            and open at the edges of the reset pin model, and some request is
-                                                                            offered at a closing edge.
+                                                                            period, at offset tier phases and in mid-traffic. The ports
+                                                                            close and open at the edges of the reset pin model, and some
+                                                                            request is offered at a closing edge.
 R       ``reset_pin_ports_busy`` (2x2x4)                                    As ``reset_pin_ports`` with traffic running from one trial into   See README
                                                                             the next, so that writes held through one reset event are
                                                                             aborted by the next
@@ -538,6 +553,11 @@ R       ``reset_pulse_light_rst_0``, ``reset_pulse_stream_rst_0``,          One 
                                                                             close and open at the edges of the reset pin model, a request is
                                                                             taken in the first cycle after every reset, and each one is
                                                                             answered OKAY unless the tier's next reset drops it.
+R       ``reset_pulse_apb_rst_1``, ``reset_pulse_apb_por_0`` (2x2x4)        As ``reset_pulse_light_rst_0`` with 40 pulses of 2 to 30 cycles,  See README
+                                                                            each falling mid-cycle, and APB transfers back to back from the
+                                                                            edge before the fall through the reset. Every edge from 0 to 25
+                                                                            after the fall and the first open cycle of every reset carry a
+                                                                            transfer that the reset pin model judges.
 R       ``rinit_random_errors`` (both, full at 4x4x4), ``rinit_phase``,     From random initial state: traffic with errors, tiers at fixed    See README
         ``rinit_poweron_first`` (2x2x4)                                     and drifting phases, an access in the first cycle after power-on
 A5      ``phase_half``, ``phase_sweep``, ``phase_drift`` (2x2x4)            Traffic at half a cycle, at swept phases and drifting             See README

@@ -86,6 +86,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 243 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |
 | 64 initiators, random AXI4 mixes with errors, resets and slot fill | every transaction once, in AXI ID order | 64 of 64 initiators filled their 32 read and 32 write slots; full-network reset, the reset of each tier alone and power-on from the first cycle pass | `make test`, mesh/random_fill, full_reset, tier_reset_0 to 3, poweron_first_access, poweron_first_access_all, reset_first_por_all |
 | Requests in the first open cycle after reset pins released at swept offsets | every one answered OKAY | every request taken in a first open cycle answered OKAY with its data, at every release point of the twelve 2x2x4 `reset_skew` runs and the three 4x4x4 runs; every reset pin of every tier is also released alone in mid-traffic (mesh_small/reset_alone_rst_* and reset_alone_por_*). Every AXI valid and ready of every node is 0 in every cycle of a link or core reset, first cycle included, the core reset follows the link reset by exactly 8 cycles for `rst_n` and `por_n`, the bond status flags read their reset values, and the bond pointers and credit counts take at most one step at the first edge of the link reset and then hold or clear (mesh_small/rst_ports_*, tile_pwr/tile_reset_ports). The ports close and open at the edges that the testbench's reset pin model gives from the Reset inputs table for every fall and release, pairs of falls included, and a request is taken in the first cycle after every reset and answered OKAY unless the tier's next reset drops it (mesh_small/reset_pulse_*, reset_pin_ports*, mesh/reset_pulse_por_3_phase) | `make test`, mesh_small/reset_skew_*, reset_alone_*, rst_ports_*, reset_pulse_*, reset_pin_ports*, mesh/reset_skew_*, mesh/reset_pulse_por_3_phase, tile_pwr/tile_*_ports |
+| APB transfers across one tier's reset | PSLVERR with 0 and no effect from the 4th edge after the fall to the opening edge, register rules and reset values from the first open cycle | no error in 1,015 transfers judged closed and 484 judged open over 80 pulses of `rst_n` and `por_n`, with transfers at every edge 0 to 25 after the fall and one in the first open cycle of every reset; the APB read in the link-reset lead and the write in the first open cycle of `reset_first_*` pass | `make test`, mesh_small/reset_pulse_apb_rst_1, reset_pulse_apb_por_0, reset_first_* |
 | Router power-off, idle mesh | every router reaches Off | every router of the 2x2x4 mesh reaches Off after traffic ends (OFF_THRESHOLD 800); one read wakes only the routers on its path (7, 8 and 5 for three reads at 2x2x4); the 4x4x4 run (`make test-full`, mesh/pwr_off_path) was not re-run on the present RTL | `make test`, mesh_small/pwr_random_off, pwr_off_path |
 | Line and branch coverage of rtl/ (bound checkers left out) | 90% each | 99.0% of lines (959 of 969) and 99.2% of branches (635 of 640) over the unit testbenches and the 2x2x4 mesh (249 runs merged), measured on an earlier RTL and not re-run on the present one (`make coverage` runs outside CI) | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit, in the same `make coverage` run, not re-run on the present RTL. CP-LK-05 asks for 6 entries in the vertical crossing FIFO, the largest the bounded link pair proofs find, and is hit once. Every cover property of the bound checkers is hit | `make coverage` |

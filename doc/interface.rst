@@ -995,8 +995,10 @@ moves every edge in the table one edge later. The figures are for
      - Edge
    * - Link reset asserted, every AXI and APB port closed
      - 3rd after the fall
-   * - Last edge at which a transfer completes
-     - 3rd after the fall (none completes from the 4th on)
+   * - Last edge at which an AXI transfer, or an APB transfer without
+       error, completes
+     - 3rd after the fall (from the 4th on no AXI transfer completes, and
+       every APB access phase ends with PSLVERR)
    * - Core reset asserted
      - 11th after the fall (3 + ``RST_LEAD``)
    * - Ports open after ``rst_n``
@@ -1798,8 +1800,10 @@ Access rules
 * Outside reset, a read of a defined register never fails and returns 0 in
   unused bits.
   Unused bits of a write are ignored.
-* A transfer of any kind while the tier's link or core reset is asserted
-  answers PSLVERR, reads 0 and changes nothing.
+* A transfer of any kind whose access phase ends at an edge at which the
+  tier's link or core reset is asserted answers PSLVERR, reads 0 and
+  changes nothing. The edge of the access phase decides, not that of the
+  setup phase.
 * Sticky registers are reset only by ``por_n``. All others are reset by
   ``rst_n`` too, and read their reset value in the first cycle after it.
 * Counters wrap at 2^32. Writing any value to a counter clears it. An event

@@ -704,7 +704,8 @@ Checker                Bound to         Checks
                                         the link-down and power-off rules below
 ``bn_cost_chk``        ``bn_cost``      Saturation at 254, the clamp, one pick and one send a cycle, a quiet unit when idle
 ``bn_vlink_chk``       ``bn_vlink``     Gray pointers and counts, FIFO bound and claims, lending rules, poisoned tails, the hold
-                                        rules across the bond
+                                        rules across the bond, the registered copies behind the credit to the router
+                                        (``a_offer_same``)
 ``bn_vlink_fill_chk``  ``bn_vlink_tx``  FIFO occupancy of at most 6 entries as the sender sees it (``a_fill_max``)
 ``bn_link_chk``        ``bn_tile``      Link protocol on every link port and both NIs: credits, framing, poison
 ``bn_hold_chk``        ``bn_tile``      The ``sleep`` and ``hold`` rules on every link port and both NIs

@@ -46,7 +46,13 @@ module bn_vlink_chk
     input logic        [    NUM_VCS-1:0]               owe_zero,
     input logic        [            1:0]               link_state,
     input logic                                        link_en,
-    input logic        [    NUM_VCS-1:0]               tx_credit
+    input logic        [    NUM_VCS-1:0]               tx_credit,
+    input logic                                        session_up,
+    input logic                                        router_live,
+    input logic                                        far_edge,
+    input logic        [    NUM_VCS-1:0]               refund_nz,
+    input logic                                        offer_live,
+    input logic                                        offer_edge
 );
 
   // Occupancy as each end sees it
@@ -233,6 +239,13 @@ module bn_vlink_chk
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid || (tx_credit != '0) |-> link_en)
   else $error("bn_vlink: flit or credit passed to the router with the data path clock stopped");
 
+  // The copies of the session flag and the credit terms equal what they stand for
+  a_offer_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (session_up == link_up) && (offer_edge == (!link_up && far_edge))
+      && (({NUM_VCS{offer_live}} & refund_nz) == ({NUM_VCS{router_live}} & refund_nz)))
+  else $error("bn_vlink: a copy of the session flag or a credit term differs from its source");
+
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);
 
@@ -279,5 +292,11 @@ bind bn_vlink bn_vlink_chk u_bn_vlink_chk (
     .owe_zero     (u_tx.owe_zero),
     .link_state   (u_ctrl.state),
     .link_en      (link_en),
-    .tx_credit    (from_router.credit)
+    .tx_credit    (from_router.credit),
+    .session_up   (session_up),
+    .router_live  (router_live),
+    .far_edge     (far_edge),
+    .refund_nz    (u_tx.refund_nz),
+    .offer_live   (offer_live),
+    .offer_edge   (offer_edge)
 );

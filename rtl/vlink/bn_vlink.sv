@@ -31,8 +31,11 @@ module bn_vlink
   logic router_live;
   logic wake_q;
   logic link_up;
+  logic session_up;
+  logic link_up_next;
   logic clear;
   logic far_edge;
+  logic far_edge_next;
   logic bond_zero;
   logic primed;
   logic tx_idle;
@@ -125,10 +128,31 @@ module bn_vlink
       .primed_i     (primed),
       .alive_o      (alive),
       .up_o         (link_up),
+      .session_up_o (session_up),
+      .up_next_o    (link_up_next),
       .clear_o      (clear),
       .settled_o    (settled),
-      .edge_o       (far_edge)
+      .edge_o       (far_edge),
+      .edge_next_o  (far_edge_next)
   );
+
+  // Register the terms of the credit toward the router
+  // The edge flag and the router domain reset copy drive many loads, so the credit reads flops
+  // of its own, one with the reset copy and one with the edge flag of a session that is down. The
+  // session flag flop drives only the credit and the status ports. The reset copy enters its flop
+  // through the reset gate alone, because it settles late in the cycle.
+  logic offer_live;
+  logic offer_edge;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_live <= 1'b0;
+      offer_edge <= 1'b0;
+    end else begin
+      offer_live <= router_rst_n_next_i;
+      offer_edge <= !link_up_next && far_edge_next;
+    end
+  end
 
   // One end sleeps, so the session stays down until it wakes
   assign asleep = far_sleep || !router_on_i;
@@ -143,10 +167,13 @@ module bn_vlink
       .bond_rst_n_i (bond_rst_n),
       .router_live_i(router_live),
       .tier_up_i    (tier_up),
-      .up_i         (link_up),
+      .up_i         (session_up),
       .clear_i      (clear),
       .edge_i       (far_edge),
       .asleep_i     (asleep && settled),
+      .offer_live_i (offer_live),
+      .offer_up_i   (link_up),
+      .offer_edge_i (offer_edge),
       .from_router  (from_router),
       .ahead_valid_i(ahead_valid_i),
       .ahead_vc_i   (ahead_vc_i),
@@ -166,7 +193,8 @@ module bn_vlink
       .rst_n        (rst_n),
       .bond_rst_n_i (bond_rst_n),
       .router_live_i(router_live),
-      .up_i         (link_up),
+      .up_i         (session_up),
+      .up_flop_i    (link_up),
       .clear_i      (clear),
       .edge_i       (far_edge),
       .asleep_i     (asleep && settled),
@@ -248,7 +276,7 @@ module bn_vlink
       .clk(clk),
       .rst_n(rst_n),
       .sleep_i(far_sleep),
-      .ready_i(router_drained_i && (tx_empty || !link_up) && !from_router.valid
+      .ready_i(router_drained_i && (tx_empty || !session_up) && !from_router.valid
           && !from_router.cost.valid),
       .hold_o(hold_q)
   );

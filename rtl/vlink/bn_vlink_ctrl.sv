@@ -11,9 +11,12 @@ module bn_vlink_ctrl (
     input  logic primed_i,
     output logic alive_o,
     output logic up_o,
+    output logic session_up_o,
+    output logic up_next_o,
     output logic clear_o,
     output logic settled_o,
-    output logic edge_o
+    output logic edge_o,
+    output logic edge_next_o
 );
 
   // Cycles the local alive stays low before the session counters are cleared, so the far end
@@ -70,6 +73,7 @@ module bn_vlink_ctrl (
   end
 
   assign edge_o = (edge_count == '1);
+  assign edge_next_o = rst_n && bond_zero && (edge_count[EDGE_WAIT_W-1:1] == '1);
 
   // Choose the next state
   always_comb begin
@@ -97,6 +101,9 @@ module bn_vlink_ctrl (
     endcase
   end
 
+  // Find the next session flag for the copies outside
+  assign up_next_o = rst_n && rst_link_n && (state_next == LINK_UP) && enable_next_i;
+
   // Advance the state and the flags that leave the unit
   // The link reset is the reset of the session flops, so alive and up fall at the edge after it
   // is asserted and reach the bond and the FIFO pointers from flops. Both also take the next
@@ -110,7 +117,7 @@ module bn_vlink_ctrl (
     end else begin
       state   <= state_next;
       alive_o <= (state_next != LINK_DOWN) && enable_next_i;
-      up_o    <= (state_next == LINK_UP) && enable_next_i;
+      up_o    <= up_next_o;
       if (state_next != LINK_DOWN) begin
         down_count <= '0;
       end else if (down_count != COUNT_W'(QUIET_WAIT + SETTLE_WAIT)) begin
@@ -135,6 +142,10 @@ module bn_vlink_ctrl (
   end
 
   // Drive the session status
+  // The session flag flop feeds only the credit toward the router and the status ports, so its
+  // net stays light on the vertical credit path. The rest of the link reads the same value from
+  // the state and the registered enable.
+  assign session_up_o = (state == LINK_UP) && enable_i;
   assign clear_o = (state == LINK_DOWN) && (down_count >= COUNT_W'(QUIET_WAIT));
   assign settled_o = (state == LINK_READY)
       || ((state == LINK_DOWN) && (down_count == COUNT_W'(QUIET_WAIT + SETTLE_WAIT)));

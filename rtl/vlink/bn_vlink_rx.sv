@@ -9,6 +9,7 @@ module bn_vlink_rx
     input  logic                                         bond_rst_n_i,
     input  logic                                         router_live_i,
     input  logic                                         up_i,
+    input  logic                                         up_flop_i,
     input  logic                                         clear_i,
     input  logic                                         edge_i,
     input  logic                                         asleep_i,
@@ -150,7 +151,8 @@ module bn_vlink_rx
   assign to_router.wake  = wake_i;
   assign to_router.sleep = far_sleep_i;
   // Report the session as alive so the router resends its cost table on every bring-up
-  assign to_router.alive = up_i;
+  // The flag's own flop drives the port, because the router reads it early in the cycle.
+  assign to_router.alive = up_flop_i;
 
   // Count credits and lend them across the bond
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc

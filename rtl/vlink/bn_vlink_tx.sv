@@ -13,6 +13,9 @@ module bn_vlink_tx
     input  logic                                         clear_i,
     input  logic                                         edge_i,
     input  logic                                         asleep_i,
+    input  logic                                         offer_live_i,
+    input  logic                                         offer_up_i,
+    input  logic                                         offer_edge_i,
            bn_link_if.rx                                 from_router,
     input  logic                                         ahead_valid_i,
     input  logic         [       VC_W-1:0]               ahead_vc_i,
@@ -59,8 +62,6 @@ module bn_vlink_tx
   logic [NUM_VCS-1:0] drop;
   logic [NUM_VCS-1:0] returned;
   logic [NUM_VCS-1:0] arrival;
-  logic [NUM_VCS-1:0] offer_now;
-  logic [NUM_VCS-1:0] offer_on_return;
   logic [NUM_VCS-1:0] pulse;
   count_t delivered_gray[NUM_VCS];
   count_t credit_sync[NUM_VCS];
@@ -186,30 +187,22 @@ module bn_vlink_tx
 
     // Take one returned credit a cycle; a second one seen in the same cycle waits
     assign returned[v] = credit_sync[v] != delivered_gray[v];
-    assign arrival[v]  = up_i && returned[v];
+    assign arrival[v] = up_i && returned[v];
 
     // Pass a credit to the router when one is owed, without a register on the arrival path
     // With no far end the link acts as an empty receiver, so the router's credits stay home.
     // This path runs on into the router's allocator in the same cycle, so it starts only at
-    // flops of this unit and never at the router's flit. The refund and held tests are kept in
-    // flops of their own, so only the compare of the returned count and one complex gate lie
-    // between the flops and the port. Registering the compare as well would add a cycle to the
-    // vertical credit loop, because its input is the synchronizer's last stage. Credits kept for
-    // a router that was powered off are repaid first, and they do not change the owe count
-    // because the far end already backs them. The copy of the router domain reset closes the
-    // credit in the cycles the router is held in reset.
-    always_comb begin
-      if (refund_nz[v]) begin
-        offer_now[v] = 1'b1;
-      end else if (up_i) begin
-        offer_now[v] = owe_positive[v];
-      end else begin
-        offer_now[v] = edge_i && held_short[v];
-      end
-    end
-
-    assign offer_on_return[v] = !refund_nz[v] && up_i && owe_zero[v];
-    assign pulse[v] = router_live_i && (offer_now[v] || (offer_on_return[v] && returned[v]));
+    // flops and never at the router's flit. The refund, owe and held tests are kept in flops of
+    // their own, and the session, edge and reset copy terms come from lightly loaded flops
+    // (offer_up_i, offer_edge_i, offer_live_i), so only the compare of the returned count and
+    // two gates lie between the flops and the port. Registering the compare as well would add a
+    // cycle to the vertical credit loop, because its input is the synchronizer's last stage.
+    // Credits kept for a router that was powered off are repaid first, and they do not change
+    // the owe count because the far end already backs them. The reset copy closes the credit in
+    // the cycles the router is held in reset.
+    assign pulse[v] = offer_live_i && (refund_nz[v]
+        || (offer_up_i && (owe_positive[v] || (owe_zero[v] && returned[v])))
+        || (offer_edge_i && held_short[v]));
     assign repay[v] = router_live_i && refund_nz[v];
 
     assign held_next[v] = held[v] + count_t'(pulse[v]) - count_t'(flit_here);

@@ -47,10 +47,8 @@ module bn_alloc_rr #(
     end
   end
 
-  // Merge the levels with AND-OR
-  // The high grant is empty without a high request, so the late requests pass no select.
   assign grant_high = |req_high;
-  assign grant      = high_grant | (low_grant & {N{!grant_high}});
+  assign grant      = grant_high ? high_grant : low_grant;
 
   // Move priority past the winner
   // The clock runs while clock_en, an early superset of the requests, is set, and the late

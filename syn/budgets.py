@@ -53,6 +53,12 @@ STRAPS = {
 }
 STATIC_REASON = "static strap, set only while por_n is asserted, so a false path"
 
+# Unit pins with no timed path in the tile, and the reason each is a false path
+UNTIMED = {
+    "static": "fed only by static straps, set only while por_n is asserted, so a false path",
+    "constant": "tied to a constant in the tile, so a false path",
+}
+
 # Ports that face another tile or tier, as the settle time after the clock of an output and the
 # input delay of an input
 # An output here is driven from a flop in a unit, and LINK_SETTLE holds that flop's REGISTER_SETTLE,
@@ -61,7 +67,7 @@ STATIC_REASON = "static strap, set only while por_n is asserted, so a false path
 # in the same cycle.
 LINK_SETTLE = REGISTER_SETTLE + WIRE + 100.0
 LINK_INPUT = LINK_SETTLE + WIRE
-BOND_SETTLE = 900.0
+BOND_SETTLE = 950.0
 BOND_INPUT = BOND_SETTLE + WIRE
 HORIZONTAL = [(f"{near}_{half}_o", f"{far}_{half}_i") for near, far in
               (("east", "west"), ("west", "east"), ("north", "south"), ("south", "north"))
@@ -346,8 +352,8 @@ def main():
             kept_names[(unit, key[1])] = re.sub(r"\[\d+\]$", "", name.replace("\\", ""))
             if top == "bn_tile":
                 kept_modules.add((kept_module[path], unit))
-            if source == "static":
-                bits[key].append("static")
+            if source in ("static", "constant"):
+                bits[key].append(source)
                 continue
             if time == "-":
                 bits[key].append(None)
@@ -382,18 +388,21 @@ def main():
     fastest = min(registers)
 
     # Group the bits of each port by what drives or takes them on the far side
-    # Bits with no timed path join the port's largest group, and static bits form their own.
+    # Bits with no timed path join the port's largest group, and static bits and bits tied to a
+    # constant in every instance form their own.
     ports = defaultdict(lambda: defaultdict(list))
     for (unit, port, direction, index), records in bits.items():
-        if records and all(record == "static" for record in records):
-            ports[(unit, port, direction)][("static",)].append((index, []))
-            continue
-        timed = [record for record in records if record and record != "static"]
-        ports[(unit, port, direction)][tuple(sorted({record[0] for record in timed}))].append((index, timed))
+        for marker in UNTIMED:
+            if records and all(record == marker for record in records):
+                ports[(unit, port, direction)][(marker,)].append((index, []))
+                break
+        else:
+            timed = [record for record in records if record and record not in UNTIMED]
+            ports[(unit, port, direction)][tuple(sorted({record[0] for record in timed}))].append((index, timed))
     groups = []
     for (unit, port, direction), by_source in sorted(ports.items()):
         untimed = by_source.pop((), [])
-        timed_sources = [sources for sources in by_source if sources != ("static",)]
+        timed_sources = [sources for sources in by_source if sources[0] not in UNTIMED]
         if timed_sources:
             largest = max(timed_sources, key=lambda sources: len(by_source[sources]))
             by_source[largest].extend(untimed)
@@ -460,7 +469,7 @@ def main():
     for number, (unit, port, name, direction, sources, records, indices) in enumerate(groups):
         for index in indices:
             group_of[(unit, port, direction, index)] = number
-        if sources == ("static",):
+        if sources and sources[0] in UNTIMED:
             continue
         if records:
             value = group_value[records[0][2]]
@@ -574,9 +583,8 @@ def main():
         width = len(indices)
         if port not in layout_ports(root, tops[unit]):
             sys.exit(f"ERROR: {unit} pin {port} is not a port of {tops[unit]}")
-        if sources == ("static",):
-            rows.append((unit, name, direction, "static", "static",
-                         "fed only by static straps, set only while por_n is asserted, so a false path"))
+        if sources and sources[0] in UNTIMED:
+            rows.append((unit, name, direction, "static", "static", UNTIMED[sources[0]]))
             detail.append(f"{unit:16} {name:30} {direction:6} {width:5} static")
             continue
         cq = min(clock_to_output.get((unit, port), [fastest]))

@@ -136,6 +136,23 @@ proc pin_is_static {pin} {
   return 1
 }
 
+# Tell whether every start point in the fan-in of a pin is a tie cell
+proc pin_is_constant {pin} {
+  set starts [get_fanin -to $pin -flat -startpoints_only]
+  if {[llength $starts] == 0} {
+    return 0
+  }
+  foreach start $starts {
+    if {[get_property $start is_port]} {
+      return 0
+    }
+    if {![string match "TIE*" [get_property [get_cells -of_objects $start] ref_name]]} {
+      return 0
+    }
+  }
+  return 1
+}
+
 # List the unit instances that hold a leaf pin, outermost first, since a unit can hold another
 proc pin_owners {name} {
   global instance_names
@@ -494,6 +511,8 @@ foreach unit $units {
     }
     if {$driver_arrival eq "" && [pin_is_static $pin]} {
       set source "static"
+    } elseif {$driver_arrival eq "" && $direction eq "input" && [pin_is_constant $pin]} {
+      set source "constant"
     }
     set launch "-"
     if {$direction eq "output" && $time ne "" && $time < $launch_check} {

@@ -1506,7 +1506,8 @@ M04, M05       ``rtl/router/bn_route.sv``       route ``route_balanced``        
 M06            ``rtl/router/bn_route.sv``       route ``route_balanced``, ``route_xyz``                   Killed
 M08, M26       ``rtl/router/bn_alloc.sv``       alloc ``alloc_random``                                    Killed
 M37            ``rtl/router/bn_alloc_rr.sv``    alloc ``alloc_random``                                    Killed
-M10, M11, M27  ``rtl/router/bn_xbar_out.sv``    router ``router_stream``                                  Killed
+M10, M11       ``rtl/router/bn_xbar_out.sv``    router ``router_stream``                                  Killed
+M39            ``rtl/router/bn_xbar_out.sv``    router ``router_latency``                                 Killed
 M14            ``rtl/vlink/bn_vlink_rx.sv``     vlink ``load_full``                                       Waived
 M15            ``rtl/vlink/bn_vlink_ctrl.sv``   vlink ``load_full``                                       Killed
 M38            ``rtl/vlink/bn_vlink_tx.sv``     vlink ``load_full``                                       Killed

@@ -69,52 +69,29 @@ Missed targets
        ``make coverage``, which has to be run on its own.
    * - Tile size
      - About 60,000 cells and 40 to 60 macros (plan)
-     - 255,647 cells, 38,302 flops, 201 clock gates, 63 register-file macros
+     - 256,954 cells, 38,231 flops, 199 clock gates, 63 register-file macros
      - ``make synth``
      - The 256-bit request queues of ``bn_ni_init``, the per-slot route
        fields of ``bn_inport`` and the cost tables of ``bn_cost`` are the
        largest flop groups. The tile cannot be laid out whole.
-   * - Tile link outputs before placement
-     - Setup met at 400 MHz, slow corner
-     - -15.6 ps on the flat tile (TNS -5,791.1 ps), +904.1 ps between
-       registers
-     - ``make synth``
-     - Every link and bond output leaves a flop or a clamp after a flop.
-       The miss is the read of a bond entry, from the far read pointer
-       (``up_bwd_i``) to the entry (``up_fwd_o``), as in the tier
-       below. The isolation copies of ``bn_pwr``, each over at most 20
-       clamps, reach the link outputs with +118.3 ps. No placed timing of
-       the whole tile exists, because ``make pnr`` lays the tile out unit
-       by unit (syn/README.rst).
-   * - Bond entry read in the tier
-     - Setup met at 400 MHz, slow corner
-     - -17.5 ps with tile models (TNS -126,515.4 ps), from the far read
-       pointer (``bond_up_bwd_i``) to the bond entry (``bond_up_fwd_o``)
-     - ``make synth``
-     - The select of the entry in the sending tile has 400 ps between the
-       pointer's input delay and the entry's settle time, and with the
-       input drive and the 6 fF load on the tile's ports it does not fit.
    * - Tile units under the tile budgets and loads
      - Within budget
-     - ``bn_inport`` -119.7 ps, ``bn_vlink`` -39.5 ps, ``bn_alloc``
-       -21.0 ps, ``bn_xbar_out`` -8.9 ps, each unit timed alone before
-       placement
+     - ``bn_inport`` -69.9 ps, ``bn_alloc`` -61.1 ps, ``bn_vlink``
+       -57.8 ps, each unit timed alone before placement
      - ``make synth``
      - The unit netlists come from the tile synthesis, which buffers no
        unit port for the drive and loads that ``make synth`` applies to
-       it. ``bn_inport`` misses from ``grant_i`` to the front and owed
-       flags of a VC, ``bn_vlink`` on the bond entry read of the Up link
-       (``bwd_i`` to ``fwd_o``) and from the session flag to
-       ``from_router.credit`` of the Down link, ``bn_alloc`` from
-       ``out_credit_new_i`` to ``in_grant_o`` and ``bn_xbar_out`` from
-       ``idle_ports_i`` to ``idle_o``. The vertical credit reaches
-       ``out_credit_new_i`` through the compare of the returned gray count
-       in ``bn_vlink``, and the grant reaches the flags of ``bn_inport``
-       through a select, so the path from ``bn_vlink`` through ``bn_alloc``
-       to ``bn_inport`` still crosses three units in one cycle. A flop on
-       the vertical credit would add a cycle to the vertical credit loop,
-       whose target is 8 cycles. Every reset path of every unit meets its
-       budget.
+       it. ``bn_inport`` misses from ``grant_i``, which drives 16 cell
+       pins, to the credit count of a VC, ``bn_alloc`` from
+       ``out_credit_new_i`` to ``in_grant_o`` (82.6 fF) and ``bn_vlink``
+       from the session flag to ``from_router.credit`` of the Up link.
+       The vertical credit reaches ``bn_alloc`` through the compare of the
+       returned gray count in ``bn_vlink``, and the grant reaches the VC
+       state of ``bn_inport``, so the path from ``bn_vlink`` through
+       ``bn_alloc`` to ``bn_inport`` crosses three units in one cycle. A
+       flop on the vertical credit would add a cycle to the vertical credit
+       loop, whose target is 8 cycles. The flat tile meets this path. Every
+       reset path of every unit meets its budget.
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC

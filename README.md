@@ -68,9 +68,9 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Horizontal credit loop | 5 (plan) | 5, one VC streams at full rate | `make test`, router/router_stream |
 | Vertical credit loop | 8 (plan) | 8 at every fixed phase, exact alignment included, and one VC streams 2,999 flits in 2,999 cycles; 9 while fast drift crosses exact alignment | `make test`, vlink/loop_lead, loop_quarter, loop_half, loop_three_quarters, loop_lag, loop_0, loop_drift; at the tile ports every bond carries 600 flits of one VC in 600 cycles at six phases (tile_rate/stream_phase_*) |
 | Route function | every state legal, maximal, never empty | 11,260 balanced, 11,236 conventional and 8,128 XYZ states match the model; no dependency cycle in any mode | `make test`, route/* |
-| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | missed on the flat tile before placement by 15.6 ps, on the read of a bond entry from the far read pointer (`up_bwd_i` to `up_fwd_o`). The isolation copies of `bn_pwr`, each over at most 20 clamps, reach the link outputs with +118.3 ps. +904.1 ps between registers. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: -17.5 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-119.7 ps), `bn_vlink` (-39.5 ps), `bn_alloc` (-21.0 ps) and `bn_xbar_out` (-8.9 ps) miss (syn/README.rst) | `make synth` |
-| Tile size | about 60,000 cells (plan) | 255,647 cells, 38,302 flops, 201 clock gates, 63 register-file macros | `make synth` |
-| Mesh size | | 16,395,472 cells, 2,456,760 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
+| Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement, worst +5.5 ps on the read of a bond entry from the far read pointer (`down_bwd_i` to `down_fwd_o`), +730.6 ps between registers. The isolation copies of `bn_pwr`, each over at most 10 clamps of a horizontal link or 20 of another, reach the link outputs with +158.4 ps. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: +1.1 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-69.9 ps), `bn_alloc` (-61.1 ps) and `bn_vlink` (-57.8 ps) miss before placement (syn/README.rst) | `make synth` |
+| Tile size | about 60,000 cells (plan) | 256,954 cells, 38,231 flops, 199 clock gates, 63 register-file macros | `make synth` |
+| Mesh size | | 16,479,120 cells, 2,452,216 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
 | Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | on the present RTL and tables: `bn_pwr` -13.0 ps setup (an isolation copy to its port) and `bn_ni_tgt` -31.7 ps setup (`m_rvalid` to `to_router_wake`) and -3.0 ps hold at BC, both routed with no DRC violation; `bn_route` passes (+112.0 ps) on its present RTL under earlier tables. From layouts of an earlier RTL: `bn_inport` passed (+3.1 ps), and `bn_alloc` (-27.2 ps), `bn_inport_vert` (-48.0 ps, -11.5 ps hold), `bn_inport_local` (-47.7 ps, -2.9 ps hold) and `bn_vlink` (-215.6 ps) failed. The present `bn_alloc`, `bn_inport_vert`, `bn_vlink`, `bn_inport` and `bn_inport_local` have not been laid out to the end. `bn_ni_init` was stopped twice in detailed routing by the out-of-memory killer. `bn_csr`, `bn_cost` and `bn_xbar_out` were not laid out under measured loads (syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.300 or more: the 0.30 step of mesh/sat_uniform_target carries its load. The full sweep gave 0.483 and 0.485 on two seeds (0.653 on the 2x2x4 mesh), but it has not been run on the present RTL | `make test`, mesh/sat_uniform_target; `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"` |

@@ -79,8 +79,8 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation. Measured on the RTL before the registered cost entry toward horizontal neighbors and the clock enables from the units' own flops, and not re-run on the present RTL | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 125 cycles on the 4x4x4 mesh, 41 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 68 cycles on the 4x4x4 mesh (20 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
-| Router flop-cycles under enable, 5% load | 15% or less | 12.94% (20,491 of 20,509 router flops behind clock gates; 54.50% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 5% load. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops. Measured before the allocator's clock gates were enabled from the waiting requests and the vertical link's gate from the registered router enable, and not re-run on the present RTL | `make enable-count` |
-| Tile power, slow corner, 5% load | reported | 82.5 mW for one tile, measured before the clock enable changes of the allocator and the vertical link and not re-run (63.7 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
+| Router flop-cycles under enable, 5% load | 15% or less | 13.20% (869,347,666 of 6,587,200,000 router flop-cycles, with 20,567 of 20,585 router flops behind clock gates; 54.72% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 0.050 flits/cycle/node offered. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops | `make enable-count` |
+| Tile power, slow corner, 5% load | reported | 84.2 mW for one tile (66.0 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle, 18 to an active tile; the 4x4x4 whole-mesh power-off run (`make test-full`, mesh/pwr_wake_off) was not re-run on the present RTL | `make test`, tile_pwr/tile_off_fast |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 243 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |

@@ -11,6 +11,7 @@ export WORK=$work
 count_start=${COUNT_START:-1500}
 count_cycles=${COUNT_CYCLES:-20000}
 target_pct=15
+mesh_tiles=16
 mkdir -p "$work"
 
 fail() {
@@ -50,7 +51,7 @@ grep "^enable_count " "$work/sim.log" >"$work/enables.txt"
 [ -s "$work/enables.txt" ] || fail "no enable counts in the simulation log"
 
 # Weigh each gate's enabled cycles by its flops and compare with every router flop always clocked
-awk -v cycles="$count_cycles" -v target="$target_pct" '
+awk -v cycles="$count_cycles" -v target="$target_pct" -v mesh_tiles="$mesh_tiles" '
   FNR == NR { flops[$1] = $2; router[$1] = $3; if ($1 ~ /^ungated:/) { free_all += $2; free_router += $3 }
               else { gated_all += $2; gated_router += $3 }; next }
   {
@@ -59,12 +60,16 @@ awk -v cycles="$count_cycles" -v target="$target_pct" '
     if (!(tile in tiles)) { tiles[tile] = 1; n++ }
     seen[tile, path] = 1
     if (!(path in flops)) { unknown++; print "no flop count for gate " path; next }
-    on_all += flops[path] * $3; on_router += router[path] * $3
+    on_all += flops[path] * $3; on_router += router[path] * $3; gated_on_router += router[path] * $3
   }
   END {
     for (g in flops) if (g !~ /^ungated:/ && flops[g] > 0) for (t in tiles) if (!((t, g) in seen)) {
       missing++; print "no enable count for gate " g " in " t }
-    if (n == 0 || gated_router + free_router == 0 || unknown || missing) { print "ERROR"; exit 1 }
+    if (n != mesh_tiles) print "counts from " n " tiles, not the " mesh_tiles " of the mesh"
+    if (gated_on_router == 0) print "no router clock gate was ever enabled"
+    if (n != mesh_tiles || gated_on_router == 0 || gated_router + free_router == 0 || unknown || missing) {
+      print "ERROR"; exit 1
+    }
     all_router = (gated_router + free_router) * cycles * n
     on_router += free_router * cycles * n
     all_tile = (gated_all + free_all) * cycles * n

@@ -5,7 +5,9 @@ set work $::env(WORK)
 set file_list [expr {[info exists ::env(FILE_LIST)] ? $::env(FILE_LIST) : "rtl/bn_tile.f"}]
 
 # Read the tile as synthesis does, with the PDK clock gate and register-file macros as cells
-yosys read_liberty -lib $nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+foreach lib [lsort [glob $nldm/asap7sc7p5t_*_RVT_SS_nldm_*]] {
+  yosys read_liberty -lib $lib
+}
 foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
   yosys read_liberty -lib $nldm/$macro.lib
 }

@@ -400,3 +400,12 @@ Weaknesses found and not yet fixed
        tile's ports and a few nets take their activity from the VCD, the
        clock tree is ideal, and most of the figure comes from the PDK's
        placeholder register-file libraries.
+   * - Vertical link clock at light load
+     - The data path clock of a vertical link runs whenever its router's
+       clock runs, which at 5% load is 99.3% to 99.9% of cycles in every
+       link, the stack-end links with no partner included. It does not
+       count toward the router target, but it is about 13.6 points of the
+       whole tile's 54.72% in ``make enable-count``.
+   * - Enable count run time
+     - ``make enable-count`` compiles the 2x2x4 mesh in one job at -O1, and
+       its largest compile unit takes about 40 minutes.

@@ -61,8 +61,9 @@ Missed targets
        shown.
    * - CI run time on two cores
      - 30 minutes
-     - Not measured on two cores. On eight cores shared with three unit
-       layouts, ``.ci/run`` of the present RTL took 43 min 42 s
+     - Not measured on two cores. On eight cores with ``JOBS=4``, shared
+       with two unit layouts and a mesh build, ``.ci/run`` of the present
+       RTL took 27 min 48 s
      - ``.ci/run`` pinned to two cores
      - Nearly all of it is CPU time in Verilator, the compiler and the test
        runs, and the mutants and the test step end last. CI does not run

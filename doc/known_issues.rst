@@ -96,22 +96,29 @@ Missed targets
    * - ``make pnr``
      - Every unit routed, no DRC violation, no negative setup or hold slack
        at WC and BC
-     - ``bn_route`` passes. On the present RTL and tables ``bn_pwr`` misses
-       by -13.0 ps and ``bn_ni_tgt`` by -31.7 ps setup and -3.0 ps hold
+     - ``bn_route``, ``bn_pwr`` and ``bn_csr`` pass. ``bn_inport`` -5.0 ps
+       hold at BC (or -0.2 ps setup with port buffers), ``bn_alloc``
+       -22.3 ps, ``bn_vlink`` -58.2 ps, ``bn_inport_vert`` -69.6 ps and
+       ``bn_inport_local`` -143.1 ps setup
      - ``make pnr``, ``make pnr PNR_RETIME=1``
-     - ``bn_pwr`` misses on an isolation copy that drives 29.8 fF through
-       one buffer to its port. ``bn_ni_tgt`` misses on a path through logic
-       from ``m_rvalid`` to ``to_router_wake`` and on hold at a
-       register-file macro pin at BC. The present ``bn_alloc``,
-       ``bn_inport_vert``, ``bn_vlink``, ``bn_inport`` and
-       ``bn_inport_local`` have not been laid out to the end. Their last
-       layouts, of an earlier RTL, gave -27.2 ps, -48.0 ps (-11.5 ps hold),
-       -215.6 ps, +3.1 ps and -47.7 ps (-2.9 ps hold). ``bn_ni_init`` was
+     - ``budgets.py`` shares a path between units by each unit's delay in
+       the synthesized tile, which has no buffer trees, so a unit whose
+       input fans out widely gets less time than its layout needs to buffer
+       it: ``grant_i`` of the input ports into their VC state and read
+       enables, and the far read pointer of ``bn_vlink`` into the select of
+       the bond entry. The tables also move between tile syntheses, by up
+       to 137 ps on one input. ``bn_alloc`` misses from
+       ``out_credit_new_i`` to ``in_credit_o`` under an input budget that
+       moved 64 ps later, and ``bn_inport_vert`` at the landing flops of a
+       flit from the bond, which get about 110 ps after the input delay.
+       ``bn_ni_tgt`` was laid out under earlier tables (-31.7 ps from
+       ``m_rvalid`` to ``to_router_wake``, -3.0 ps hold at a register-file
+       macro pin) and its build folder is gone. ``bn_xbar_out`` and
+       ``bn_cost`` have no layout of the present RTL. ``bn_ni_init`` was
        stopped twice in detailed routing by the out-of-memory killer
        (17.6 GB with three threads, 15.7 GB with two), at -1.5 ps after
        global routing, and needs about 18 GB with nothing beside it.
-       ``bn_csr``, ``bn_cost`` and ``bn_xbar_out`` were not laid out under
-       measured loads. syn/README.rst gives every figure and path.
+       syn/README.rst gives every figure and path.
    * - Response progress on the 2x2x2 mesh
      - A proved bound for the response class
      - A per-router bound derived from the RTL, 142 to 165 cycles for
@@ -280,7 +287,7 @@ Weaknesses found and not yet fixed
      - The landing flops of a vertical input take the bond entry with
        nothing in front of them. The budget split therefore gives the link
        side nearly the whole period, and the input pins of the payload bits
-       arrive at 2,376 to 2,380 ps, which leaves the flop its setup time and
+       arrive at 2,382 to 2,386 ps, which leaves the flop its setup time and
        no room for wire. Their minimum delay is the 44 ps clock-to-output
        of the link's read pointer, so layout must add hold buffers on the
        same pins and cannot meet both (``bn_inport_vert`` in ``make pnr``).
@@ -405,8 +412,9 @@ Weaknesses found and not yet fixed
      - The data path clock of a vertical link runs whenever its router's
        clock runs, which at 5% load is 99.3% to 99.9% of cycles in every
        link, the stack-end links with no partner included. It does not
-       count toward the router target, but it is about 13.6 points of the
-       whole tile's 54.72% in ``make enable-count``.
+       count toward the router target, but it is about a quarter of the
+       whole tile's 54.81% in ``make enable-count``.
    * - Enable count run time
      - ``make enable-count`` compiles the 2x2x4 mesh in one job at -O1, and
-       its largest compile unit takes about 40 minutes.
+       its largest compile unit takes about 40 minutes. The whole target
+       took 62 minutes with two compile jobs beside unit layouts.

@@ -74,7 +74,8 @@ endif
 # Leave the outputs of the power controller and the input ports unbuffered
 # Their outputs leave flops that must settle 200 ps after the clock. The port buffer that
 # placement adds slows the flop more than it speeds the port, so an isolation copy settled 0.4 ps
-# late with it and 11.2 ps early without it, and the credit flop of bn_inport 0.2 ps late with it.
+# late with it and 11.2 ps early without it, and a credit flop of bn_inport 0.2 ps late with it and
+# 9.6 ps early without it.
 ifneq ($(filter $(BN_TOP),bn_pwr bn_inport bn_inport_vert),)
 export BUFFER_PORTS_ARGS = -inputs
 endif

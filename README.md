@@ -71,7 +71,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Tile synthesis, ASAP7 slow corner, 400 MHz | 400 MHz | met on the flat tile before placement, worst +5.5 ps on the read of a bond entry from the far read pointer (`down_bwd_i` to `down_fwd_o`), +730.6 ps between registers. The isolation copies of `bn_pwr`, each over at most 10 clamps of a horizontal link or 20 of another, reach the link outputs with +158.4 ps. Every link and bond output leaves a flop or a clamp after a flop. Tier logic timed with tile timing models: +1.1 ps on the same bond entry read. Timed alone against the port budgets, `bn_inport` (-69.9 ps), `bn_alloc` (-61.1 ps) and `bn_vlink` (-57.8 ps) miss before placement (syn/README.rst) | `make synth` |
 | Tile size | about 60,000 cells (plan) | 256,954 cells, 38,231 flops, 199 clock gates, 63 register-file macros | `make synth` |
 | Mesh size | | 16,479,120 cells, 2,452,216 flops, 4,032 macros (64 tile netlists linked under the tier and stack logic; the mesh is counted, the tile is timed, and the tier logic is timed with tile timing models) | `make synth` |
-| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | on the present RTL and tables: `bn_pwr` -13.0 ps setup (an isolation copy to its port) and `bn_ni_tgt` -31.7 ps setup (`m_rvalid` to `to_router_wake`) and -3.0 ps hold at BC, both routed with no DRC violation; `bn_route` passes (+112.0 ps) on its present RTL under earlier tables. From layouts of an earlier RTL: `bn_inport` passed (+3.1 ps), and `bn_alloc` (-27.2 ps), `bn_inport_vert` (-48.0 ps, -11.5 ps hold), `bn_inport_local` (-47.7 ps, -2.9 ps hold) and `bn_vlink` (-215.6 ps) failed. The present `bn_alloc`, `bn_inport_vert`, `bn_vlink`, `bn_inport` and `bn_inport_local` have not been laid out to the end. `bn_ni_init` was stopped twice in detailed routing by the out-of-memory killer. `bn_csr`, `bn_cost` and `bn_xbar_out` were not laid out under measured loads (syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
+| Unit layout, ASAP7, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | on the present RTL and tables `bn_route` (+121.8 ps), `bn_pwr` (+12.3 ps) and `bn_csr` (+22.1 ps) pass. `bn_inport` misses hold at BC by 5.0 ps (with port buffers on its outputs it met hold and missed setup by 0.2 ps), `bn_alloc` setup by 22.3 ps, `bn_vlink` by 58.2 ps, `bn_inport_vert` by 69.6 ps and `bn_inport_local` by 143.1 ps, each routed with no DRC violation (`bn_alloc`, `bn_csr` and `bn_inport_local` laid out under the previous tables and timed under the present ones). `bn_ni_tgt` was laid out and timed under earlier tables (-31.7 ps, -3.0 ps hold). `bn_xbar_out` and `bn_cost` have no layout of the present RTL, and `bn_ni_init` was stopped twice by the out-of-memory killer (syn/README.rst) | `make pnr`, `make pnr PNR_RETIME=1` |
 | Gate-level tile from X | passes one test, every control output known after reset | passes: every control output 0 or 1 from the first cycle after reset; a 4-beat write, its read-back, a DECERR read, and a read after the router clock gate, which closed 78 cycles after the last transfer. Run on the flat tile netlist of `make synth` | `make gate` |
 | Saturation, uniform traffic, balanced mode with cost selection | 0.30 flits/cycle/node or more at 4x4x4 | 0.300 or more: the 0.30 step of mesh/sat_uniform_target carries its load. The full sweep gave 0.483 and 0.485 on two seeds (0.653 on the 2x2x4 mesh), but it has not been run on the present RTL | `make test`, mesh/sat_uniform_target; `SAT_SPLIT=1 SAT_MODES=balanced/cost make saturation` with `TESTS="mesh/sat_uniform mesh/sat_uniform_seed91"` |
 | Saturation against conventional mode with buffer-level selection, 4x4x4 | printed per pattern, a loss listed | uniform 0.483 and 0.485 against 0.551 and 0.550, transpose 0.221 and 0.221 against 0.228 and 0.228, hotspot 0.309 and 0.345 against 0.376 and 0.348 (two seeds each), a loss on every pattern (doc/known_issues.rst). Not run on the present RTL | `SAT_SPLIT=1 make saturation` (mesh/sat_*, steps 0.35 to 0.68, 0.15 to 0.36 and 0.22 to 0.45) |
@@ -79,7 +79,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Routing against selection, 2x2x4 | not a requirement | uniform: balanced routing 0.655 with cost selection and 0.702 with buffer-level selection, conventional routing 0.671 with buffer-level selection (hotspot 0.615, 0.649 and 0.661; transpose within 0.005); the count sits at the clamp in 90% of router cycles near saturation. Not run on the present RTL | `make saturation` binary (mesh_small sat_* arguments with shorter steps, doc/verification.rst) |
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 125 cycles on the 4x4x4 mesh, 41 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 68 cycles on the 4x4x4 mesh (20 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
-| Router flop-cycles under enable, 5% load | 15% or less | 13.20% (869,347,666 of 6,587,200,000 router flop-cycles, with 20,567 of 20,585 router flops behind clock gates; 54.72% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 0.050 flits/cycle/node offered. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops | `make enable-count` |
+| Router flop-cycles under enable, 5% load | 15% or less | 13.23% (871,582,724 of 6,589,440,000 router flop-cycles, with 20,574 of 20,592 router flops behind clock gates; 54.81% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 0.050 flits/cycle/node offered. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops | `make enable-count` |
 | Tile power, slow corner, 5% load | reported | 84.2 mW for one tile (66.0 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle, 18 to an active tile; the 4x4x4 whole-mesh power-off run (`make test-full`, mesh/pwr_wake_off) has not been run on the present RTL | `make test`, tile_pwr/tile_off_fast |

@@ -80,7 +80,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Cost convergence, idle network | 64 x diameter (576 at 4x4x4) | 125 cycles on the 4x4x4 mesh, 41 on the 2x2x4 mesh, after a hotspot burst | `make test`, mesh/cost_convergence and mesh_small/cost_convergence |
 | Cost saturation under hotspot load, clamp 255 | tables reach 254, then recover within 64 x diameter | 254 reached, recovered in 68 cycles on the 4x4x4 mesh (20 on the 2x2x4 mesh) | `make test`, mesh/cost_saturation |
 | Router flop-cycles under enable, 5% load | 15% or less | 13.23% (871,582,724 of 6,589,440,000 router flop-cycles, with 20,574 of 20,592 router flops behind clock gates; 54.81% for the whole tile with both NIs), 20,000 cycles of the 2x2x4 mesh at 0.050 flits/cycle/node offered. The output VC state runs on the ungated router clock, and the input ports and output stage open their gates on their own flops | `make enable-count` |
-| Tile power, slow corner, 5% load | reported | 84.2 mW for one tile (66.0 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
+| Tile power, slow corner, 5% load | reported | 80.3 mW for one tile (65.6 mW of it in the register-file macros), from the synthesized netlist with 5,371 pins annotated from the VCD of the `make enable-count` load run | `make power` |
 | Wake penalty from clock-gated, first flit | 10 or fewer | 0 (an AXI read takes 18 cycles to a clock-gated and to an active tile; every path of the 2x2x4 mesh the same gated or awake) | `make test`, tile_pwr/tile_gate and mesh_small/pwr_wake_gated |
 | Wake from Off | reported, not targeted | 31 cycles for a read to the tile's own slice with a controller that answers in one cycle, 18 to an active tile; the 4x4x4 whole-mesh power-off run (`make test-full`, mesh/pwr_wake_off) has not been run on the present RTL | `make test`, tile_pwr/tile_off_fast |
 | Every router and vertical link gated after 2,000 idle cycles | all | all 64 routers and every vertical link of the 4x4x4 mesh, the last router gated 243 cycles after the last transaction (all 16 on the 2x2x4 mesh) | `make test`, mesh/pwr_idle_gate and mesh_small/pwr_idle_gate |

@@ -61,9 +61,8 @@ Missed targets
        shown.
    * - CI run time on two cores
      - 30 minutes
-     - Not measured on two cores. On eight cores with ``JOBS=4``, shared
-       with two unit layouts and a mesh build, ``.ci/run`` of the present
-       RTL took 27 min 48 s
+     - Not measured on two cores. On eight cores with nothing beside it,
+       ``.ci/run`` of the present tree took 16 min 51 s
      - ``.ci/run`` pinned to two cores
      - Nearly all of it is CPU time in Verilator, the compiler and the test
        runs, and the mutants and the test step end last. CI does not run

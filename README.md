@@ -95,7 +95,7 @@ Figures are in cycles of the tier clock unless stated. Each names the make targe
 | Response wait at one router, simulation | not a requirement; the simulation twin of the composed response bound | `bn_rsp_wait_chk` in every tile: a head whose wait had no request crossing its router stays within the remaining-path bound, plus the cycles in which its output waited for late flits of an upstream sender, in every run. 2x2x4 list: 63,663 heads judged, largest wait 139 cycles (140% of its own router term, 4 heads over it, all with requests crossing). 4x4x4 list: 189,862 heads, largest wait 311 cycles (278% of its term, 338 heads over it), and 5 heads over the remaining-path bound, all while requests crossed the router, which the term leaves out | `make test`, mesh_small and mesh lists |
 | Ordering protocol models | no error | 345,437 states (message model), no error | `make model` |
 | Power handshake model | no error | 1,311,147 states, no error; all 14 fault variants caught | `make model` |
-| CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | not measured on two cores on the present tree. A `.ci/run` of the present RTL on a clean clone with an empty HOME and `JOBS=4`, on the 8-core machine shared with two unit layouts and the enable count build, passed in 27 min 48 s: 352 test runs passed and 1 known failing, 30 mutants, 34 proofs, lint and elab; 5.0 GB in the largest process | `.ci/run` under `/usr/bin/time -v`; `make ci` |
+| CI run time, 2 cores | aim of 30 minutes, 75 minutes on two cores, and 120 minutes at most for a CI run | not measured on two cores on the present tree. A `.ci/run` of the present tree on a clean clone with an empty HOME, on the 8-core machine with nothing beside it, passed in 16 min 51 s: 352 test runs passed and 1 known failing, 30 mutants, 34 proofs, lint and elab; 5.0 GB in the largest process | `.ci/run` under `/usr/bin/time -v`; `make ci` |
 
 The 4x4x4 figures are from the build that `make test` makes, with the tile built once as a library and linked into every node.
 

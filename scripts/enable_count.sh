@@ -60,14 +60,14 @@ awk -v cycles="$count_cycles" -v target="$target_pct" -v mesh_tiles="$mesh_tiles
     if (!(tile in tiles)) { tiles[tile] = 1; n++ }
     seen[tile, path] = 1
     if (!(path in flops)) { unknown++; print "no flop count for gate " path; next }
-    on_all += flops[path] * $3; on_router += router[path] * $3; gated_on_router += router[path] * $3
+    on_all += flops[path] * $3; on_router += router[path] * $3
   }
   END {
     for (g in flops) if (g !~ /^ungated:/ && flops[g] > 0) for (t in tiles) if (!((t, g) in seen)) {
       missing++; print "no enable count for gate " g " in " t }
     if (n != mesh_tiles) print "counts from " n " tiles, not the " mesh_tiles " of the mesh"
-    if (gated_on_router == 0) print "no router clock gate was ever enabled"
-    if (n != mesh_tiles || gated_on_router == 0 || gated_router + free_router == 0 || unknown || missing) {
+    if (on_router == 0) print "no router clock gate was ever enabled"
+    if (n != mesh_tiles || on_router == 0 || gated_router + free_router == 0 || unknown || missing) {
       print "ERROR"; exit 1
     }
     all_router = (gated_router + free_router) * cycles * n
